@@ -82,7 +82,7 @@ unit_list = $(word 2,$(subst :, ,$(1)))
 list_of = $(call unit_list,$(filter $(1):%,$(LINT_UNITS)))
 
 # ------------------------------------------------------------------------------------------
-.PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth-units clean \
+.PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth synth-units clean \
     tools design lint-sw lint-format lint-units lint-top elab-units elab-top cov-runs FORCE
 help:
 	@echo "Targets:"
@@ -100,6 +100,8 @@ help:
 	@echo "         that doc/known_issues.rst does not list (doc/coverage.rst)"
 	@echo "  mutants  one-line RTL faults of dv/mutants/mutants.tsv, each on a copy of rtl/"
 	@echo "         with its test (doc/test_plan.rst); mutants-draw draws the table's lines"
+	@echo "  synth  ASAP7 synthesis and OpenSTA of the whole top level, Controller then Gateway,"
+	@echo "         hierarchy kept for a per-unit table (syn/top/, outside CI; SYNTH_TOPS, NUM_CORES)"
 	@echo "  synth-units  ASAP7 synthesis and OpenSTA of each Gateway unit (syn/, outside CI;"
 	@echo "         SYNTH_UNITS, SYNTH_JOBS, NUM_CORES)"
 	@echo "  clean  remove $(BUILD)/"
@@ -383,6 +385,16 @@ SYNTH_JOBS ?= 2
 synth-units:
 	@NUM_CORES=$(or $(NUM_CORES),2) syn/synth_unit.sh -o $(BUILD)/synth -j $(SYNTH_JOBS) \
 	    $(SYNTH_UNITS)
+
+# synth: the whole top level axl_l2c of each configuration of SYNTH_TOPS (syn/top/<cfg>.mk),
+# one at a time (Controller first, the smaller), into $(BUILD)/synth/top/; the same script,
+# with the hierarchy kept and a table per instance of the top level. A whole Gateway takes hours
+# of Yosys and several GB: SYNTH_TIMEOUT and STA_TIMEOUT (seconds) are raised to match.
+SYNTH_TOPS ?= controller gateway
+synth:
+	@NUM_CORES=$(or $(NUM_CORES),2) SYNTH_TIMEOUT=$(or $(SYNTH_TIMEOUT),21600) \
+	    STA_TIMEOUT=$(or $(STA_TIMEOUT),7200) \
+	    syn/synth_unit.sh -d syn/top -o $(BUILD)/synth/top -j 1 $(SYNTH_TOPS)
 
 # ------------------------------------------------------------------------------------------
 # Register map (rtl/regs/regs.mk): regs-gen regenerates the C header, IP-XACT, register tables

@@ -108,7 +108,9 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
    * - ``axl_ram_2p``
      - One write port and one read port, same clock. Parameters ``Width``, ``Depth``. Ports
        ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``re_i``, ``raddr_i``, ``rdata_o``. A read
-       of the address being written in the same cycle returns the old data.
+       of the address being written in the same cycle returns the old data. With ``AXL_ASAP7``
+       defined, arrays over 4,096 bits map onto the platform's one-read-one-write fakeregfile
+       macros (tiled in width and depth).
    * - ``axl_clk_gate``
      - Clock gate wrapper (latch-based in the behavioural model, kept as a black box in
        Yosys elaboration). Ports ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
@@ -220,10 +222,52 @@ checks are ``gen_chk_*`` blocks.
   ``(* blackbox *)`` modules under ``SYNTHESIS`` (the layout flow also black-boxes every cell of
   ``ADDITIONAL_LIBS``) and hold ``axl_fakeram_model`` in simulation.
 
-  ``axl_ram_2p`` has no ASAP7 macro: the platform's placeable fakeram macros have one port and
-  the flow refuses flop memories over 4,096 bits. With ``AXL_ASAP7`` an ``axl_ram_2p`` over 4,096
-  bits stops elaboration (``gen_chk_asap7_bits``); such an array must be restructured onto
-  ``axl_ram_1p`` or kept at or below 4,096 bits.
+  With ``AXL_ASAP7``, ``axl_ram_2p`` arrays over 4,096 bits go to ``axl_ram_2p_asap7``, which
+  tiles them onto one of the platform's one-read-one-write macros chosen at elaboration for the
+  least footprint (LEF area plus a 2 um halo: 210, 396 and 465 um2): ``fakeregfile_32x46``,
+  ``fakeregfile_64x64`` or ``fakeregfile_128x64``. Examples (Width x Depth): 256 x 32 takes six
+  ``fakeregfile_32x46`` (276 bits, of which 20 are zero pad); 39 x 256 two ``fakeregfile_128x64``
+  (one column, two rows); 64 x 100 one ``fakeregfile_128x64``. A write
+  enables only the macro row of its address, a read only the row of its address; the row of
+  the last read selects the output, so read data holds until the next read if the macro keeps
+  ``rdata_out`` while it is not read. Both macro clocks (``rclk``, ``wclk``) are ``clk_i``; the
+  per-bit write mask ``wmask_in`` is all ones (the wrapper has no mask); write data is
+  zero-padded to whole macros. The behavioural model ``axl_fakeregfile_model`` holds the
+  assumptions that the platform's views leave open (its Liberty and LEF files give pins and
+  timing, no function, and the flow's own Verilog model of these macros has the pins of the
+  single-port macros, not those of the LEF): active-high ``ren_in``, ``wen_in`` and
+  ``wmask_in``, read data held while not read, and the old word for a read of the word being
+  written at the same edge. The one user on macros, the reorder buffer, never reads a slot in
+  the cycle its line is written, so it does not depend on the last assumption. The flop array of the behavioural
+  ``axl_ram_2p`` is declared at module scope (``u_ram.mem``), where the testbench's error
+  injection writes it; with a macro it is unused and synthesis drops it.
+
+  Arrays of the shipped configurations with ``AXL_ASAP7`` (widths from the units' parameters):
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 33 33
+
+     * - ``axl_ram_2p`` array
+       - Gateway and Controller
+       - Macros
+     * - reorder buffer line storage, two per port (``axl_fe_rob``), 256 bits x 32 slots
+       - 8,192 bits each
+       - six ``fakeregfile_32x46`` per array (276 bits: 20 pad), 12 per port; 48 on Gateway,
+         24 on Controller
+     * - tag array per way in the two-port build (``axl_bank_tag``)
+       - built two-port only at or below 4,096 bits (its own rule), else on ``axl_ram_1p``
+       - none: flops
+     * - replacement state chunks (``axl_repl``)
+       - at most 4,096 bits each (its own rule)
+       - none: flops
+     * - line assembly per bank and beat (``axl_mem_fill``), (MemDataW + MemDataW / 64) x
+         NumMshr
+       - 2,080 bits (Gateway), 260 bits (Controller)
+       - none: flops
+
+  The reorder buffer is thus the only two-port user on macros; the macro counts of its rows
+  are those of the synthesized netlists (``synthesis.rst``).
 
 ``axl_clk_gate``
   Simulation: latch on the low phase of ``clk_i``, ``clk_o = clk_i & latched (en_i | test_en_i)``.

@@ -194,12 +194,14 @@ Pick and select register
   still being read out, and a burst of several lines streams without a gap.
 
 Line storage and beat generator
-  One ``axl_ram_2p`` per beat position of the line (four of 32 x 128 bits on Gateway, eight of
-  32 x 64 bits on Controller; each within the two-port flop limit of the RAM wrapper). A
-  response writes all beat RAMs at its slot in the cycle it arrives. The generator holds the
-  slot being read, the offset of the next beat, the beats left, size, wrap mask and the slot's
-  poison bits; it reads one RAM per cycle (the one of the beat's position), the read data goes
-  into the R output FIFO in the next cycle. Beat addresses follow the AXI rules: the first beat
+  Two ``axl_ram_2p`` of 32 slots x 256 bits, each holding one half of every slot's line (two
+  beats on Gateway, four on Controller), so that each is over the RAM wrapper's 4,096-bit flop
+  limit and goes onto six ``fakeregfile_32x46`` macros on ASAP7 (``synthesis.rst``). A
+  response writes both RAMs at its slot in the cycle it arrives. The generator holds the slot
+  being read, the offset of the next beat, the beats left, size, wrap mask and the slot's poison
+  bits; it reads one RAM per cycle (the one that holds the beat, named by the high bit of the
+  beat index), and in the next cycle the registered beat index selects the beat from the RAMs'
+  outputs into the R output FIFO. A slot is never read in the cycle its line is written. Beat addresses follow the AXI rules: the first beat
   at its (possibly unaligned) address, then aligned steps of ``2^size``, wrapping inside the
   container for a WRAP inside one line. The data of each beat is the whole beat of the line at
   the beat's position; the lanes of a narrow beat carry its bytes. The slot is released when its
@@ -669,7 +671,8 @@ Limitations
   access to the window is in flight when it changes.
 - A WRAP read or write that starts in the middle of its critical line requests that line twice.
 - The AR queue holds its 32 entries in flops (``axl_fifo``, 32 x 82 bits), and the reorder buffer
-  line storage is 32 slots of a line in flop-based two-port RAMs behind the wrapper.
+  line storage is 32 slots of a line in two-port RAMs behind the wrapper (flops in simulation,
+  fakeregfile macros on ASAP7).
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.

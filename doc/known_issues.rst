@@ -26,9 +26,9 @@ Features not built
      - Designed in ``maint.rst`` ("Large ranges"), not built: it needs a bank-side range filter.
        A range walk costs one cycle per line of the range (weaknesses, "Maintenance engine").
    * - Line storage in SRAM macros
-     - Not built: the reorder buffer's line storage, the MSHR data, the write-back data, the
-       response data and the replacement state are flops behind the RAM wrapper or
-       ``axl_fifo``; the tag arrays are one RAM per way, not one word holding all ways of a
+     - Not built: the MSHR data, the write-back data, the response data and the replacement
+       state are flops behind the RAM wrapper or ``axl_fifo`` (the reorder buffer's line storage
+       is on two-port macros on ASAP7); the tag arrays are one RAM per way, not one word holding all ways of a
        set.
    * - Clock gating of register groups
      - Not built: ``axl_clk_gate`` exists in ``rtl/common`` with its unit test, but no unit
@@ -269,9 +269,10 @@ Weaknesses found by review, probes or measurement
        input-to-output paths are the unit's risk. The figures of ``synthesis.rst`` predate the
        current RTL.
    * - Front end
-     - Area: the reorder buffer's line storage (32 lines, 16,384 bits per port) and the 32-entry
-       AR queue are flops behind the RAM wrapper and ``axl_fifo``; no macro of the platform's
-       list fits a 32-deep line store without splitting it.
+     - Area: the 32-entry AR queue is flops (``axl_fifo``). The reorder buffer's line storage
+       (16,384 bits per port) is on 12 ``fakeregfile_32x46`` per port on ASAP7; its two arrays
+       are read half a line at a time (256 bits for a 128-bit or 64-bit beat), since an array
+       per beat position (4,096 bits) would stay in flops under the wrapper's rule.
    * - Front end
      - A third AR waits behind the two split contexts in AR order: a long burst followed by a
        second burst of its own ID holds up the ARs of other IDs behind them until the long burst

@@ -1,12 +1,13 @@
 Synthesis and static timing
 ===========================
 
-This document describes the per-unit synthesis and static-timing flow on ASAP7, what it runs,
-what it does not run, and the figures of its last full run on the Gateway configuration. Every
-figure in this document predates the current RTL of every unit (see "Results"); none has been
-measured on the RTL as it stands. The clocks
-are those of the specification: the cache clock ``clk_i`` at 500 MHz (2 ns) and the APB clock
-``pclk_i`` at 100 MHz (10 ns).
+This document describes the synthesis and static-timing flows on ASAP7, what they run, what
+they do not run, and their figures: ``make synth`` synthesizes the whole top level ``axl_l2c``
+of Controller and Gateway with the hierarchy kept (section "Whole top level"), ``make
+synth-units`` each unit of Gateway on its own (sections "Units and configuration" to "Risks for
+layout"). Each figure names the RTL it was measured on; the per-unit figures predate the
+current RTL of every unit. The clocks are those of the specification: the cache clock ``clk_i``
+at 500 MHz (2 ns) and the APB clock ``pclk_i`` at 100 MHz (10 ns).
 
 .. contents::
    :local:
@@ -14,7 +15,8 @@ are those of the specification: the cache clock ``clk_i`` at 500 MHz (2 ns) and 
 What runs and what does not
 ---------------------------
 
-Run, per unit of the Gateway configuration:
+Run, for the whole top level of Controller and Gateway (``make synth``) and per unit of the
+Gateway configuration (``make synth-units``):
 
 - the synthesis step of the stock OpenROAD flow on ASAP7 (Yosys with the slang front end,
   mapping with ABC against the RVT slow-corner libraries at a 2 ns target);
@@ -27,7 +29,7 @@ Not run:
 - floorplan, placement, clock-tree synthesis, routing: the figures below have ideal clocks, no
   clock skew and no wire delay, and the netlist has no buffer tree on the resets and none of the
   resizing and buffering that the layout flow's timing repair adds;
-- the whole top level of any configuration, and any configuration other than Gateway;
+- per unit: any configuration other than Gateway (the whole top level covers Controller);
 - recovery and removal checks of the asynchronous resets (the reset nets are unbuffered before
   placement; the flow's reset trees are built in layout);
 - ``make pnr`` of the specification: no unit has been placed or routed with these settings.
@@ -53,6 +55,9 @@ Files
    * - ``syn/units/<unit>.mk``
      - one flow configuration per unit: its synthesis top in ``syn/wrap/``, its file list, the
        index parameter of a unit that has one
+   * - ``syn/top/<cfg>.mk``
+     - one flow configuration per shipped configuration of the whole top level ``axl_l2c``
+       (no wrapper: its parameters are integers), hierarchy kept
    * - ``syn/wrap/axl_syn_<unit>.sv``
      - synthesis top of each unit: the configuration as integer parameters (the flow passes
        top-level parameters as integers), built with ``axl_pkg::cfg_build``; every port of the
@@ -60,7 +65,8 @@ Files
    * - ``syn/sta.tcl``
      - the OpenSTA reports of one netlist at one corner
    * - ``syn/synth_unit.sh``
-     - runs the flow and OpenSTA for each unit named, writes the reports and the table
+     - runs the flow and OpenSTA for each flow configuration named (``-d syn/top`` for the
+       whole top level), writes the reports and the tables
    * - ``syn/elab.ys``
      - the structural checks of ``make elab`` (not part of this flow)
 
@@ -112,9 +118,11 @@ Flow settings
 adds ``SYNTHESIS``), so that ``axl_ram_1p`` arrays over 4,096 bits map onto the fakeram macros;
 ``ABC_CLOCK_PERIOD_IN_PS = 2000``; ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the five
 macros of ``rtl/common/asap7/axl_ram_1p_asap7.sv`` (``fakeram7_256x256``, ``fakeram7_64x256``,
-``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_256x34``), whose single Liberty view
-serves both corners; ``MACRO_PLACE_HALO = 2 2``. ``VERILOG_FILES`` is the package, the common
-cells, the ASAP7 macro modules and the unit's file list with its nested lists expanded.
+``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_256x34``) and the three of
+``axl_ram_2p_asap7.sv`` (``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``),
+each with a single Liberty view that serves both corners; ``MACRO_PLACE_HALO = 2 2``. ``VERILOG_FILES`` is the package, the common
+cells, the ASAP7 macro modules and the unit's file list with its nested lists expanded (for the
+whole top level: the ASAP7 macro modules and ``rtl/axl.f``).
 
 Constraints
 -----------
@@ -131,21 +139,45 @@ Constraints
   A path from an input straight to an output keeps 1,200 ps for the unit's own logic; the
   resets are inputs like the others.
 - Inputs are driven by a ``BUFx2_ASAP7_75t_R``; each output carries 4 fF.
-- One exception: ``core_clk`` and ``apb_clk`` are asynchronous clock groups. Reason: every
-  signal between the domains crosses through ``axl_sync``, ``axl_cdc_handshake`` or
-  ``axl_rst_sync`` of ``rtl/common``, and the handshake's data are held stable while the
-  request crosses, so no path between the two clocks has a timing relation to check.
+- Two exceptions, each per pair of clocks and both ways, on the paths between ``core_clk`` and
+  ``apb_clk`` (where the design has both). Every signal between the domains passes the cells of
+  ``rtl/common``: the register block's two ``axl_cdc_handshake`` crossings (request into the
+  core domain, response back) with their request and acknowledge levels through ``axl_sync``;
+  the resets enter from their ports through ``axl_rst_sync`` and are not crossings.
+
+  - ``set_max_delay -ignore_clock_latency`` (OpenSTA's datapath-only form; OpenSTA 3.1.0
+    refuses ``-datapath_only``) of one core period (2,000 ps, ``CDC_MAX_DELAY``) for setup.
+    Reason: the destination copies a handshake's held payload after the request has passed two
+    synchronizer stages, at least one destination period after the request reached the first
+    stage; one core period is the shorter destination period, so a payload path within it has
+    settled when it is copied. The same bound on the request and acknowledge levels keeps them
+    from arriving after the payload they announce is copied and keeps the latency of the cell's
+    header. Clock latency is left out: the clocks' edges have no relation. Declaring the clocks
+    asynchronous instead would leave these paths untimed in layout.
+  - ``set_false_path -hold``. Reason: with no phase relation between the clocks there is no edge
+    pair to check hold against; a synchronizer resolves a level that changes at its sampling
+    edge, and a payload is held from before its request until after its acknowledge.
+
+  ``syn/sta.tcl`` lists the worst path into each endpoint group between the two clocks
+  (``=== Clock-domain crossing`` in ``sta_setup.rpt``), so that a crossing that bypasses the
+  cells shows up as an endpoint that is neither a synchronizer's first stage nor a handshake's
+  destination register.
 
 There is no clock uncertainty: the figures are the specification's clock with nothing added or
 removed. Recovery and removal checks are off in ``syn/sta.tcl`` before layout (see above).
 
-RAM mapping on the fakeram macros
----------------------------------
+RAM mapping on the macros
+-------------------------
 
-With ``AXL_ASAP7``, ``axl_ram_1p`` arrays over 4,096 bits are tiled onto the macro type of the
-least footprint (``common_cells.rst``); ``axl_ram_2p`` arrays stay flops (none over 4,096 bits
-in these units). The bank's arrays, as synthesized (the Controller and third configuration
-checked by Yosys elaboration of the bank only):
+With ``AXL_ASAP7``, ``axl_ram_1p`` arrays over 4,096 bits are tiled onto the fakeram macro type
+of the least footprint, and ``axl_ram_2p`` arrays over 4,096 bits onto the fakeregfile macro
+type of the least footprint (``common_cells.rst``). The one two-port user over 4,096 bits is
+the front end's reorder buffer: its line storage is two arrays of 256 bits x 32 slots per port
+(each half of every slot's line, 8,192 bits), six ``fakeregfile_32x46`` each, 12 per port on
+both shipped configurations (``fe.rst``, "Line storage and beat generator"). One array per beat
+position would be 32 x 128 bits on Gateway, 4,096 bits, and stay in flops. The bank's arrays,
+as synthesized (the Controller and third configuration checked by Yosys elaboration of the
+bank only):
 
 .. list-table::
    :header-rows: 1

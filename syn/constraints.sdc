@@ -11,15 +11,25 @@
 # to an output thus keeps 1 - 2 * IO_SHARE of the period for the unit's own logic.
 # Inputs are driven by a BUFx2 cell; outputs carry OUT_LOAD_FF, about four gate inputs.
 #
-# Exceptions: the two clocks are asynchronous. Every signal between the domains passes the
-# synchronizer and handshake cells of rtl/common (axl_sync, axl_cdc_handshake, axl_rst_sync).
-# The paths between them are not false paths: each is bounded by a datapath-only maximum delay
-# of one core period (CDC_MAX_DELAY), without clock latency. Reason: a handshake cell's payload
-# register is held stable from the request until the acknowledge, and the destination samples it
-# two synchronizer stages (two core cycles at the fastest) after the request rises; a payload
-# path longer than one core period could be sampled while still settling, and a synchronizer's
-# first stage must see its input within a period to keep the two-stage settling time. Declaring
-# the clocks asynchronous alone would leave these paths untimed in layout.
+# Exceptions: the two clocks are asynchronous (no phase relation). Every signal between the
+# domains passes the cells of rtl/common: the register block's two axl_cdc_handshake crossings
+# (APB request into the core domain, response back), whose request and acknowledge levels cross
+# through axl_sync; the resets enter through axl_rst_sync from their ports, which are not
+# crossings. The crossing paths are therefore of two kinds, and both take the exceptions below,
+# written per pair of clocks so that they bind every crossing path of either direction (syn/sta.tcl
+# lists the endpoints it finds between the clocks, which should be only these two kinds):
+# - a handshake's payload, from the source's held data register to the destination's output
+#   register: the source registers the payload and raises the request at one source edge; the
+#   destination copies the payload only after the request has passed the two synchronizer
+#   stages, at least one destination period after the request reached the first stage (one core
+#   period, 2 ns, when the core side is the destination). A payload path longer than
+#   CDC_MAX_DELAY could be copied while it still settles.
+# - a request or acknowledge level into a synchronizer's first stage: the same bound keeps the
+#   level from arriving after the payload it announces has been copied, and keeps the crossing
+#   latency of the cell's header.
+# The bound is a data-path delay from the launching edge: clock latency is left out
+# (-ignore_clock_latency, OpenSTA's form of a datapath-only maximum delay), since the clocks'
+# edges have no relation to subtract.
 
 set CORE_PERIOD 2000.0
 set APB_PERIOD 10000.0
@@ -40,8 +50,16 @@ set core_in [all_inputs -no_clocks]
 set core_out [all_outputs]
 if {$has_apb} {
   create_clock -name apb_clk -period $APB_PERIOD [get_ports pclk_i]
-  set_max_delay -datapath_only $CDC_MAX_DELAY -from [get_clocks core_clk] -to [get_clocks apb_clk]
-  set_max_delay -datapath_only $CDC_MAX_DELAY -from [get_clocks apb_clk] -to [get_clocks core_clk]
+  # Setup of every crossing path: at most one core period of data path (reason above).
+  set_max_delay -ignore_clock_latency $CDC_MAX_DELAY -from [get_clocks core_clk] \
+      -to [get_clocks apb_clk]
+  set_max_delay -ignore_clock_latency $CDC_MAX_DELAY -from [get_clocks apb_clk] \
+      -to [get_clocks core_clk]
+  # No hold check between the clocks: with no phase relation, an edge pair to check hold against
+  # does not exist. The synchronizer resolves a level that changes at its sampling edge, and the
+  # payload is held from before the request until after the acknowledge.
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks apb_clk]
+  set_false_path -hold -from [get_clocks apb_clk] -to [get_clocks core_clk]
   set core_in [delete_from_list $core_in $apb_in]
   set core_out [delete_from_list $core_out $apb_out]
   set_input_delay -clock apb_clk [expr {$IO_SHARE * $APB_PERIOD}] $apb_in

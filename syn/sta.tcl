@@ -2,8 +2,8 @@
 # removal checks are off because the reset nets have no buffer tree before placement.
 # Environment: AXL_STA_NETLIST, AXL_STA_TOP, AXL_STA_LIBS (Liberty files of one corner),
 # AXL_STA_SDC, AXL_STA_MODE (setup: max paths; hold: min paths), AXL_STA_SUMMARY (key=value
-# lines for syn/synth_unit.sh), AXL_STA_PATHS (optional named paths, below). The full reports
-# go to standard output.
+# lines for syn/synth_unit.sh), AXL_STA_PATHS (optional named paths, below), AXL_STA_UNITS
+# (optional per-unit figures, below). The full reports go to standard output.
 
 foreach lib $::env(AXL_STA_LIBS) {
   read_liberty $lib
@@ -100,11 +100,24 @@ describe $summary reg [find_timing_paths -path_delay $delay -from $regs_ck -to $
     -group_path_count 1 -sort_by_slack]
 
 # Named paths of the unit (AXL_STA_PATHS, optional): label:from:to, where from and to are
-# get_pins patterns, "regs" (every register clock pin, from) or "-" (no restriction). A pattern
-# that matches no pin stops the run.
+# get_pins patterns, "regs" (every register clock pin, from), "macros" (the clock pins of every
+# macro as from, their other input pins as to) or "-" (no restriction). A pattern that matches
+# no pin stops the run.
 proc pins_of {pattern what} {
   if {$pattern eq "regs"} {
     return [all_registers -edge_triggered -clock_pins]
+  }
+  if {$pattern eq "macros"} {
+    set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"]
+    if {[llength $macros] == 0} {
+      error "AXL_STA_PATHS: $what pattern macros matches no macro"
+    }
+    # The macros' clock pins are clk (one port) or rclk and wclk (one read, one write port).
+    if {$what eq "from"} {
+      return [get_pins -quiet -of_objects $macros -filter "lib_pin_name =~ *clk"]
+    }
+    return [get_pins -quiet -of_objects $macros \
+        -filter "direction == input && lib_pin_name !~ *clk"]
   }
   set pins [get_pins -quiet $pattern]
   if {[llength $pins] == 0} {
@@ -155,6 +168,75 @@ foreach pe [find_timing_paths -path_delay $delay -group_path_count 20000 -endpoi
   if {[dict size $seen] >= 40} {
     break
   }
+}
+
+# Clock-domain crossings (a design with apb_clk): the worst path into each endpoint group of
+# the paths launched by one clock and captured by the other, both ways. These are the paths
+# that the crossing constraints of the SDC bind (datapath-only maximum delay for setup, no hold
+# check); each endpoint group should be a synchronizer's first stage or a handshake's
+# destination payload register of rtl/common.
+if {[llength [get_clocks -quiet apb_clk]] > 0} {
+  set cdc_count 0
+  foreach {from to} {core_clk apb_clk apb_clk core_clk} {
+    puts "=== Clock-domain crossing $mode paths $from -> $to: slack, endpoint group <- start"
+    set seen [dict create]
+    foreach pe [find_timing_paths -path_delay $delay -from [get_clocks $from] \
+        -to [get_clocks $to] -group_path_count 10000 -endpoint_path_count 1 -sort_by_slack] {
+      incr cdc_count
+      regsub -all {\[[0-9]+\]} [point_name [get_property $pe endpoint]] {[*]} group
+      if {[dict exists $seen $group]} {
+        continue
+      }
+      dict set seen $group 1
+      puts [format "%9s  %s <- %s" [ps [$pe slack]] $group \
+          [point_name [get_property $pe startpoint]]]
+    }
+  }
+  puts $summary "cdc_endpoints=$cdc_count"
+}
+
+# Per unit (AXL_STA_UNITS, optional: the file to write): the endpoints of the 50,000 worst
+# paths, one per endpoint, grouped by the top-level instance that holds them ("ports" for the
+# design's outputs). One line per unit: instance, worst slack, negative slack summed over the
+# unit's endpoints among them, their count with negative slack, the worst path's start and
+# end. A last line "bound" gives the slack of the 50,000th endpoint: a unit absent from the file
+# has no endpoint below it, and a sum is complete only when that bound is positive.
+if {[info exists ::env(AXL_STA_UNITS)] && $::env(AXL_STA_UNITS) ne ""} {
+  set unit_wns [dict create]
+  set unit_tns [dict create]
+  set unit_fail [dict create]
+  set unit_path [dict create]
+  set bound none
+  foreach pe [find_timing_paths -path_delay $delay -group_path_count 50000 \
+      -endpoint_path_count 1 -sort_by_slack] {
+    set end_name [point_name [get_property $pe endpoint]]
+    regsub -all {\\} $end_name {} end_name
+    set unit ports
+    if {[string first / $end_name] >= 0} {
+      set unit [lindex [split $end_name /] 0]
+    }
+    set slack [$pe slack]
+    set bound [ps $slack]
+    if {![dict exists $unit_wns $unit]} {
+      dict set unit_wns $unit [ps $slack]
+      dict set unit_tns $unit 0.0
+      dict set unit_fail $unit 0
+      set start_name [point_name [get_property $pe startpoint]]
+      regsub -all {\\} $start_name {} start_name
+      dict set unit_path $unit "$start_name $end_name"
+    }
+    if {$slack < 0} {
+      dict set unit_tns $unit [expr {[dict get $unit_tns $unit] + $slack * 1e12}]
+      dict incr unit_fail $unit
+    }
+  }
+  set units_file [open $::env(AXL_STA_UNITS) w]
+  dict for {unit wns} $unit_wns {
+    puts $units_file [format "%s %s %.1f %d %s" $unit $wns [dict get $unit_tns $unit] \
+        [dict get $unit_fail $unit] [dict get $unit_path $unit]]
+  }
+  puts $units_file "bound $bound"
+  close $units_file
 }
 
 if {$mode eq "setup"} {

@@ -1,33 +1,43 @@
 #!/usr/bin/env bash
-# Per-unit synthesis and static timing on ASAP7: the stock OpenROAD flow's synthesis step on
-# each unit of syn/units/ (slow corner), then OpenSTA with syn/sta.tcl for setup at the slow
-# corner and hold at the fast corner. Writes OUT/<unit>/ (flow work folder, sta_setup.rpt,
-# sta_hold.rpt, summary.txt) and OUT/table.txt, and prints the table.
-# Exit status 1 when a step fails or leaves no figure, or when a unit has negative setup slack.
+# Synthesis and static timing on ASAP7: the stock OpenROAD flow's synthesis step on each flow
+# configuration named (a unit of syn/units/, or a configuration of the whole top level in
+# syn/top/ with -d syn/top), then OpenSTA with syn/sta.tcl for setup at the slow corner and hold
+# at the fast corner. Writes OUT/<name>/ (flow work folder, sta_setup.rpt, sta_hold.rpt,
+# summary.txt) and OUT/table.txt, and prints the table. A configuration that keeps hierarchy
+# (SYNTH_HIERARCHICAL = 1) also gets OUT/<name>/hier_stat.txt (Yosys statistics with submodules
+# counted in) and OUT/<name>/units.txt, one row per instance of its top level, added to the table.
+# Exit status 1 when a step fails or leaves no figure, or when a design has negative setup slack.
 #
-# Usage: syn/synth_unit.sh [-o OUT] [-j PARALLEL] [-t] UNIT...   (UNIT: a file of syn/units/)
-#   -t: no run, only the table of the units' results already in OUT.
+# Usage: syn/synth_unit.sh [-d DIR] [-o OUT] [-j PARALLEL] [-k] [-t] NAME...
+#   NAME: a file DIR/NAME.mk (DIR: syn/units by default).
+#   -k: keep a finished synthesis in OUT/<name>/work and run only the timing and the tables.
+#   -t: no run, only the table of the results already in OUT.
 # Environment: FLOW_HOME (the flow), NUM_CORES (threads per flow run, default 2),
-# SYNTH_TIMEOUT (seconds per unit, default 2400).
+# SYNTH_TIMEOUT (seconds of synthesis per design, default 2400), STA_TIMEOUT (seconds per
+# OpenSTA or statistics run, default 1200).
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=build/synth
+cfg_dir=syn/units
 jobs=2
 table_only=0
-while getopts "o:j:t" opt; do
+keep=0
+while getopts "d:o:j:kt" opt; do
   case $opt in
+    d) cfg_dir=$OPTARG ;;
     o) out=$OPTARG ;;
     j) jobs=$OPTARG ;;
+    k) keep=1 ;;
     t) table_only=1 ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
-[ $# -gt 0 ] || { echo "usage: $0 [-o OUT] [-j PARALLEL] [-t] UNIT..." >&2; exit 2; }
+[ $# -gt 0 ] || { echo "usage: $0 [-d DIR] [-o OUT] [-j PARALLEL] [-k] [-t] NAME..." >&2; exit 2; }
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] \
   || { echo "ERROR: FLOW_HOME does not name the OpenROAD flow" >&2; exit 1; }
-for tool in yosys openroad sta; do
+for tool in yosys openroad sta awk; do
   command -v $tool > /dev/null || { echo "ERROR: $tool not found on PATH" >&2; exit 1; }
 done
 cd "$root" || exit 1
@@ -37,11 +47,12 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 export NUM_CORES=${NUM_CORES:-2}
 timeout_s=${SYNTH_TIMEOUT:-2400}
+sta_timeout_s=${STA_TIMEOUT:-1200}
 
 flow_var() {  # unit, work folder, variable[, make arguments...]: a variable of the flow's setup
   local unit=$1 work=$2 name=$3
   shift 3
-  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/units/$unit.mk" WORK_HOME="$work" \
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/$cfg_dir/$unit.mk" WORK_HOME="$work" \
     "$@" "print-$name" 2> /dev/null | sed -n "s/^$name: //p"
 }
 
@@ -55,59 +66,166 @@ macro_area() {  # synthesis statistics: area of the macros from their Liberty fi
     lib=$FLOW_HOME/platforms/asap7/lib/NLDM/$name.lib
     total=$(awk -v n="$count" -v t="$total" \
       '/^ *area *:/ {gsub(/[;:]/, " "); print t + n * $2; exit}' "$lib")
-  done < <(awk '$3 ~ /^fakeram/ {print $1, $3}' "$1")
+  done < <(awk '$3 ~ /^fake(ram|regfile)/ {print $1, $3}' "$1")
   echo "$total"
+}
+
+# Hierarchical statistics (stat -hierarchy with Liberty areas): one line per module, "module
+# cells flops macros area macro_area", every figure including the module's submodules.
+hier_figures() {
+  awk '
+    /^=== / { mod = $2; gsub(/\\/, "", mod); types = 0; next }
+    mod == "design" { next }
+    NF == 5 && $5 == "cells" { cells[mod] = $1; types = 1; next }
+    types && NF == 5 && $5 != "submodules" {
+      if ($5 ~ /^(DFF|SDF)/) flops[mod] += $1
+      if ($5 ~ /^fake(ram|regfile)/) { macros[mod] += $1; marea[mod] += $2 }
+      next
+    }
+    types { types = 0 }
+    /Chip area for module/ { area[mod] = $NF }
+    END { for (m in cells) print m, cells[m], flops[m] + 0, macros[m] + 0, area[m], marea[m] + 0 }
+  ' "$1"
+}
+
+# Instances of modules in the top module of a Yosys netlist (library cells left out): "instance
+# module" per line. The netlist is read twice: its module names first.
+top_instances() {  # netlist, top
+  awk -v top="$2" '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); gsub(/\\/, "", name) }
+    FNR == NR { if ($1 == "module") defined[name] = 1; next }
+    $1 == "module" { in_top = (name == top); next }
+    in_top && NF == 3 && $3 == "(" {
+      m = $1; i = $2; gsub(/\\/, "", m); gsub(/\\/, "", i)
+      if (m in defined) print i, m
+    }
+  ' "$1" "$1"
+}
+
+# Per-instance table of a hierarchical run: figures of hier_stat.txt joined with the per-unit
+# timing of sta_setup_units.txt and sta_hold_units.txt. Fails when the statistics lack the top
+# module or an instance's module.
+units_table() {  # folder, netlist, top
+  local dir=$1 netlist=$2 top=$3
+  hier_figures "$dir/hier_stat.txt" > "$dir/hier_figures.txt"
+  grep -q "^$top " "$dir/hier_figures.txt" || return 1
+  top_instances "$netlist" "$top" > "$dir/instances.txt"
+  awk -v top="$top" -v setup="$dir/sta_setup_units.txt" -v hold="$dir/sta_hold_units.txt" '
+    FILENAME == setup { if ($1 == "bound") sb = $2; else { sw[$1] = $2; st[$1] = $3; sf[$1] = $4;
+                        sp[$1] = $5 " -> " $6 }; next }
+    FILENAME == hold { if ($1 == "bound") hb = $2; else hw[$1] = $2; next }
+    FILENAME ~ /hier_figures/ { c[$1] = $2; f[$1] = $3; n[$1] = $4; a[$1] = $5; ma[$1] = $6; next }
+    {
+      inst = $1; mod = $2
+      if (!(mod in c)) {
+        print "ERROR: no statistics of module " mod > "/dev/stderr"; bad = 1; next
+      }
+      lc -= c[mod]; lf -= f[mod]; ln -= n[mod]; la -= a[mod]; lma -= ma[mod]
+      printf "%-28s %8d %7d %4d %9.0f %9.0f %9s %10s %5s %8s  %s\n", inst, c[mod], f[mod], n[mod],
+        a[mod] - ma[mod], ma[mod], (inst in sw) ? sw[inst] : ">" sb, (inst in st) ? st[inst] : "-",
+        (inst in sf) ? sf[inst] : "-", (inst in hw) ? hw[inst] : ">" hb,
+        (inst in sp) ? sp[inst] : "-"
+    }
+    END {
+      if (bad) exit 1
+      lc += c[top]; lf += f[top]; ln += n[top]; la += a[top]; lma += ma[top]
+      printf "%-28s %8d %7d %4d %9.0f %9.0f %9s %10s %5s %8s  %s\n", "(top level: glue, ports)",
+        lc, lf, ln, la - lma, lma, ("ports" in sw) ? sw["ports"] : ">" sb,
+        ("ports" in st) ? st["ports"] : "-", ("ports" in sf) ? sf["ports"] : "-",
+        ("ports" in hw) ? hw["ports"] : ">" hb, ("ports" in sp) ? sp["ports"] : "-"
+      printf "%-28s %8d %7d %4d %9.0f %9.0f\n", "total " top, c[top], f[top], n[top],
+        a[top] - ma[top], ma[top]
+    }
+  ' "$dir/sta_setup_units.txt" "$dir/sta_hold_units.txt" "$dir/hier_figures.txt" \
+    "$dir/instances.txt" > "$dir/units.body" || return 1
+  {
+    printf '%-28s %8s %7s %4s %9s %9s %9s %10s %5s %8s  %s\n' instance cells flops mac \
+      std_um2 mac_um2 wns_ps tns_ps fail hold_ps "worst setup path: start -> end"
+    cat "$dir/units.body"
+  } > "$dir/units.txt"
+  rm -f "$dir/units.body"
 }
 
 run_unit() {
   local unit=$1 dir=$out/$1
   local work=$dir/work sum=$dir/summary.txt
-  rm -rf "$dir"
+  if [ $keep -eq 0 ]; then
+    rm -rf "$dir"
+  fi
   mkdir -p "$dir"
-  local nick top
+  local nick top hier
   nick=$(flow_var "$unit" "$work" DESIGN_NICKNAME)
   top=$(flow_var "$unit" "$work" DESIGN_NAME)
   if [ -z "$nick" ] || [ -z "$top" ]; then
-    echo "status=no design in syn/units/$unit.mk" > "$sum"
+    echo "status=no design in $cfg_dir/$unit.mk" > "$sum"
     return 1
   fi
-  local start=$SECONDS
-  if ! timeout "$timeout_s" make -f "$FLOW_HOME/Makefile" \
-      DESIGN_CONFIG="$root/syn/units/$unit.mk" WORK_HOME="$work" synth > "$dir/flow.log" 2>&1; then
-    echo "status=synthesis failed or timed out, see $dir/flow.log" > "$sum"
-    return 1
-  fi
-  local synth_s=$((SECONDS - start))
+  hier=$(flow_var "$unit" "$work" SYNTH_HIERARCHICAL)
   local stat=$work/reports/asap7/$nick/base/synth_stat.txt
   local netlist=$work/results/asap7/$nick/base/1_2_yosys.v
+  local start=$SECONDS synth_s
+  if [ $keep -eq 1 ] && [ -s "$netlist" ] && [ -s "$stat" ]; then
+    synth_s=$(var synth_seconds "$dir/synth_seconds.txt")
+  else
+    if ! timeout "$timeout_s" make -f "$FLOW_HOME/Makefile" \
+        DESIGN_CONFIG="$root/$cfg_dir/$unit.mk" WORK_HOME="$work" synth > "$dir/flow.log" 2>&1; then
+      echo "status=synthesis failed or timed out, see $dir/flow.log" > "$sum"
+      return 1
+    fi
+    synth_s=$((SECONDS - start))
+    echo "synth_seconds=$synth_s" > "$dir/synth_seconds.txt"
+  fi
   if [ ! -s "$netlist" ] || [ ! -s "$stat" ]; then
     echo "status=no netlist or statistics after synthesis" > "$sum"
     return 1
   fi
-  local corner mode libs paths rc=0
+  local corner mode libs paths units_file="" rc=0
   paths=$(flow_var "$unit" "$work" AXL_STA_PATHS)
   for corner in WC BC; do
     mode=setup
     [ $corner = BC ] && mode=hold
+    [ "$hier" = 1 ] && units_file=$dir/sta_${mode}_units.txt
     libs=$(flow_var "$unit" "$work" LIB_FILES CORNER=$corner)
     AXL_STA_LIBS="$libs" AXL_STA_NETLIST="$netlist" AXL_STA_TOP="$top" \
       AXL_STA_SDC="$root/syn/constraints.sdc" AXL_STA_MODE=$mode \
-      AXL_STA_SUMMARY="$dir/sta_$mode.txt" AXL_STA_PATHS="$paths" \
-      timeout 1200 sta -no_init -exit "$root/syn/sta.tcl" > "$dir/sta_$mode.rpt" 2>&1 || rc=1
+      AXL_STA_SUMMARY="$dir/sta_$mode.txt" AXL_STA_PATHS="$paths" AXL_STA_UNITS="$units_file" \
+      timeout "$sta_timeout_s" sta -no_init -exit "$root/syn/sta.tcl" > "$dir/sta_$mode.rpt" 2>&1 \
+      || rc=1
     grep -q '^wns=' "$dir/sta_$mode.txt" 2> /dev/null || rc=1
   done
   if [ $rc -ne 0 ]; then
     echo "status=static timing failed, see $dir/sta_*.rpt" > "$sum"
     return 1
   fi
+  if [ "$hier" = 1 ]; then
+    # The flow's statistics count each module without its submodules: count them again with
+    # the submodules included, at the slow corner's Liberty areas.
+    local lib lib_args="" read_libs=""
+    for lib in $(flow_var "$unit" "$work" LIB_FILES CORNER=WC); do
+      lib_args="$lib_args -liberty $lib"
+      read_libs="$read_libs read_liberty -lib $lib;"
+    done
+    if ! timeout "$sta_timeout_s" yosys -q -l "$dir/hier_stat.log" -p "$read_libs \
+        read_verilog $netlist; hierarchy -top $top; \
+        tee -q -o $dir/hier_stat.txt stat -hierarchy $lib_args -top $top" > /dev/null 2>&1 \
+        || ! units_table "$dir" "$netlist" "$top"; then
+      echo "status=hierarchical statistics failed, see $dir/hier_stat.log" > "$sum"
+      return 1
+    fi
+  fi
   {
     echo "status=ok"
     echo "synth_seconds=$synth_s"
-    echo "cells=$(awk '/ cells$/ {print $1; exit}' "$stat")"
-    echo "flops=$(awk '$3 ~ /^(DFF|SDF)/ {n += $1} END {print n + 0}' "$stat")"
-    echo "area=$(sed -n "s/^ *Chip area for module .*: //p" "$stat" | tail -1)"
-    echo "macros=$(awk '$3 ~ /^fakeram/ {n += $1} END {print n + 0}' "$stat")"
-    echo "macro_area=$(macro_area "$stat")"
+    if [ "$hier" = 1 ]; then
+      awk -v top="$top" '$1 == top {print "cells=" $2; print "flops=" $3; print "macros=" $4;
+        print "area=" $5; print "macro_area=" $6}' "$dir/hier_figures.txt"
+    else
+      echo "cells=$(awk '/ cells$/ {print $1; exit}' "$stat")"
+      echo "flops=$(awk '$3 ~ /^(DFF|SDF)/ {n += $1} END {print n + 0}' "$stat")"
+      echo "area=$(sed -n "s/^ *Chip area for module .*: //p" "$stat" | tail -1)"
+      echo "macros=$(awk '$3 ~ /^fake(ram|regfile)/ {n += $1} END {print n + 0}' "$stat")"
+      echo "macro_area=$(macro_area "$stat")"
+    fi
     sed 's/^/setup_/' "$dir/sta_setup.txt"
     sed 's/^/hold_/' "$dir/sta_hold.txt"
   } > "$sum"
@@ -115,7 +233,7 @@ run_unit() {
 
 # Run the units, at most $jobs at a time.
 for unit in "$@"; do
-  [ -f "syn/units/$unit.mk" ] || { echo "ERROR: no syn/units/$unit.mk" >&2; exit 1; }
+  [ -f "$cfg_dir/$unit.mk" ] || { echo "ERROR: no $cfg_dir/$unit.mk" >&2; exit 1; }
 done
 if [ $table_only -eq 0 ]; then
   for unit in "$@"; do
@@ -155,6 +273,14 @@ status=0
       "$(var setup_worst_logic "$s")/$(var setup_worst_cells "$s")" \
       "$(var setup_reg_slack "$s")" "$(var hold_wns "$s")" \
       "$(var setup_worst_start "$s")" "$(var setup_worst_end "$s")"
+  done
+  for unit in "$@"; do
+    if [ -f "$out/$unit/units.txt" ] && [ "$(var status "$out/$unit/summary.txt")" = ok ]; then
+      echo
+      echo "$unit, per instance of the top level (figures include submodules; a slack '>X':"
+      echo "no endpoint among the 50,000 worst, all above X; tns_ps sums those endpoints only):"
+      cat "$out/$unit/units.txt"
+    fi
   done
 } > "$out/table.txt"
 cat "$out/table.txt"

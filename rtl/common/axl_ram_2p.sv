@@ -5,9 +5,10 @@
 // address written in the same cycle returns the old data. No reset: nothing may rely on the
 // content of an unwritten word. In simulation the array starts with random content ($urandom)
 // unless the plusarg +axl_ram_zero is given, which zero-fills it.
-// Technology: the array is built from flops. The ASAP7 platform has no placeable two-port macro
-// (its fakeram macros have a single port), so with AXL_ASAP7 defined an array over MaxFlopBits
-// bits stops elaboration: such an array must be restructured onto axl_ram_1p.
+// Technology: with AXL_ASAP7 defined, an array over MaxFlopBits bits is tiled in width and
+// depth onto one type of the platform's one-read-one-write fakeregfile macros
+// (axl_ram_2p_asap7: the type with the least footprint for this shape); smaller arrays stay as
+// flops. A depth-tiled array registers the row of the last read to select the output macro.
 // Handshake: none; a read and a write are performed in the cycle they are presented. Addresses
 // must be below Depth (an out-of-range write is dropped by the model).
 `include "axl_assert.svh"
@@ -28,41 +29,68 @@ module axl_ram_2p #(
     output logic [Width-1:0] rdata_o   // read data, one cycle after re_i
 );
 
+`ifdef AXL_ASAP7
+  localparam int unsigned MaxFlopBits = 4096;  // larger arrays need a macro on ASAP7
+  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  // The flop array is declared at module scope, where a testbench's error injection reaches it
+  // (u_ram.mem); with macros it is left unused and synthesis drops it.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Width-1:0] mem[Depth];
-  logic [Width-1:0] rdata_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Plain always rather than always_ff: the simulation-only fill below also writes the array.
-  always @(posedge clk_i) begin : p_write
-    if (we_i) begin
-      mem[waddr_i] <= wdata_i;
+  if (UseMacro) begin : gen_macro
+    axl_ram_2p_asap7 #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_tiles (
+        .clk_i  (clk_i),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wdata_i(wdata_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(rdata_o)
+    );
+  end else begin : gen_flops
+    logic [Width-1:0] rdata_q;
+
+    // Plain always rather than always_ff: the simulation-only fill below also writes the array.
+    always @(posedge clk_i) begin : p_write
+      if (we_i) begin
+        mem[waddr_i] <= wdata_i;
+      end
     end
-  end
 
-  // The read samples the array before the write of the same edge lands: old data.
-  always_ff @(posedge clk_i) begin : p_read
-    if (re_i) begin
-      rdata_q <= mem[raddr_i];
+    // The read samples the array before the write of the same edge lands: old data.
+    always_ff @(posedge clk_i) begin : p_read
+      if (re_i) begin
+        rdata_q <= mem[raddr_i];
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
 
 `ifndef SYNTHESIS
-  initial begin : p_fill
-    logic [Width-1:0] word;
-    bit zero;
-    zero = $test$plusargs("axl_ram_zero") != 0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      word = '0;
-      if (!zero) begin
-        for (int unsigned j = 0; j < (Width + 31) / 32; j++) begin
-          word = Width'({word, $urandom()});
+    initial begin : p_fill
+      logic [Width-1:0] word;
+      bit zero;
+      zero = $test$plusargs("axl_ram_zero") != 0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        word = '0;
+        if (!zero) begin
+          for (int unsigned j = 0; j < (Width + 31) / 32; j++) begin
+            word = Width'({word, $urandom()});
+          end
         end
+        mem[i] = word;
       end
-      mem[i] = word;
     end
-  end
 `endif
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions (the cell has no reset: checks on inputs are not gated, and only fire on a
@@ -70,11 +98,6 @@ module axl_ram_2p #(
   // ---------------------------------------------------------------------------------------------
   `AXL_ELAB_CHECK(gen_chk_depth, Depth >= 1, "Depth must be at least 1")
   `AXL_ELAB_CHECK(gen_chk_width, Width >= 1, "Width must be at least 1")
-`ifdef AXL_ASAP7
-  localparam int unsigned MaxFlopBits = 4096;  // the flow refuses larger flop memories
-  `AXL_ELAB_CHECK(gen_chk_asap7_bits, Width * Depth <= MaxFlopBits,
-                  "no two-port macro on ASAP7: keep Width*Depth <= 4096 or use axl_ram_1p")
-`endif
 
   `AXL_ASSERT(a_known_wr, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
   `AXL_ASSERT(a_known_rd, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)

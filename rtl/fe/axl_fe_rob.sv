@@ -5,9 +5,10 @@
 // slot becomes eligible once its line has arrived and every older slot of its ID has been
 // picked; a round-robin arbiter over the eligible slots picks one per cycle into the select
 // register, so IDs interleave and no ID waits behind another ID's oldest slot. The beat
-// generator reads one beat per cycle from the line storage (one two-port RAM per beat position
-// of the line) into a two-entry R output FIFO. Picking is the ordering point: slots leave the
-// select register and the generator in pick order, so the R beats of one ID keep request order.
+// generator reads one beat per cycle from the line storage (two two-port RAMs, each holding
+// half of every slot's line) into a two-entry R output FIFO. Picking is the ordering point:
+// slots leave the select register and the generator in pick order, so the R beats of one ID keep
+// request order.
 // Latency: a response for the oldest slot of its ID on an idle R path bypasses the storage: its
 // first beat passes the R output FIFO (fall-through when empty) in the response cycle (R valid
 // in that cycle). Otherwise: eligible -> select register -> generator -> RAM read -> R FIFO.
@@ -74,6 +75,15 @@ module axl_fe_rob #(
   localparam int unsigned OutCntW = $clog2(OutDepth + 32'd1);  // count_o width
   localparam int unsigned OutW = DataW + unsigned'($bits(axl_pkg::axl_r_meta_t));
   localparam logic [CntW-1:0] OneBeat = CntW'(1'b1);
+  // Line storage: RamParts arrays of RamW bits per slot, each over the 4,096 bits up to which
+  // the RAM wrapper keeps an array in flops, so that both go onto two-port macros; a beat is
+  // read from the one array that holds it. One array per beat position (32 x 128 bits on a
+  // 128-bit port) would stay in flops.
+  localparam int unsigned RamParts = 2;
+  localparam int unsigned RamW = axl_pkg::LineBits / RamParts;
+  localparam int unsigned RamIdxW = $clog2(RamParts);  // high bits of a beat index
+  localparam bit RamPartsOk = (RamParts >= 2) && (RamParts <= BeatsPerLine) &&
+      ((32'd1 << RamIdxW) == RamParts);
 
   // A beat answers SLVERR when a poisoned 64-bit word overlaps its bytes: the words from the
   // beat's address to the end of its aligned transfer (one word, two for a 16-byte beat).
@@ -170,7 +180,8 @@ module axl_fe_rob #(
   logic infl_nodata_d, infl_nodata_q;
   logic infl_byp_d, infl_byp_q;  // the beat in flight is the bypassed slot's second beat
   logic [DataW-1:0] infl_data_q;  // that beat, captured from the response
-  logic [BeatsPerLine-1:0][DataW-1:0] ram_rdata;
+  logic [RamParts-1:0][RamW-1:0] ram_rdata;  // last read of each array
+  logic [BeatsPerLine-1:0][DataW-1:0] ram_beats;  // the same bits, by beat position
 
   // Bypass of a response to the R output FIFO
   // A response never answers a data-less slot (asserted below): the bypass ignores no_data and
@@ -467,27 +478,38 @@ module axl_fe_rob #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Line storage: one RAM per beat position, written with the whole line, read one beat a cycle
+  // Line storage: RamParts RAMs, array p holding bits [p*RamW +: RamW] of every slot's line,
+  // all written with the whole line, one of them read per beat
   // ---------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < BeatsPerLine; b++) begin : gen_ram
+  // A slot is written once, by its response, and read only after it has arrived, so a read
+  // never meets the write of its own slot in one cycle. The beat index's high bits name the
+  // array; only that array is read, and infl_beat_q (the same index, registered) selects the
+  // beat from the arrays' outputs in the next cycle, where the other array still holds an older
+  // read.
+  for (genvar p = 0; p < RamParts; p++) begin : gen_ram
+    logic ram_re;
+    assign ram_re = gen_issue && !gen_nodata_q &&
+        (gen_beat[BeatIdxW-1-:RamIdxW] == RamIdxW'(unsigned'(p)));
     axl_ram_2p #(
-        .Width(DataW),
+        .Width(RamW),
         .Depth(N)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (rsp_valid_i),
         .waddr_i(rsp_slot_i),
-        .wdata_i(rsp_beats[b]),
-        .re_i   (gen_issue && !gen_nodata_q && (gen_beat == BeatIdxW'($unsigned(b)))),
+        .wdata_i(rsp_rdata_i[p*RamW+:RamW]),
+        .re_i   (ram_re),
         .raddr_i(gen_slot_q),
-        .rdata_o(ram_rdata[b])
+        .rdata_o(ram_rdata[p])
     );
   end
+
+  assign ram_beats = ram_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // R output FIFO
   // ---------------------------------------------------------------------------------------------
-  assign out_push = infl_q || byp_fire;
+  assign out_push  = infl_q || byp_fire;
 
   always_comb begin : p_push
     if (byp_fire) begin
@@ -498,7 +520,7 @@ module axl_fe_rob #(
           last: byp_meta.last && !byp_more
       };
     end else begin
-      push_data = infl_byp_q ? infl_data_q : (infl_nodata_q ? '0 : ram_rdata[infl_beat_q]);
+      push_data = infl_byp_q ? infl_data_q : (infl_nodata_q ? '0 : ram_beats[infl_beat_q]);
       push_meta = infl_meta_q;
     end
   end
@@ -637,6 +659,7 @@ module axl_fe_rob #(
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_width, (DataW == 64) || (DataW == 128), "PortDataW must be 64 or 128")
   `AXL_ELAB_CHECK(gen_chk_tag, SlotW < axl_pkg::ReqTagW, "reorder slot does not fit the tag")
+  `AXL_ELAB_CHECK(gen_chk_ram_parts, RamPartsOk, "RamParts: a power of two, 2 to BeatsPerLine")
 
   // Allocation: one allocator per cycle, only into a free slot, never without a free slot.
   `AXL_ASSERT_NEVER(a_alloc_two, rd_alloc_fire_i && amo_alloc_gnt_o)
