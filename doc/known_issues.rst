@@ -38,9 +38,10 @@ Features not built
        encoder into the tag macros), replication of the data macros' address, and registered
        write inputs of the macros. ``make synth-units`` recorded the bank at +9.3 ps slack
        (weaknesses, "Timing").
-   * - Whole-design ``make synth``
-     - No target: only ``make synth-units`` (each Gateway unit alone) exists, and its figures
-       in ``synthesis.rst`` predate the current RTL.
+   * - Whole-design ``make synth`` on Gateway
+     - The target exists and has run on Controller (``synthesis.rst``, "Whole top level"); no
+       Gateway whole-top figure has been recorded yet (a run takes hours of Yosys on a shared
+       machine).
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
@@ -309,6 +310,14 @@ Weaknesses found by review, probes or measurement
        LO and HI read changes the high half returned. Occupancy counts wrap rather than
        saturate and rely on the banks reporting every install and departure once; they are not
        cleared by ``PMU_CTRL.RESET``.
+   * - Controller whole top, ``make synth``
+     - Against the sign-off targets (``synthesis.rst``, "Results, Controller"): 409,582 cells
+       against at most 60,000; setup at ``WC`` -308.1 ps (port AR inputs into the reorder
+       buffer's allocation; 1,994 failing endpoints, all in the front ends) and -176.4 ps
+       register to register (the AR queue's read pointer through the read splitter into the
+       reorder buffer's free-slot register) against at least +200 ps; hold at ``BC`` -1.3 ps on
+       the reorder buffers' macro write data (``wdata_in`` straight from the crossbar's response
+       register, 50 ps macro hold), before layout, with ideal clocks.
    * - Timing
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven

@@ -70,6 +70,198 @@ Files
    * - ``syn/elab.ys``
      - the structural checks of ``make elab`` (not part of this flow)
 
+Whole top level
+---------------
+
+``make synth`` runs ``syn/synth_unit.sh -d syn/top`` on ``syn/top/controller.mk``, then
+``syn/top/gateway.mk`` (``SYNTH_TOPS``), one at a time, into ``$(BUILD)/synth/top/<cfg>/``:
+the stock flow's synthesis of ``axl_l2c`` with the integers of the configuration's ``cfg.mk``
+line, the settings of ``syn/flow.mk`` and ``syn/constraints.sdc``, then OpenSTA at ``WC``
+(setup) and ``BC`` (hold). ``SYNTH_TIMEOUT`` (default 21,600 s here) and ``STA_TIMEOUT``
+(7,200 s) bound the steps. ``SYNTH_HIERARCHICAL = 1`` keeps every module whose own logic is
+above the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents); smaller modules,
+among them the units' own top modules (``axl_port_fe``, ``axl_mem_mgr``), are flattened into
+their parent. The script then counts the netlist again with Yosys ``stat -hierarchy``
+(submodules included, slow-corner Liberty areas, ``hier_stat.txt``) and writes ``units.txt``:
+one row per unit, a unit being the top level's instance path up to its first ``u_*`` component
+(``gen_port[0].u_fe``, ``gen_bank[0].u_bank``, ``u_xbar``, ...), summed over the kept modules
+below it. The row ``(top level)`` is what the top module holds itself: the flattened logic of
+the small modules and the glue. The timing columns group the 50,000 worst endpoints (one path
+each, ``sta_setup_units.txt`` and ``sta_hold_units.txt``) in the same way; a unit without an
+endpoint among them shows ``>`` and the slack of the last one. Two named paths cover the
+macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoint, and
+``macro_wr`` from any register into the macros' input pins.
+
+Results, Controller
+~~~~~~~~~~~~~~~~~~~
+
+``syn/synth_unit.sh -d syn/top -o build/synth/top -j 1 controller`` (the command of ``make
+synth`` with ``BUILD=build/synth/..``; ``NUM_CORES=2``), 2026-12-19, on the RTL of commit
+``8e7a796``. The run read that RTL but for one declaration in ``axl_ram_2p`` (the flop array's
+scope, moved after the run started; no logic). Its first timing step stopped on the SDC's
+``-datapath_only``; the timing and the tables were run again on the same netlist with ``-k``.
+Yosys 0.69: 16 min 39 s, 0.83 GB peak; OpenSTA: about 11 min for setup and 2 min for hold on
+a shared machine, 1.8 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 9 8 5 9 9 9 9 7 8
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Std-cell area (um2)
+     - Macro area (um2)
+     - WNS setup (ps)
+     - TNS setup (ps)
+     - Failing endpoints
+     - WNS hold, BC (ps)
+   * - ``gen_bank[0].u_bank``
+     - 184,280
+     - 32,064
+     - 3
+     - 25,735
+     - 8,256
+     - +259.9
+     - 0
+     - 0
+     - +23.9
+   * - ``gen_port[0].u_fe``
+     - 67,530
+     - 11,044
+     - 12
+     - 9,203
+     - 989
+     - -167.0
+     - -899.5
+     - 8
+     - -1.3
+   * - ``gen_port[1].u_fe``
+     - 67,787
+     - 11,044
+     - 12
+     - 9,215
+     - 989
+     - -308.1
+     - -69,693.2
+     - 1,986
+     - -1.3
+   * - ``u_xbar``
+     - 40,123
+     - 8,137
+     - 0
+     - 5,911
+     - 0
+     - +784.1
+     - 0
+     - 0
+     - +36.8
+   * - ``gen_mem[0].u_mem_mgr``
+     - 18,996
+     - 4,240
+     - 0
+     - 2,955
+     - 0
+     - +1,218.4
+     - 0
+     - 0
+     - +39.6
+   * - ``u_pf``
+     - 12,259
+     - 2,214
+     - 0
+     - 1,759
+     - 0
+     - +884.0
+     - 0
+     - 0
+     - +35.3
+   * - ``u_regs``
+     - 9,664
+     - 1,452
+     - 0
+     - 1,291
+     - 0
+     - +715.3
+     - 0
+     - 0
+     - +30.8
+   * - ``u_maint``
+     - 4,058
+     - 616
+     - 0
+     - 526
+     - 0
+     - above +9,870.8
+     - 0
+     - 0
+     - +36.9
+   * - (top level)
+     - 4,885
+     - 459
+     - 0
+     - 557
+     - 0
+     - +500.1
+     - 0
+     - 0
+     - +2,062.5
+   * - total ``axl_l2c``
+     - 409,582
+     - 71,270
+     - 27
+     - 57,153
+     - 10,234
+     - -308.1
+     - -70,587.8
+     - 1,994
+     - -1.3
+
+Macros: three ``fakeram7_256x256`` (the bank's data array) and 24 ``fakeregfile_32x46`` (the
+two front ends' reorder buffer line storage, 12 each). Of the flops, 65,027 are ``DFFHQx4``
+(the flow's flop mapping of every register without reset), 23,700 um2 of the 57,153.
+
+Worst paths:
+
+- setup, worst: ``s_axi_arsize_i[3]`` (port 1's ARSIZE, 400 ps input delay) through the AR queue
+  and the read splitter's allocation into the reorder buffer's free-slot register
+  ``gen_port[1].u_fe.u_rob/alloc_slot_o[4]``, 2,271 ps arrival, 31 logic cells of 43: the
+  allocation fires on the splitter's decision in the same cycle, and the free-slot priority
+  encoder looks at ``valid_d`` (this cycle's allocation included). Every one of the 1,994
+  failing endpoints starts at a port's AR inputs and ends in the front end (the reorder buffer's
+  allocation, ordering matrix and slot state, the write response table, the exclusive monitor).
+- setup, register to register: ``gen_port[1].u_fe.u_rd_split/u_ar_queue/rd_ptr_q[1]`` to the
+  same ``alloc_slot_o[4]``, -176.4 ps, 34 logic cells of 47.
+- setup, outside the front ends: the bank, +259.9 ps, from the S3 tag words
+  (``u_tag/s3_word_q``) through the way compare into the exclusive reservation table
+  (``u_excl/valid_q``).
+- macros: read data, +518.7 ps, from the bank's data macros (``rd_out``) into the error record
+  register ``errq_rec_q``; write, +939.4 ps, from ``s4_op_q`` into the data macros' ``wd_in``.
+- hold: -1.3 ps on 1,024 endpoints, every bit of ``wdata_in`` of the reorder buffers' macros:
+  the line comes from the crossbar's response register ``u_rsp_stage/out_data_o`` with no cell
+  between (48.7 ps arrival at the fast corner against the macro's 50 ps hold). Every other hold
+  endpoint has at least +23.9 ps.
+- clock-domain crossings: 88 endpoints in the six expected groups, each at least +1,828 ps:
+  ``u_sync_req.sync_q`` and ``u_sync_ack.sync_q`` of both handshake cells, and their
+  ``dst_data_o`` registers.
+
+Against the specification's sign-off targets: the Controller whole top is at 409,582 cells
+against at most 60,000 (missed, by 6.8 times); setup slack at least 200 ps at ``WC`` on every
+register-to-register and macro path: the macro paths meet it (+518.7 ps), the register paths
+do not (-176.4 ps in the front end; the other units' worst register paths are above +259 ps);
+hold at ``BC``: not met before layout (-1.3 ps, above). The largest parts of the cell count
+are the bank's four tag ways as two-port flop arrays (14,397 cells each), its request queue and
+response queue (``u_front``, 17,939; ``u_rspq``, 16,898), its MSHR file (18,247) and write
+merge buffer (11,721); per front end the reorder buffer's slot control (about 22,400), the AR
+queue (14,283) and the write request queue (6,496); the crossbar's response stages (4,666
+each).
+
+Results, Gateway
+~~~~~~~~~~~~~~~~
+
+No figure yet: see "State of the Gateway run" below.
+
 Units and configuration
 -----------------------
 
@@ -225,8 +417,14 @@ the worst path of each named path of the unit (``AXL_STA_PATHS`` in its ``syn/un
 failing endpoint, the worst path into each of the first 40 endpoint groups (a group is one
 register, bus or macro pin with its bit and generate indexes dropped; one line each with slack,
 logic levels, endpoint and startpoint) and the constraint check. A named path whose pattern
-matches no pin stops the run. The table of all units goes to ``OUT/table.txt`` and to standard
-output.
+matches no pin stops the run (``macros`` names the clock pins of every macro as a start and
+their other input pins as an end). The table of all units goes to ``OUT/table.txt`` and to
+standard output. Each report also lists the paths between ``core_clk`` and ``apb_clk`` per
+endpoint group, both ways (``=== Clock-domain crossing``, and ``cdc_endpoints`` in the
+summary). A configuration with ``SYNTH_HIERARCHICAL = 1`` (``syn/top/``) adds ``hier_stat.txt``,
+``hier_figures.txt``, ``instances.txt``, ``sta_setup_units.txt``, ``sta_hold_units.txt`` and
+``units.txt`` (section "Whole top level"), and its cells, flops and areas in ``summary.txt``
+come from ``hier_stat.txt``.
 
 Figures per unit:
 
@@ -505,11 +703,16 @@ Reproducing
 
 From the repository root, with the OpenROAD flow in ``$FLOW_HOME``::
 
+   make synth                             # whole top: Controller, then Gateway
+   make synth SYNTH_TOPS=controller       # one configuration
    make synth-units                       # every unit, into $(BUILD)/synth/
    make synth-units SYNTH_UNITS=bank      # one unit
    syn/synth_unit.sh -o build/me -j 2 bank xbar
    syn/synth_unit.sh -t -o build/me bank xbar   # the table of a finished run
+   syn/synth_unit.sh -k -d syn/top -o build/me/top controller  # timing and tables again on
+                                                               # a finished synthesis
 
 ``NUM_CORES`` (default 2) sets the flow's threads, ``SYNTH_JOBS`` (default 2) the units run at
-the same time, ``SYNTH_TIMEOUT`` (default 2,400 s) the limit per unit. ``make synth-units`` is
-not part of CI.
+the same time, ``SYNTH_TIMEOUT`` (default 2,400 s; 21,600 s in ``make synth``) the limit of
+one synthesis, ``STA_TIMEOUT`` (default 1,200 s; 7,200 s in ``make synth``) that of one
+OpenSTA or statistics run. Neither ``make synth`` nor ``make synth-units`` is part of CI.

@@ -195,45 +195,21 @@ if {[llength [get_clocks -quiet apb_clk]] > 0} {
   puts $summary "cdc_endpoints=$cdc_count"
 }
 
-# Per unit (AXL_STA_UNITS, optional: the file to write): the endpoints of the 50,000 worst
-# paths, one per endpoint, grouped by the top-level instance that holds them ("ports" for the
-# design's outputs). One line per unit: instance, worst slack, negative slack summed over the
-# unit's endpoints among them, their count with negative slack, the worst path's start and
-# end. A last line "bound" gives the slack of the 50,000th endpoint: a unit absent from the file
-# has no endpoint below it, and a sum is complete only when that bound is positive.
+# Endpoints for a per-unit table (AXL_STA_UNITS, optional: the file to write): the worst path
+# into each of the 50,000 worst endpoints, one line each, "slack endpoint startpoint" (names
+# without escapes), and a last line "bound <slack>", the slack of the last one. syn/synth_unit.sh
+# groups them by unit; an endpoint not in the file has a slack above the bound.
 if {[info exists ::env(AXL_STA_UNITS)] && $::env(AXL_STA_UNITS) ne ""} {
-  set unit_wns [dict create]
-  set unit_tns [dict create]
-  set unit_fail [dict create]
-  set unit_path [dict create]
+  set units_file [open $::env(AXL_STA_UNITS) w]
   set bound none
   foreach pe [find_timing_paths -path_delay $delay -group_path_count 50000 \
       -endpoint_path_count 1 -sort_by_slack] {
     set end_name [point_name [get_property $pe endpoint]]
+    set start_name [point_name [get_property $pe startpoint]]
     regsub -all {\\} $end_name {} end_name
-    set unit ports
-    if {[string first / $end_name] >= 0} {
-      set unit [lindex [split $end_name /] 0]
-    }
-    set slack [$pe slack]
-    set bound [ps $slack]
-    if {![dict exists $unit_wns $unit]} {
-      dict set unit_wns $unit [ps $slack]
-      dict set unit_tns $unit 0.0
-      dict set unit_fail $unit 0
-      set start_name [point_name [get_property $pe startpoint]]
-      regsub -all {\\} $start_name {} start_name
-      dict set unit_path $unit "$start_name $end_name"
-    }
-    if {$slack < 0} {
-      dict set unit_tns $unit [expr {[dict get $unit_tns $unit] + $slack * 1e12}]
-      dict incr unit_fail $unit
-    }
-  }
-  set units_file [open $::env(AXL_STA_UNITS) w]
-  dict for {unit wns} $unit_wns {
-    puts $units_file [format "%s %s %.1f %d %s" $unit $wns [dict get $unit_tns $unit] \
-        [dict get $unit_fail $unit] [dict get $unit_path $unit]]
+    regsub -all {\\} $start_name {} start_name
+    set bound [ps [$pe slack]]
+    puts $units_file "$bound $end_name $start_name"
   }
   puts $units_file "bound $bound"
   close $units_file

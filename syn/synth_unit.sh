@@ -5,7 +5,7 @@
 # at the fast corner. Writes OUT/<name>/ (flow work folder, sta_setup.rpt, sta_hold.rpt,
 # summary.txt) and OUT/table.txt, and prints the table. A configuration that keeps hierarchy
 # (SYNTH_HIERARCHICAL = 1) also gets OUT/<name>/hier_stat.txt (Yosys statistics with submodules
-# counted in) and OUT/<name>/units.txt, one row per instance of its top level, added to the table.
+# counted in) and OUT/<name>/units.txt, one row per unit of its top level, added to the table.
 # Exit status 1 when a step fails or leaves no figure, or when a design has negative setup slack.
 #
 # Usage: syn/synth_unit.sh [-d DIR] [-o OUT] [-j PARALLEL] [-k] [-t] NAME...
@@ -71,21 +71,27 @@ macro_area() {  # synthesis statistics: area of the macros from their Liberty fi
 }
 
 # Hierarchical statistics (stat -hierarchy with Liberty areas): one line per module, "module
-# cells flops macros area macro_area", every figure including the module's submodules.
+# cells flops macros area macro_area", every figure including the module's submodules. The
+# macro area is counted from each macro's Liberty area (the statistics print large areas to
+# three digits only).
 hier_figures() {
-  awk '
+  local lib
+  for lib in "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake*.lib; do
+    echo "$(basename "$lib" .lib) $(awk '/^ *area *:/ {gsub(/[;:]/, " "); print $2; exit}' "$lib")"
+  done | awk -v stat="$1" '
+    FILENAME != stat { lib_area[$1] = $2; next }
     /^=== / { mod = $2; gsub(/\\/, "", mod); types = 0; next }
     mod == "design" { next }
     NF == 5 && $5 == "cells" { cells[mod] = $1; types = 1; next }
     types && NF == 5 && $5 != "submodules" {
       if ($5 ~ /^(DFF|SDF)/) flops[mod] += $1
-      if ($5 ~ /^fake(ram|regfile)/) { macros[mod] += $1; marea[mod] += $2 }
+      if ($5 ~ /^fake(ram|regfile)/) { macros[mod] += $1; marea[mod] += $1 * lib_area[$5] }
       next
     }
     types { types = 0 }
     /Chip area for module/ { area[mod] = $NF }
     END { for (m in cells) print m, cells[m], flops[m] + 0, macros[m] + 0, area[m], marea[m] + 0 }
-  ' "$1"
+  ' - "$1"
 }
 
 # Instances of modules in the top module of a Yosys netlist (library cells left out): "instance
@@ -102,46 +108,75 @@ top_instances() {  # netlist, top
   ' "$1" "$1"
 }
 
-# Per-instance table of a hierarchical run: figures of hier_stat.txt joined with the per-unit
-# timing of sta_setup_units.txt and sta_hold_units.txt. Fails when the statistics lack the top
-# module or an instance's module.
+# Per-unit table of a hierarchical run. A unit is the top level's instance path up to its first
+# component named u_* (gen_port[0].u_fe, gen_bank[1].u_bank, u_xbar, u_regs, ...): the kept
+# modules of the top level are summed per unit, and what the top module holds itself (the
+# logic of units' own modules below the keep size, flattened into it, and the top's glue) is
+# the row "(top level)". The timing columns group the endpoint lists of sta_setup_units.txt and
+# sta_hold_units.txt the same way (a design port falls in "(top level)"). Fails when the
+# statistics lack the top module or an instance's module.
 units_table() {  # folder, netlist, top
   local dir=$1 netlist=$2 top=$3
   hier_figures "$dir/hier_stat.txt" > "$dir/hier_figures.txt"
   grep -q "^$top " "$dir/hier_figures.txt" || return 1
   top_instances "$netlist" "$top" > "$dir/instances.txt"
-  awk -v top="$top" -v setup="$dir/sta_setup_units.txt" -v hold="$dir/sta_hold_units.txt" '
-    FILENAME == setup { if ($1 == "bound") sb = $2; else { sw[$1] = $2; st[$1] = $3; sf[$1] = $4;
-                        sp[$1] = $5 " -> " $6 }; next }
-    FILENAME == hold { if ($1 == "bound") hb = $2; else hw[$1] = $2; next }
-    FILENAME ~ /hier_figures/ { c[$1] = $2; f[$1] = $3; n[$1] = $4; a[$1] = $5; ma[$1] = $6; next }
+  awk -v top="$top" -v setup="$dir/sta_setup_units.txt" -v hold="$dir/sta_hold_units.txt" \
+      -v figs="$dir/hier_figures.txt" '
+    function unit_of(name, first, n, parts, k, key) {
+      first = name
+      sub(/\/.*/, "", first)
+      n = split(first, parts, ".")
+      key = ""
+      for (k = 1; k <= n; k++) {
+        key = (key == "") ? parts[k] : key "." parts[k]
+        if (parts[k] ~ /^u_/) return key
+      }
+      return "(top level)"
+    }
+    FILENAME == setup {
+      if ($1 == "bound") { sb = $2; next }
+      u = unit_of($2)
+      if (!(u in sw)) { sw[u] = $1; sp[u] = $3 " -> " $2 }
+      if ($1 < 0) { st[u] += $1; sf[u]++ }
+      next
+    }
+    FILENAME == hold {
+      if ($1 == "bound") { hb = $2; next }
+      u = unit_of($2)
+      if (!(u in hw)) hw[u] = $1
+      next
+    }
+    FILENAME == figs { c[$1] = $2; f[$1] = $3; n[$1] = $4; a[$1] = $5; ma[$1] = $6; next }
     {
-      inst = $1; mod = $2
+      mod = $2
       if (!(mod in c)) {
         print "ERROR: no statistics of module " mod > "/dev/stderr"; bad = 1; next
       }
-      lc -= c[mod]; lf -= f[mod]; ln -= n[mod]; la -= a[mod]; lma -= ma[mod]
-      printf "%-28s %8d %7d %4d %9.0f %9.0f %9s %10s %5s %8s  %s\n", inst, c[mod], f[mod], n[mod],
-        a[mod] - ma[mod], ma[mod], (inst in sw) ? sw[inst] : ">" sb, (inst in st) ? st[inst] : "-",
-        (inst in sf) ? sf[inst] : "-", (inst in hw) ? hw[inst] : ">" hb,
-        (inst in sp) ? sp[inst] : "-"
+      u = unit_of($1)
+      units[u] = 1
+      uc[u] += c[mod]; uf[u] += f[mod]; un[u] += n[mod]; ua[u] += a[mod]; uma[u] += ma[mod]
+      tc += c[mod]; tf += f[mod]; tn += n[mod]; ta += a[mod]; tma += ma[mod]
     }
     END {
       if (bad) exit 1
-      lc += c[top]; lf += f[top]; ln += n[top]; la += a[top]; lma += ma[top]
-      printf "%-28s %8d %7d %4d %9.0f %9.0f %9s %10s %5s %8s  %s\n", "(top level: glue, ports)",
-        lc, lf, ln, la - lma, lma, ("ports" in sw) ? sw["ports"] : ">" sb,
-        ("ports" in st) ? st["ports"] : "-", ("ports" in sf) ? sf["ports"] : "-",
-        ("ports" in hw) ? hw["ports"] : ">" hb, ("ports" in sp) ? sp["ports"] : "-"
-      printf "%-28s %8d %7d %4d %9.0f %9.0f\n", "total " top, c[top], f[top], n[top],
-        a[top] - ma[top], ma[top]
+      u = "(top level)"
+      units[u] = 1
+      uc[u] = c[top] - tc; uf[u] = f[top] - tf; un[u] = n[top] - tn
+      ua[u] = a[top] - ta; uma[u] = ma[top] - tma
+      for (u in units) {
+        printf "%-24s %8d %7d %4d %9.0f %9.0f %9s %10.1f %5d %8s  %s\n", u, uc[u], uf[u],
+          un[u], ua[u] - uma[u], uma[u], (u in sw) ? sw[u] : ">" sb, st[u] + 0, sf[u] + 0,
+          (u in hw) ? hw[u] : ">" hb, (u in sp) ? sp[u] : "-"
+      }
     }
   ' "$dir/sta_setup_units.txt" "$dir/sta_hold_units.txt" "$dir/hier_figures.txt" \
-    "$dir/instances.txt" > "$dir/units.body" || return 1
+    "$dir/instances.txt" | sort > "$dir/units.body" || return 1
   {
-    printf '%-28s %8s %7s %4s %9s %9s %9s %10s %5s %8s  %s\n' instance cells flops mac \
+    printf '%-24s %8s %7s %4s %9s %9s %9s %10s %5s %8s  %s\n' unit cells flops mac \
       std_um2 mac_um2 wns_ps tns_ps fail hold_ps "worst setup path: start -> end"
     cat "$dir/units.body"
+    awk -v top="$top" '$1 == top {printf "%-24s %8d %7d %4d %9.0f %9.0f\n", "total", $2, $3,
+      $4, $5 - $6, $6}' "$dir/hier_figures.txt"
   } > "$dir/units.txt"
   rm -f "$dir/units.body"
 }
@@ -277,8 +312,8 @@ status=0
   for unit in "$@"; do
     if [ -f "$out/$unit/units.txt" ] && [ "$(var status "$out/$unit/summary.txt")" = ok ]; then
       echo
-      echo "$unit, per instance of the top level (figures include submodules; a slack '>X':"
-      echo "no endpoint among the 50,000 worst, all above X; tns_ps sums those endpoints only):"
+      echo "$unit, per unit (cells and areas include submodules; a slack '>X': no endpoint"
+      echo "of the unit among the 50,000 worst, all above X; tns_ps and fail count those):"
       cat "$out/$unit/units.txt"
     fi
   done

@@ -6,4 +6,7 @@ export DESIGN_NICKNAME = axl_l2c_gateway
 AXL_CFG := gateway
 AXL_UNIT_F = rtl/axl.f
 export SYNTH_HIERARCHICAL = 1
+# Macro paths reported on their own by syn/sta.tcl (label:from:to): from the macros' read data,
+# and from any register into the macros' inputs.
+export AXL_STA_PATHS = macro_rd:macros:- macro_wr:regs:macros
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
