@@ -238,9 +238,9 @@ checks are ``gen_chk_*`` blocks.
   single-port macros, not those of the LEF): active-high ``ren_in``, ``wen_in`` and
   ``wmask_in``, read data held while not read, and the old word for a read of the word being
   written at the same edge. The one user on macros, the reorder buffer, never reads a slot in
-  the cycle its line is written, so it does not depend on the last assumption. The flop array of the behavioural
-  ``axl_ram_2p`` is declared at module scope (``u_ram.mem``), where the testbench's error
-  injection writes it; with a macro it is unused and synthesis drops it.
+  the cycle its line is written, so it does not depend on the last assumption. The flop array
+  of the behavioural ``axl_ram_2p`` is declared at module scope (``u_ram.mem``), where the
+  testbench's error injection writes it; with a macro it is unused and synthesis drops it.
 
   Arrays of the shipped configurations with ``AXL_ASAP7`` (widths from the units' parameters):
 

@@ -201,9 +201,9 @@ Line storage and beat generator
   being read, the offset of the next beat, the beats left, size, wrap mask and the slot's poison
   bits; it reads one RAM per cycle (the one that holds the beat, named by the high bit of the
   beat index), and in the next cycle the registered beat index selects the beat from the RAMs'
-  outputs into the R output FIFO. A slot is never read in the cycle its line is written. Beat addresses follow the AXI rules: the first beat
-  at its (possibly unaligned) address, then aligned steps of ``2^size``, wrapping inside the
-  container for a WRAP inside one line. The data of each beat is the whole beat of the line at
+  outputs into the R output FIFO. A slot is never read in the cycle its line is written. Beat
+  addresses follow the AXI rules: the first beat at its (possibly unaligned) address, then
+  aligned steps of ``2^size``, wrapping inside the container for a WRAP inside one line. The data of each beat is the whole beat of the line at
   the beat's position; the lanes of a narrow beat carry its bytes. The slot is released when its
   last beat is read; it can be reallocated in the next cycle. A read burst's release is reported
   to the splitter (registered: context and last-of-burst) for its counters.

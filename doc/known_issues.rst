@@ -28,8 +28,8 @@ Features not built
    * - Line storage in SRAM macros
      - Not built: the MSHR data, the write-back data, the response data and the replacement
        state are flops behind the RAM wrapper or ``axl_fifo`` (the reorder buffer's line storage
-       is on two-port macros on ASAP7); the tag arrays are one RAM per way, not one word holding all ways of a
-       set.
+       is on two-port macros on ASAP7); the tag arrays are one RAM per way, not one word
+       holding all ways of a set.
    * - Clock gating of register groups
      - Not built: ``axl_clk_gate`` exists in ``rtl/common`` with its unit test, but no unit
        gates a register group with it.

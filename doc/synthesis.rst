@@ -312,9 +312,10 @@ adds ``SYNTHESIS``), so that ``axl_ram_1p`` arrays over 4,096 bits map onto the 
 macros of ``rtl/common/asap7/axl_ram_1p_asap7.sv`` (``fakeram7_256x256``, ``fakeram7_64x256``,
 ``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_256x34``) and the three of
 ``axl_ram_2p_asap7.sv`` (``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``),
-each with a single Liberty view that serves both corners; ``MACRO_PLACE_HALO = 2 2``. ``VERILOG_FILES`` is the package, the common
-cells, the ASAP7 macro modules and the unit's file list with its nested lists expanded (for the
-whole top level: the ASAP7 macro modules and ``rtl/axl.f``).
+each with a single Liberty view that serves both corners; ``MACRO_PLACE_HALO = 2 2``.
+``VERILOG_FILES`` is the package, the common cells, the ASAP7 macro modules and the unit's file
+list with its nested lists expanded (for the whole top level: the ASAP7 macro modules and
+``rtl/axl.f``).
 
 Constraints
 -----------

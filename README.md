@@ -112,9 +112,11 @@ one `PERF` line in its log under `build/test/gateway/`):
 `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
 direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
 The per-unit synthesis figures of `make synth-units` in `doc/synthesis.rst` predate the current
-RTL; no whole-design synthesis has been run. Coverage (`make coverage`), formal proofs
-(`make formal`: FIFO, spill register, arbiters including the crossbar's QoS arbiter at reduced
-sizes), mutants (`make mutants`, `dv/mutants/mutants.tsv`) and the deliberate test bugs
+RTL. `make synth` (whole top level, ASAP7, before layout) has run on Controller: 409,582 cells
+against the 60,000 of the sign-off, setup -308.1 ps at the slow corner (`doc/synthesis.rst`,
+`doc/known_issues.rst`); Gateway has no whole-top figure yet. Coverage (`make coverage`),
+formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
+arbiter at reduced sizes), mutants (`make mutants`, `dv/mutants/mutants.tsv`) and the deliberate test bugs
 (`make test-bugs`) run in `.ci/run`; their figures are in `doc/coverage.rst`, `doc/formal.rst`
 and `doc/test_plan.rst`.
 
@@ -146,7 +148,8 @@ targets below in turn, or
   and on a cover point never hit that `doc/known_issues.rst` does not list (`doc/coverage.rst`).
 - `make formal`, `make mutants` (the table `dv/mutants/mutants.tsv`, drawn by
   `make mutants-draw`; `doc/test_plan.rst`), `make test-bugs`: proofs, mutants and deliberate
-  test bugs, in `.ci/run`; `make synth-units`: per-unit synthesis, outside it.
+  test bugs, in `.ci/run`; `make synth` (whole top level, Controller then Gateway) and
+  `make synth-units` (per unit): synthesis and static timing, outside it.
 
 Outputs go to `build/` (`make BUILD=dir ...` to change it). `make help` lists the targets.
 
