@@ -181,7 +181,8 @@ module axl_fe_rob #(
   logic infl_byp_d, infl_byp_q;  // the beat in flight is the bypassed slot's second beat
   logic [DataW-1:0] infl_data_q;  // that beat, captured from the response
   logic [RamParts-1:0][RamW-1:0] ram_rdata;  // last read of each array
-  logic [BeatsPerLine-1:0][DataW-1:0] ram_beats;  // the same bits, by beat position
+  typedef logic [BeatsPerLine-1:0][DataW-1:0] line_beats_t;
+  line_beats_t ram_beats;  // the same bits, by beat position
 
   // Bypass of a response to the R output FIFO
   // A response never answers a data-less slot (asserted below): the bypass ignores no_data and
@@ -504,7 +505,7 @@ module axl_fe_rob #(
     );
   end
 
-  assign ram_beats = ram_rdata;
+  assign ram_beats = line_beats_t'(ram_rdata);
 
   // ---------------------------------------------------------------------------------------------
   // R output FIFO
