@@ -98,7 +98,9 @@ Results, Controller
 ``syn/synth_unit.sh -d syn/top -o build/synth/top -j 1 controller`` (the command of ``make
 synth`` with ``BUILD=build/synth/..``; ``NUM_CORES=2``), 2026-12-19, on the RTL of commit
 ``8e7a796``. The run read that RTL but for one declaration in ``axl_ram_2p`` (the flop array's
-scope, moved after the run started; no logic). Its first timing step stopped on the SDC's
+scope, moved after the run started; no logic); commit ``d987ee8`` changes the reorder buffer's
+text only (an explicit cast, no logic). The bank, the memory side and every unit other than the
+front end's line storage are those of this branch, not the reworked ones of other branches. Its first timing step stopped on the SDC's
 ``-datapath_only``; the timing and the tables were run again on the same netlist with ``-k``.
 Yosys 0.69: 16 min 39 s, 0.83 GB peak; OpenSTA: about 11 min for setup and 2 min for hold on
 a shared machine, 1.8 GB.
