@@ -699,7 +699,13 @@ Risks for layout
   (+167.9 ps) has the same start.
 - The other units keep more than 360 ps at every endpoint; their I/O paths use the 400 ps
   budgets of the SDC, which the top level must meet between units.
-- Hold has not been checked with a clock tree; the macros need 50 ps of hold on every pin.
+- Hold has not been checked with a clock tree; the macros need 50 ps of hold on every pin. In
+  the Controller whole top the reorder buffers' ``fakeregfile_32x46`` write data pins already
+  miss it by 1.3 ps with ideal clocks (fed straight from the crossbar's response register); the
+  layout flow's hold repair (and ``HOLD_SLACK_MARGIN``) is where such a path gets its delay.
+- The front end's AR path: in the Controller whole top the port's AR inputs reach the reorder
+  buffer's allocation registers through the AR queue and the read splitter in one cycle
+  (-308.1 ps with the 400 ps input delay, -176.4 ps from the AR queue's read pointer).
 
 Reproducing
 -----------
