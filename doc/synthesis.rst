@@ -100,8 +100,9 @@ synth`` with ``BUILD=build/synth/..``; ``NUM_CORES=2``), 2026-12-19, on the RTL 
 ``8e7a796``. The run read that RTL but for one declaration in ``axl_ram_2p`` (the flop array's
 scope, moved after the run started; no logic); commit ``d987ee8`` changes the reorder buffer's
 text only (an explicit cast, no logic). The bank, the memory side and every unit other than the
-front end's line storage are those of this branch, not the reworked ones of other branches. Its first timing step stopped on the SDC's
-``-datapath_only``; the timing and the tables were run again on the same netlist with ``-k``.
+front end's line storage are those of this branch, not the reworked ones of other branches.
+Its first timing step stopped on the SDC's ``-datapath_only``; the timing and the tables were
+run again on the same netlist with ``-k``.
 Yosys 0.69: 16 min 39 s, 0.83 GB peak; OpenSTA: about 11 min for setup and 2 min for hold on
 a shared machine, 1.8 GB.
 
@@ -234,7 +235,11 @@ Worst paths:
   failing endpoints starts at a port's AR inputs and ends in the front end (the reorder buffer's
   allocation, ordering matrix and slot state, the write response table, the exclusive monitor).
 - setup, register to register: ``gen_port[1].u_fe.u_rd_split/u_ar_queue/rd_ptr_q[1]`` to the
-  same ``alloc_slot_o[4]``, -176.4 ps, 34 logic cells of 47.
+  same ``alloc_slot_o[4]``, -176.4 ps, 34 logic cells of 47. The path crosses three kept
+  modules (AR queue, read splitter, reorder buffer), across whose boundaries the hierarchical
+  run does not optimize: the flat run of the front end alone on the same RTL and configuration
+  has +532.3 ps as its worst register path ("RAM mapping on the macros"). The hierarchical
+  figures are thus pessimistic for paths that cross kept modules.
 - setup, outside the front ends: the bank, +259.9 ps, from the S3 tag words
   (``u_tag/s3_word_q``) through the way compare into the exclusive reservation table
   (``u_excl/valid_q``).
@@ -370,7 +375,47 @@ type of the least footprint (``common_cells.rst``). The one two-port user over 4
 the front end's reorder buffer: its line storage is two arrays of 256 bits x 32 slots per port
 (each half of every slot's line, 8,192 bits), six ``fakeregfile_32x46`` each, 12 per port on
 both shipped configurations (``fe.rst``, "Line storage and beat generator"). One array per beat
-position would be 32 x 128 bits on Gateway, 4,096 bits, and stay in flops. The bank's arrays,
+position would be 32 x 128 bits on Gateway, 4,096 bits, and stay in flops.
+
+Effect on the front end, measured with the per-unit flow on the Controller configuration
+(``AXL_CFG=controller NUM_CORES=1 syn/synth_unit.sh -o OUT -j 1 port_fe``, 2026-12-19), on
+this branch (commit ``d987ee8``) and on its parent commit ``da8c9c7`` (line storage in flops,
+eight arrays of 32 x 64 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 11 8 14 13 19
+
+   * - RTL
+     - Cells
+     - Flops
+     - Macros
+     - Std-cell area (um2)
+     - Macro area (um2)
+     - WNS setup (ps), worst path
+   * - ``da8c9c7``, flops
+     - 152,549
+     - 27,557
+     - 0
+     - 20,900
+     - 0
+     - +200.6, ``rsp_i`` to ``r_o``
+   * - ``d987ee8``, 12 ``fakeregfile_32x46``
+     - 64,009
+     - 10,661
+     - 12
+     - 8,691
+     - 989
+     - -76.3, ``rsp_i`` to ``r_o``
+
+The worst path of both is the response's input to the R channel's output (1,200 ps between
+the port delays), through the bypass's select of the slot's attributes by the response's slot
+index; it does not pass the line storage. In the new run ABC put 13 buffers on that index
+(seven in the old one) before its fanout into the 32-way attribute selects. The
+register-to-register worst is +532.3 ps (``u_rd_split.u_ar_queue.rd_ptr_q`` to
+``u_rob.dep_q``) against +522.6 ps before. Hold at the fast corner: +31.0 ps (+36.2 ps
+before); the unit's inputs have a drive cell and an input delay, which the whole top's
+crossbar register in front of the macros does not (next section). The bank's arrays,
 as synthesized (the Controller and third configuration checked by Yosys elaboration of the
 bank only):
 
