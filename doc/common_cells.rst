@@ -266,8 +266,18 @@ checks are ``gen_chk_*`` blocks.
        - 2,080 bits (Gateway), 260 bits (Controller)
        - none: flops
 
-  The reorder buffer is thus the only two-port user on macros; the macro counts of its rows
-  are those of the synthesized netlists (``synthesis.rst``).
+  The reorder buffer is thus the only two-port user on macros; its macro counts are those of
+  the synthesized netlists of the Controller whole top and of the front end alone
+  (``synthesis.rst``).
+
+  Simulation of the macro mapping: ``make test`` builds without ``AXL_ASAP7`` and never runs
+  the macro models. The RAM unit test ``tb_axl_ram`` was built by hand with
+  ``+define+AXL_ASAP7`` and ``rtl/common/asap7/asap7.f`` (Verilator 5.052, 2026-12-19) and
+  passed: its two-port 128 x 72 instance (Depth x Width) then runs on two
+  ``fakeregfile_128x64`` side by side, 100 x 64 on one, and the single-port 128 x 72 on the
+  fakeram tiling. A copy of the test with its third two-port instance changed to 256 x 46
+  (two rows of ``fakeregfile_128x64``, so the depth tiling and the registered row select) also
+  passed; the copy is not in the repository.
 
 ``axl_clk_gate``
   Simulation: latch on the low phase of ``clk_i``, ``clk_o = clk_i & latched (en_i | test_en_i)``.
