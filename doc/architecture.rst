@@ -243,6 +243,24 @@ Maintenance barrier and way-mask commands
   way mask of the ways that move, beside live traffic, and raises the drain-done interrupt.
 - Every completed command reports ``axl_mnt_status_t``: OKAY, or the first error a bank reported
   for it (a write-back answered SLVERR or DECERR).
+- Range commands: a range of at most the cache's line count (``CacheBytes / 64``) is walked by
+  line, one request per line of the range, cached or not. A larger range is walked by set and way
+  with a range filter: one request per (bank, set, way) of the cache, as a whole-cache command,
+  each with ``req.range_match`` set, and the bank acts only on a valid line whose line address
+  (rebuilt at S3 from the corrected tag and the set) lies in ``[line_lo, line_hi]``. The range is
+  held by the engine, not carried by the requests: the engine drives ``mnt_range_o``
+  (``axl_mnt_range_t``, from flops) to every bank's ``mnt_range_i``, the bank registers it (one
+  cycle) and its S3 decision reads the copy for a request with ``range_match``. The engine loads
+  ``mnt_range_o`` only when it starts a filtered walk, and at that time no request with
+  ``range_match`` is outstanding (the line requests of a walk are all answered before its
+  barrier SYNCs, and the next command starts after those), so every filtered request, parked
+  and replayed ones included, is decided under its own command's range. A filtered step is
+  encoded as a whole-cache step (``setway = 1``, ``bank_valid = 1``, ``bank``, ``way``, set index
+  in ``addr``, ``part_match = 0``) with ``range_match = 1``; every other request has
+  ``range_match = 0``. Ordering against live traffic is that of a whole-cache walk: a line is
+  covered when the walk visits its (bank, set, way), a line that left the cache before the visit
+  has its write-back covered by the barrier, and a line allocated into a (set, way) after the
+  visit is not covered (maintenance document, "Large ranges").
 
 Performance events and error injection
 --------------------------------------
@@ -363,7 +381,8 @@ Bank ``axl_bank`` (one per bank, parameter ``BankIdx``)
   (``axl_pf_event_t``, no backpressure: events may be dropped by the prefetcher);
   ``mshr_free_o`` (free MSHR count). Exclusive snoop: ``wr_obs_valid_o``, ``wr_obs_line_o``.
   Errors: ``err_valid_o``, ``err_o`` (``axl_err_rec_t``). Configuration ``csr_i`` (partition way
-  masks, scratchpad ways, scrub control). Status ``idle_o`` (no request, MSHR, write-back or
+  masks, scratchpad ways, scrub control). Maintenance range ``mnt_range_i``
+  (``axl_mnt_range_t``) from the maintenance engine, read for requests with ``range_match``. Status ``idle_o`` (no request, MSHR, write-back or
   merge-buffer entry in flight). Inside: the five-stage pipeline, tag and data arrays, MSHR file
   (``axl_mshr``), replacement (``axl_repl``), write-back buffer (``axl_wbuf``), write merge
   buffer, atomic unit (``axl_amo``), scrubber.
@@ -389,7 +408,8 @@ Stream prefetcher ``axl_pf``
 
 Maintenance engine ``axl_maint``
   ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i`` (``axl_mnt_cmd_t``) from the register block;
-  requester ``NumPorts+1`` of the crossbar; ``done_o`` pulse per completed command, ``busy_o``.
+  requester ``NumPorts+1`` of the crossbar; ``done_o`` pulse per completed command, ``busy_o``;
+  ``mnt_range_o`` (``axl_mnt_range_t``, from flops) to every bank's ``mnt_range_i``.
 
 Register block ``axl_regs``
   APB4 ports and ``pclk_i``/``presetn_i``; ``clk_i``/``rst_ni``; ``csr_o`` (``axl_csr_t``);

@@ -88,6 +88,10 @@ register).
      - 14
      - 8
      - 10
+   * - Largest range walked by line (lines); a larger range is a filtered walk of the cache
+     - 16,384 (1 MiB)
+     - 256 (16 KiB)
+     - 1,024 (64 KiB)
 
 Ports
 -----
@@ -117,6 +121,11 @@ Ports
    * - ``busy_o``
      - out
      - a command is queued, being walked or awaiting responses (see "Status")
+   * - ``mnt_range_o`` (``axl_mnt_range_t``)
+     - out
+     - the range of the filtered walk being issued or last issued (``line_lo``, ``line_hi``,
+       inclusive line addresses), from flops, to every bank's ``mnt_range_i``; see "Large
+       ranges" for when it changes. Zero after reset
    * - ``req_valid_o``, ``req_ready_i``, ``req_o`` (``axl_req_t``)
      - out, in, out
      - requests; requester ``NumPorts + 1`` of the crossbar. ``req_valid_o`` and ``req_o``
@@ -131,7 +140,8 @@ Requests
 --------
 
 Every request has ``src = AXL_SRC_MAINT``, ``tag`` from the credit slots, ``qos = 0``,
-``alloc = 0``, ``pf_hint = AXL_PF_NONE`` and zero write data, strobes and atomic fields. The
+``alloc = 0``, ``pf_hint = AXL_PF_NONE`` and zero write data, strobes and atomic fields;
+``range_match`` is 1 only on the line requests of a filtered range walk. The
 command operation maps to the bank operation: clean to ``AXL_OP_CLEAN``, invalidate to
 ``AXL_OP_INVAL``, clean and invalidate to ``AXL_OP_CLEAN_INVAL``.
 
@@ -142,10 +152,14 @@ command operation maps to the bank operation: clean to ``AXL_OP_CLEAN``, invalid
    * - Scope
      - Requests
      - Fields
-   * - by range
+   * - by range, ``line_hi - line_lo + 1`` at most the lines of the cache
      - one per line from ``line_lo`` to ``line_hi`` inclusive, ascending
      - ``addr = {line, 6'b0}``; ``setway = 0``, ``bank_valid = 0``: the crossbar hashes the
        address to its bank, and the bank looks the line up by tag
+   * - by range, more lines than the cache (filtered walk)
+     - one per (bank, set, way), as whole cache
+     - as whole cache, with ``range_match = 1``: the bank acts only on a valid line whose line
+       address lies in ``[line_lo, line_hi]`` of ``mnt_range_o`` (see "Large ranges")
    * - by set and way
      - one
      - ``setway = 1``, ``bank_valid = 1``, ``bank``, ``way``; the set index in
@@ -194,16 +208,23 @@ Microarchitecture
 
 Command queue
   An ``axl_fifo`` of ``MaintQueueDepth`` = 4 entries (no fall-through). At its input each
-  command is converted into its walk: operation, ``setway`` (every scope but the range),
-  ``part_match`` and ``part``, the first and last position (line addresses for a range, walk
-  indices otherwise) and an ``empty`` flag for a range whose end is below its start. The
-  register block rejects such a range; the engine completes it without a request rather than
-  walking around the address space. The conversion, including the 34-bit range compare, works on
-  the register block's command flops, so the walker loads a command without logic.
+  command is converted into its walk: operation, ``setway`` (every scope but a range walked by
+  line), ``part_match`` and ``part``, ``filter`` (a range of more lines than the cache), the
+  first and last position (line addresses for a range walked by line, the range bounds for a
+  filtered walk, walk indices otherwise) and an ``empty`` flag for a range whose end is below
+  its start. The register block rejects such a range; the engine completes it without a request
+  rather than walking around the address space. The walk of a range is chosen by
+  ``line_hi - line_lo``: zero in the bits above the walk index (``b + s + w`` bits), that is at
+  most ``NumLines - 1``, is a walk by line, anything larger a filtered walk (a 34-bit subtract
+  and an OR of its upper bits, no divide). The conversion, including the 34-bit range compare
+  and subtract, works on the register block's command flops, so the walker loads a command with
+  at most a two-way select.
 
 Walker
   When no command is being walked, the queue holds one and the next context is free, the walker
-  pops the head and loads its position, last position, way mask and request fields (``start``).
+  pops the head and loads its position, last position, way mask and request fields (``start``);
+  a filtered walk loads position zero and last position ``NumLines - 1`` (every way) and copies
+  its bounds into the range register.
   It then issues one request per cycle while the request's bank has a credit slot free and the
   output register has room. The position is one 34-bit counter for every scope; for a walk of
   the cache its low ``b + s`` bits count sets and banks and, when they wrap, the way field jumps
@@ -222,6 +243,13 @@ Barrier phase
   and the walker may start the next command in the following cycle while the answers of the
   walked one are still outstanding. An empty range or an empty way mask issues no line
   request and goes straight to its barrier.
+
+Range register
+  ``mnt_range_o`` is a 68-bit register (two line addresses), reset to zero and loaded only by
+  the start of a filtered walk. It is not part of the output register: the request of a
+  filtered walk carries only the ``range_match`` bit, and the banks read the range from their
+  copy of ``mnt_range_o``. "Large ranges" gives the rule that keeps the value stable for every
+  request that reads it.
 
 Credits and tags
   Sixteen credit slots per bank (``16 * NumBanks`` in all): per bank a free-slot vector, a
@@ -251,7 +279,7 @@ Contexts and completion
 
 Output register
   An ``axl_spill_reg`` holds the fields that vary (operation, ``setway``, ``sync``,
-  ``part_match``, ``part``, SYNC bank, position, tag: 52 bits per entry); ``req_o`` is built from
+  ``part_match``, ``range_match``, ``part``, SYNC bank, position, tag: 53 bits per entry); ``req_o`` is built from
   them by wiring and a two-way select of the address bits. It sustains one request per cycle and
   keeps ``req_ready_i`` out of the engine's logic.
 
@@ -286,6 +314,14 @@ request passed the bank's decision stage:
 A line with a miss outstanding in the bank (an MSHR holds it or has reserved its way) is handled
 by the bank after its install, so such a line is covered too.
 
+For a walk of the cache (partition, way mask, whole cache, and a range walked with the filter)
+"its request" is the request of the (bank, set, way) that holds the line when the walk visits it.
+A line in scope that leaves the cache before the walk visits its way is a write-back of a dirty
+victim (or nothing, for a clean line); the barrier at the end of the command covers that
+write-back, so after a clean its data is in memory as well. For a filtered range walk the
+result is therefore the same as for the walk by line of the same range, except for lines
+allocated while the command runs (see "Ordering against live traffic").
+
 The bank answers a maintenance request that pushed a line only when the memory-side manager
 acknowledges that write-back, which it does after the write's B response (bank document, S3
 action MAINT and "Write-back buffer"). The engine counts a request as done at its response, so
@@ -312,7 +348,11 @@ Ordering against live traffic
   overlapping live writes guarantees nothing about the data of those writes beyond the per-line
   order.
 - Lines allocated into a (set, way) after the walk has passed it, or into the range after its
-  line's request, are not covered by the command.
+  line's request, are not covered by the command. A filtered range walk follows the rule of a
+  walk of the cache: a line of the range allocated while it runs is covered only if its way is
+  visited after the allocation.
+- A filtered range request on a way reserved by an MSHR waits for the install of the set, as
+  every set/way request does, whether the line in flight lies in the range or not.
 - The scratchpad drain (registers document, "Field notes", "Scratchpad drain (hardware)") is a
   clean and invalidate by way mask that the register block issues after software has removed
   the ways from every partition mask and the partition drain (``DRAIN_BUSY``) has completed: no
@@ -329,7 +369,7 @@ Reset
 -----
 
 Control state is reset: the queue pointers and count, the walker's state, barrier bank and
-context pointers, the contexts' valid and walked bits, counts and status, the per-bank free-slot
+context pointers, the range register (it leaves the engine to every bank), the contexts' valid and walked bits, counts and status, the per-bank free-slot
 vectors (all free), the response-valid flop, the ``done_o`` flop and the status output. The queue
 storage, the walker's position, last position and request fields, and the output register's payload
 are datapath registers loaded with enables and not reset; nothing reads them before they are loaded.
@@ -339,8 +379,9 @@ the banks share the reset, so no response of a request issued before the reset a
 Time of a whole-cache walk
 --------------------------
 
-A partition or whole-cache command issues one request per line of the cache, and a range one
-request per line of the range, whether the line is cached or not. The walk itself takes one
+A partition or whole-cache command issues one request per line of the cache, a range of at most
+the cache's line count one request per line of the range, whether the line is cached or not,
+and a larger range one request per line of the cache (filtered walk). The walk itself takes one
 cycle per request when the crossbar takes one per cycle; each bank then receives one request
 every ``NumBanks`` cycles and accepts one per cycle, so the banks do not limit a walk over clean
 or invalid lines.
@@ -431,20 +472,75 @@ plus the manager and bank), not run:
 A set/way command is one request; its cost is set by the register accesses that issue it (three
 APB writes and a status read, registers document, "Maintenance command and interrupt").
 
-Large ranges (design, not built)
---------------------------------
+Measured maintenance times
+  The top-level test ``perf_maint`` (``dv/tests/axl_test_perf_maint.svh``) measures, with no
+  other traffic, from the cycle after the APB write of ``MNT_CMD.GO`` completes to the cycle in
+  which ``irq_maint_o`` rises (``IRQ_ENABLE.MNT_DONE`` set, ``IRQ_STATUS`` cleared before), so
+  each figure includes the register block's clock-domain crossing in both directions:
 
-A range command issues one request per line of the range, cached or not; a range larger than
-the cache costs more cycles than a walk of the whole cache. The planned rule: a range of more
-lines than the cache holds walks every (bank, set, way) of the cache instead, as a whole-cache
-command, with a range filter in each request: the bank acts only on a valid line whose address,
-rebuilt from its tag and set as for a victim, lies in ``[line_lo, line_hi]``. The request would
-carry the two bounds in its otherwise unused ``wdata`` field (68 bits) with a flag ``range_match``
-beside ``part_match``, and the bank would compare them in S3, where it already rebuilds a victim's
-line address from the tag read, with two 34-bit magnitude compares in parallel with the
-partition compare. The walk then costs ``Sets * Ways * NumBanks`` cycles (16,384 on Gateway)
-whatever the range. This needs the bank-side filter (a new request field in the shared package
-and the compare in the bank), so the engine does not build it: ranges are walked by line.
+  - ``maint_clean_dirty``: a clean of the whole cache with every line dirty (the capacity of
+    the cache written as whole lines of one contiguous region, so that every way of every set
+    holds a dirty line). Printed beside it: the lines per cycle achieved and the cycles at the
+    manager ports' write rate (``NumMemPorts * MemDataW / 512`` lines per cycle);
+  - ``maint_range_64m``: a clean of a 64 MiB range (1,048,576 lines, a filtered walk) with 64
+    dirty lines of the range resident and the rest of the cache invalid;
+  - ``maint_range_cache``: a clean of a range of exactly ``NumLines`` lines (the largest range
+    walked by line) with the same 64 dirty lines resident.
+
+  Every figure is printed as a ``PERF`` line with ``target=none``: the specification gives no
+  figure for maintenance. The test passes on data and completion only: ``DONE_COUNT`` advances
+  by one per command, the DRAM model holds the reference model's content of every line in the
+  scope of each clean, and every line reads back the model's data.
+
+Large ranges
+------------
+
+A range command of more lines than the cache holds (``line_hi - line_lo + 1 > NumLines``) is
+not walked by line: the engine walks every (bank, set, way) of the cache as a whole-cache
+command, and each of these requests carries ``range_match = 1``. The bank acts only on a valid
+line whose line address lies in the range; every other request of the walk is answered without
+a state change. The cost is then ``NumLines`` requests (16,384 on Gateway) whatever the size of
+the range, instead of one request per line of the range (a 64 MiB range is 1,048,576 lines). A
+range of at most ``NumLines`` lines is walked by line as before: it costs at most as many
+requests as the filtered walk, and its requests go only to the lines it names.
+
+Contract between the engine and the banks:
+
+- Fields: ``axl_req_t.range_match`` (request record) and ``axl_mnt_range_t``
+  (``line_lo``, ``line_hi``: inclusive line addresses, ``LineAddrW`` bits each), both in
+  ``axl_pkg``. ``range_match`` is 1 only on the line requests of a filtered walk, which are
+  set/way requests (``setway = 1``); it is 0 on every other request of every requester.
+- Who holds the range: the engine, in one register driven on ``mnt_range_o`` to every bank's
+  ``mnt_range_i``. The request does not carry the bounds (the crossbar stores no data part for a
+  maintenance request, and 68 more header bits in every crossbar queue, request window and wait
+  table entry would cost more than one register per bank). Each bank registers
+  ``mnt_range_i`` (one cycle, reset to zero) beside its registered copy of the configuration,
+  and its S3 decision reads that copy.
+- When the range changes: the engine loads the register in the cycle its walker starts a
+  filtered walk, and only then. At that point no request with ``range_match`` is outstanding:
+  a filtered walk ends with the barrier, whose first SYNC goes only when every line request of
+  the walk has been answered, and the walker starts the next command only after the last SYNC
+  of the previous one. A request that has been answered is never replayed, so every request
+  with ``range_match``, also one parked in the bank's wait table and replayed later, is decided
+  under the range of its own command. The first request of a new filtered walk is on
+  ``req_valid_o`` two cycles after the load at the earliest and then passes the crossbar's input
+  register, the bank's request window and S1 and S2 before S3, later than the bank's one-cycle
+  copy.
+- Encoding of a filtered step: as a whole-cache step (``op`` of the command, ``setway = 1``,
+  ``bank_valid = 1``, ``bank``, ``way``, the set index in ``addr[6+b+s-1:6+b]``,
+  ``part_match = 0``, ``part = 0``) with ``range_match = 1``.
+- Bank (S3, maintenance decision): a set/way request acts on way ``req.way`` when that way is
+  valid, its partition matches (with ``part_match``) and, with ``range_match``, ``line_lo <=
+  line <= line_hi`` for the line address ``line`` rebuilt from the way's corrected tag and the
+  set (``axl_bk_tag_t.line``, as for a victim). Two 34-bit magnitude compares of the selected
+  way's line address, in parallel with the partition compare. Everything else is the set/way
+  maintenance decision unchanged: a way reserved by an MSHR waits for the install of its set, a
+  dirty line to clean takes a write-back entry and is answered after its acknowledgement, and a
+  way that is invalid or outside the range is answered at S5 without a state change.
+- Completion, status, barrier, credits and interrupts: those of a whole-cache command. The
+  barrier SYNCs are not filtered; they cover the write-backs that the bank accepted before them,
+  among them those of dirty lines of the range that were evicted before the walk reached their
+  way.
 
 Timing
 ------
@@ -457,8 +553,18 @@ output register, and the 34-bit magnitude compare of the range check at the queu
 register block's flops into the queue storage. A generic-gate synthesis (Yosys ``synth`` and
 ``abc`` to two-input gates, no delay target) gives 1,780 cells and 537 flops in every
 configuration; its longest path, 34 levels, is the position increment mapped as a ripple chain,
-which a timing-driven synthesis maps as a prefix incrementer. The engine has not been timed with
-the platform library.
+which a timing-driven synthesis maps as a prefix incrementer. That synthesis predates the range
+filter, which adds the 34-bit subtract ``line_hi - line_lo`` and the OR of its upper bits at the
+queue input (beside the magnitude compare, from the same flops into the queue storage), a
+two-way select of the first and last position at the walker's load, and the 68-bit range
+register. The engine has not been timed with the platform library.
+
+In the bank the filter adds to S3 the two 34-bit magnitude compares of the selected way's line
+address (after the tag's ECC correction and the way select) with the registered range, ANDed
+into the maintenance decision beside the partition compare. That is the longest addition of this
+feature to a timed path; it has not been timed. Should it not fit, the compares can be made per
+way in parallel with the way select, or the bounds compared against the uncorrected tag with a
+corrected tag forcing a replay; neither is built.
 
 Assertions
 ----------
@@ -483,6 +589,9 @@ and set indices fit the command record. Concurrent (Verilator with ``--assert``)
 - barrier and status: ``a_sync_drained`` (the first SYNC of a command goes only when every line
   request of it is answered), ``a_status_done`` (``status_o`` is zero between ``done_o``
   pulses), ``a_known_status``;
+- range filter: ``a_range_stable`` (``mnt_range_o`` changes only when no request with
+  ``range_match`` is outstanding), ``a_range_match_setway`` (``range_match`` only on a set/way
+  line request), ``a_range_walk`` (a filtered walk is a range of more lines than the cache);
 - walk and completion: ``a_walk_ctx`` (the walked context is valid and not walked),
   ``a_retire_walked``, ``a_walk_len`` (a walk never exceeds the lines of the cache),
   ``a_walk_bound`` (a walk of the cache stays within its last position and its way mask);

@@ -333,32 +333,35 @@ package axl_pkg;
 
   typedef struct packed {
     axl_op_e              op;
-    logic [AddrW-1:0]     addr;        // byte address; set/way ops: set index in its place
-    axl_src_e             src;         // requester
-    logic [ReqTagW-1:0]   tag;         // requester's tag, returned unchanged in the response
-    logic [PartW-1:0]     part;        // partition ID from AxUSER
-    axl_pf_hint_e         pf_hint;     // prefetch hint from AxUSER
-    logic [QosW-1:0]      qos;         // AxQOS
-    logic                 alloc;       // allocate on a miss (AxCACHE allocate hint)
-    logic                 setway;      // maintenance by set and way (bank in `bank`)
-    logic                 part_match;  // set/way maintenance only if the line's partition
-                                       // equals `part` (maintenance by partition)
-    logic                 bank_valid;  // route to `bank` instead of hashing the address
-    logic [BankW-1:0]     bank;        // explicit bank for set/way and scratchpad requests
-    logic [WayW-1:0]      way;         // way for set/way and scratchpad requests
-    logic [LineBits-1:0]  wdata;       // write data or atomic operand, at its byte lanes
-    logic [LineBytes-1:0] wstrb;       // byte strobes within the line
-    axl_amo_op_e          amo_op;      // atomic operation (op == AXL_OP_ATOMIC)
-    logic [1:0]           amo_size;    // log2 of the atomic operand size in bytes (1 to 8)
-    logic                 amo_ret;     // atomic returns the old value (Load, Swap, Compare)
-    logic [63:0]          amo_cmp;     // AtomicCompare compare value, at the operand's lanes
-                                       // of its 64-bit word
-    logic                 amo_be;      // atomic operands and result are big-endian
-    logic                 excl;        // exclusive access: READ sets, WRITE checks the bank's
-                                       // reservation of (src, excl_slot) (architecture,
-                                       // "Exclusive accesses")
-    logic [ExclSlotW-1:0] excl_slot;   // reservation slot of the requesting port
-    logic [2:0]           prot;        // AxPROT, carried to the refill of a miss
+    logic [AddrW-1:0]     addr;         // byte address; set/way ops: set index in its place
+    axl_src_e             src;          // requester
+    logic [ReqTagW-1:0]   tag;          // requester's tag, returned unchanged in the response
+    logic [PartW-1:0]     part;         // partition ID from AxUSER
+    axl_pf_hint_e         pf_hint;      // prefetch hint from AxUSER
+    logic [QosW-1:0]      qos;          // AxQOS
+    logic                 alloc;        // allocate on a miss (AxCACHE allocate hint)
+    logic                 setway;       // maintenance by set and way (bank in `bank`)
+    logic                 part_match;   // set/way maintenance only if the line's partition
+                                        // equals `part` (maintenance by partition)
+    logic                 range_match;  // set/way maintenance only if the line's address lies
+                                        // in the maintenance range held by the bank
+                                        // (axl_mnt_range_t, filtered range walk)
+    logic                 bank_valid;   // route to `bank` instead of hashing the address
+    logic [BankW-1:0]     bank;         // explicit bank for set/way and scratchpad requests
+    logic [WayW-1:0]      way;          // way for set/way and scratchpad requests
+    logic [LineBits-1:0]  wdata;        // write data or atomic operand, at its byte lanes
+    logic [LineBytes-1:0] wstrb;        // byte strobes within the line
+    axl_amo_op_e          amo_op;       // atomic operation (op == AXL_OP_ATOMIC)
+    logic [1:0]           amo_size;     // log2 of the atomic operand size in bytes (1 to 8)
+    logic                 amo_ret;      // atomic returns the old value (Load, Swap, Compare)
+    logic [63:0]          amo_cmp;      // AtomicCompare compare value, at the operand's lanes
+                                        // of its 64-bit word
+    logic                 amo_be;       // atomic operands and result are big-endian
+    logic                 excl;         // exclusive access: READ sets, WRITE checks the bank's
+                                        // reservation of (src, excl_slot) (architecture,
+                                        // "Exclusive accesses")
+    logic [ExclSlotW-1:0] excl_slot;    // reservation slot of the requesting port
+    logic [2:0]           prot;         // AxPROT, carried to the refill of a miss
   } axl_req_t;
 
   // Response from a bank to the requester named in `src`.
@@ -557,6 +560,15 @@ package axl_pkg;
     logic [PartW-1:0]     part;      // BY_PART
     logic [MaxWays-1:0]   way_mask;  // BY_WAYS
   } axl_mnt_cmd_t;
+
+  // Range of a filtered range walk (maintenance engine -> every bank, from flops). A range
+  // command of more lines than the cache walks every (bank, set, way) with req.range_match set;
+  // the bank acts only on a valid line whose address lies in [line_lo, line_hi]. The engine
+  // changes it only when no request with range_match is outstanding.
+  typedef struct packed {
+    logic [LineAddrW-1:0] line_lo;  // first line of the range
+    logic [LineAddrW-1:0] line_hi;  // last line of the range, inclusive
+  } axl_mnt_range_t;
 
   // Completion of one maintenance command (maintenance engine -> register block).
   typedef struct packed {
