@@ -246,7 +246,10 @@ matches; a way with an uncorrectable tag error is neither a hit nor valid):
        failed, the replayed atomic is answered with its response (ERR_RSP)
    * - CLEAN, INVAL, CLEAN_INVAL
      - MAINT: the line is the hit way (by address) or ``req.way`` of the set in ``req.addr``
-       (``req.setway``); with ``req.part_match`` only a line whose partition is ``req.part``. A
+       (``req.setway``); with ``req.part_match`` only a line whose partition is ``req.part``;
+       with ``req.range_match`` (set/way only) only a line whose address (``line`` of the
+       decoded entry) lies in the registered copy of ``mnt_range_i`` (maintenance document,
+       "Large ranges"). A
        line in flight (MSHR of the line, or the way reserved by an MSHR) squashes and waits for
        its install. A dirty line to clean (CLEAN, CLEAN_INVAL; needs a write-back entry) is read
        at S4 and pushed at S5 as a whole line; CLEAN writes the entry back with ``dirty``

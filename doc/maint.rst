@@ -591,7 +591,8 @@ and set indices fit the command record. Concurrent (Verilator with ``--assert``)
   pulses), ``a_known_status``;
 - range filter: ``a_range_stable`` (``mnt_range_o`` changes only when no request with
   ``range_match`` is outstanding), ``a_range_match_setway`` (``range_match`` only on a set/way
-  line request), ``a_range_walk`` (a filtered walk is a range of more lines than the cache);
+  line request), ``a_range_walk`` (a filtered walk is a range of more lines than the cache),
+  ``a_range_by_line`` (a range walked by line has at most as many lines as the cache);
 - walk and completion: ``a_walk_ctx`` (the walked context is valid and not walked),
   ``a_retire_walked``, ``a_walk_len`` (a walk never exceeds the lines of the cache),
   ``a_walk_bound`` (a walk of the cache stays within its last position and its way mask);

@@ -28,6 +28,7 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_repl repl;
   axl_test_pmu_reset pmu_reset;
   axl_test_reg_features reg_features;
+  axl_test_perf_maint perf_maint;
   case (name)
     "races": begin
       races = new(cfg);
@@ -76,6 +77,10 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "repl": begin
       repl = new(cfg);
       return repl;
+    end
+    "perf_maint": begin
+      perf_maint = new(cfg);
+      return perf_maint;
     end
     "pmu_reset": begin
       pmu_reset = new(cfg);

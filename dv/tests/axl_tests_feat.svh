@@ -32,3 +32,4 @@
 `include "axl_test_reg_features.svh"
 `include "axl_test_repl.svh"
 `include "axl_test_pmu_reset.svh"
+`include "axl_test_perf_maint.svh"

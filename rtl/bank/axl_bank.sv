@@ -51,6 +51,8 @@ module axl_bank #(
     output logic inj_done_o,  // the armed injection was performed (strobe)
     // Configuration and status
     input axl_pkg::axl_csr_t csr_i,  // partition and scratchpad ways
+    // Maintenance engine: range of a filtered range walk (requests with range_match)
+    input axl_pkg::axl_mnt_range_t mnt_range_i,  // bounds, stable while such requests are out
     output logic idle_o  // nothing in flight
 );
 
@@ -446,12 +448,17 @@ module axl_bank #(
   // reserve), registered here so that S3 starts from a flop: a change takes effect one cycle
   // later than the register block drives it. Fields S3 does not read are trimmed by synthesis.
   axl_csr_t csr_s3_q;
+  // The maintenance range, registered likewise; the engine changes it only while no request with
+  // range_match is outstanding, and such a request reaches S3 cycles after the change.
+  axl_mnt_range_t mnt_range_s3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_csr_s3
     if (!rst_ni) begin
-      csr_s3_q <= '0;
+      csr_s3_q       <= '0;
+      mnt_range_s3_q <= '0;
     end else begin
-      csr_s3_q <= csr_i;
+      csr_s3_q       <= csr_i;
+      mnt_range_s3_q <= mnt_range_i;
     end
   end
   logic [2:0] hz_valid;
@@ -560,6 +567,7 @@ module axl_bank #(
       .terr_way_i    (t_err_way),
       .terr_uncorr_i (t_uncorr),
       .csr_i         (csr_s3_q),
+      .mnt_range_i   (mnt_range_s3_q),
       .squash_o      (squash),
       .wait_o        (squash_wait),
       .commit_o      (commit),

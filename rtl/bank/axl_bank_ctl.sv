@@ -83,6 +83,7 @@ module axl_bank_ctl #(
     /* verilator lint_off UNUSEDSIGNAL */
     input axl_pkg::axl_csr_t csr_i,  // partition and scratchpad ways
     /* verilator lint_on UNUSEDSIGNAL */
+    input axl_pkg::axl_mnt_range_t mnt_range_i,  // range of requests with range_match
     // Decision
     output logic squash_o,  // request squashed
     output logic wait_o,  // squashed for a resource
@@ -333,16 +334,21 @@ module axl_bank_ctl #(
     end
   end
 
-  // Maintenance by address (the hit way) or by set and way (req.way).
+  // Maintenance by address (the hit way) or by set and way (req.way). A set/way request with
+  // range_match (filtered range walk) acts only on a line whose address, rebuilt from its tag
+  // and set, lies in the maintenance range; any other way is answered without a state change.
   always_comb begin : p_dec_maint
     logic        [WayW-1:0] w;
     axl_bk_tag_t            e;
     logic                   present;
+    logic                   in_range;
     logic                   clean;
     logic                   inval;
     w            = req.setway ? req.way[WayW-1:0] : hit_way_i;
     e            = ent_i[w];
+    in_range     = (e.line >= mnt_range_i.line_lo) && (e.line <= mnt_range_i.line_hi);
     present      = (req.setway ? e.valid : hit_any) && (!req.part_match || (e.part == req.part));
+    present      = present && (!req.range_match || in_range);
     clean        = (req.op != AXL_OP_INVAL);
     inval        = (req.op != AXL_OP_CLEAN);
     dm           = '0;
@@ -574,6 +580,7 @@ module axl_bank_ctl #(
   `AXL_ASSERT(a_hit_onehot, is_req |-> $onehot0(hit_i))
   `AXL_ASSERT(a_hit_not_in_mshr, is_req |-> !(hit_any && mshr_any))
   `AXL_ASSERT(a_keep_squash, keep_o |-> squash_o && wait_o)
+  `AXL_ASSERT(a_range_setway, is_req && req.range_match |-> req.setway)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

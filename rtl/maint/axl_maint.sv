@@ -2,15 +2,16 @@
 // way mask, partition or whole cache, and the barrier command, as requests into the banks.
 //
 // A four-entry queue takes commands from the register block. The walker issues one request per
-// cycle: one per line of a range (hashed to its bank by the crossbar), one for a set/way
-// command, one per (bank, set, way) for a partition, a way mask or the whole cache (bank
-// fastest, then set, then the ways of the mask), so that consecutive requests to one bank never
-// name the same set. Range, way-mask, partition and whole-cache commands then wait for every
-// answer and send one AXL_OP_SYNC per bank; a barrier command is the SYNCs alone. A request
-// takes a credit slot of its bank (sixteen per bank), tag {bank, slot}. A command completes when
-// its walk is done and every request is answered; commands complete in order, done_o pulsing
-// with status_o (OKAY or the command's first error answer); four contexts let the walker start
-// the next command while answers are outstanding.
+// cycle: one per line of a range of at most the cache's line count (hashed to its bank by the
+// crossbar), one for a set/way command, one per (bank, set, way) for a partition, a way mask, the
+// whole cache or a larger range (bank fastest, then set, then the ways of the mask), so that
+// consecutive requests to one bank never name the same set. The requests of a larger range carry
+// range_match; the banks act only on lines inside mnt_range_o. Range, way-mask, partition and
+// whole-cache commands then wait for every answer and send one AXL_OP_SYNC per bank; a barrier
+// command is the SYNCs alone. A request takes a credit slot of its bank (sixteen per bank), tag
+// {bank, slot}. Commands complete in order when walked and answered, done_o pulsing with
+// status_o (OKAY or the command's first error answer); four contexts let the walker start the
+// next command while answers are outstanding.
 // Latency: a command taken in cycle t issues its first request on req_valid_o at t+3; done_o
 // pulses three cycles after the last answer arrives. Handshakes: cmd valid/ready (cmd_ready_o
 // from a flop); req valid/ready through a spill register (req_valid_o from a flop); rsp
@@ -36,6 +37,8 @@ module axl_maint #(
     output logic                     done_o,       // one-cycle pulse per completed command
     output axl_pkg::axl_mnt_status_t status_o,     // status of that command, with done_o
     output logic                     busy_o,       // a command queued or running
+    // Range of the filtered range walk, to every bank (from flops)
+    output axl_pkg::axl_mnt_range_t  mnt_range_o,  // bounds, changed only at a filtered start
     // Requests to the crossbar (requester NumPorts+1)
     output logic                     req_valid_o,  // request valid
     input  logic                     req_ready_i,  // request taken
@@ -129,11 +132,16 @@ module axl_maint #(
   logic                                             start;  // walker takes the head
   logic           [$clog2(MaintQueueDepth + 1)-1:0] queue_count;
 
-  // The range check and the way-mask bounds are computed here, on the register block's command
-  // flops, so that the walker loads a command without logic.
+  // The range check, the choice of a range's walk and the way-mask bounds are computed here, on
+  // the register block's command flops, so that the walker loads a command through at most a
+  // two-way select.
   always_comb begin : p_cmd_entry
     logic [MaxWays-1:0] ways;  // ways of a way-mask command inside the configuration
+    logic [LineAddrW-1:0] span;  // lines of a range minus one
+    logic big;  // a range of more lines than the cache
     ways                 = cmd_i.way_mask & CfgWays;
+    span                 = cmd_i.line_hi - cmd_i.line_lo;
+    big                  = (cmd_i.line_hi >= cmd_i.line_lo) && ((span >> WalkW) != '0);
     cmd_entry            = '0;
     cmd_entry.op         = bank_op(cmd_i.op);
     cmd_entry.setway     = (cmd_i.scope != AXL_MNT_BY_RANGE);
@@ -145,9 +153,13 @@ module axl_maint #(
     cmd_entry.last       = WalkLast;
     case (cmd_i.scope)
       AXL_MNT_BY_RANGE: begin
-        cmd_entry.first = cmd_i.line_lo;
-        cmd_entry.last  = cmd_i.line_hi;
-        cmd_entry.empty = (cmd_i.line_hi < cmd_i.line_lo);
+        // Walked by line, or, for more lines than the cache, as a walk of the whole cache with
+        // the range filter; first and last then carry the bounds into the range register.
+        cmd_entry.first  = cmd_i.line_lo;
+        cmd_entry.last   = cmd_i.line_hi;
+        cmd_entry.empty  = (cmd_i.line_hi < cmd_i.line_lo);
+        cmd_entry.setway = big;
+        cmd_entry.filter = big;
       end
       AXL_MNT_BY_SETWAY: begin
         cmd_entry.first   = walk_index(cmd_i.bank, cmd_i.set, cmd_i.way);
@@ -222,6 +234,8 @@ module axl_maint #(
   axl_op_e op_q;  // operation of the command
   logic setway_q;  // positions are walk indices
   logic part_match_q;  // partition filter
+  logic filter_q;  // range filter: a filtered range walk
+  axl_mnt_range_t range_q;  // bounds of the last filtered range walk started
   logic [PartW-1:0] part_q;  // partition
   logic [MaxWays-1:0] mask_q;  // ways walked
   logic barrier_q;  // the command ends with SYNCs
@@ -267,7 +281,8 @@ module axl_maint #(
     case (state_q)
       AXL_MW_IDLE: begin
         if (start) begin
-          pos_d = head.first;
+          // A filtered walk covers every walk index; its first and last fields are the range.
+          pos_d = head.filter ? '0 : head.first;
           if (!head.empty) state_d = AXL_MW_LINES;
           else if (head.barrier) state_d = AXL_MW_DRAIN;
         end
@@ -314,15 +329,30 @@ module axl_maint #(
 
   always_ff @(posedge clk_i) begin : p_cmd_ff
     if (start) begin
-      last_q       <= head.last;
+      last_q       <= head.filter ? WalkLast : head.last;
       op_q         <= head.op;
       setway_q     <= head.setway;
+      filter_q     <= head.filter;
       part_match_q <= head.part_match;
       part_q       <= head.part;
       mask_q       <= head.way_mask;
       barrier_q    <= head.barrier;
     end
   end
+
+  // Range register. It is loaded only when a filtered walk starts: every line request of the
+  // previous filtered walk was answered before that walk's SYNCs, which precede this start, so
+  // no request that a bank filters with the old range is outstanding (a_range_stable). It leaves
+  // the engine to every bank, so it is reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_range_ff
+    if (!rst_ni) begin
+      range_q <= '0;
+    end else if (start && head.filter) begin
+      range_q <= '{line_lo: head.first, line_hi: head.last};
+    end
+  end
+
+  assign mnt_range_o = range_q;
 
   // Bank of the next request: a SYNC names it, a walk of the cache has it in the low bits of the
   // walk index, a range line goes where the crossbar's hash sends it.
@@ -470,6 +500,7 @@ module axl_maint #(
     iss_d.setway                  = setway_q && (state_q != AXL_MW_SYNC);
     iss_d.sync                    = (state_q == AXL_MW_SYNC);
     iss_d.part_match              = part_match_q && (state_q != AXL_MW_SYNC);
+    iss_d.range_match             = filter_q && (state_q != AXL_MW_SYNC);
     iss_d.part                    = part_q;
     iss_d.bank[BankIdxW-1:0]      = sync_bank_q;
     iss_d.pos                     = pos_q;
@@ -494,15 +525,16 @@ module axl_maint #(
   // names its bank and way, and carries the set (with the bank bits below it) where the bank
   // reads the set index of an address. A SYNC names its bank and carries no address.
   always_comb begin : p_req
-    req_o            = '0;
-    req_o.op         = iss.op;
-    req_o.src        = AXL_SRC_MAINT;
-    req_o.tag        = iss.tag;
-    req_o.part       = iss.part;
-    req_o.pf_hint    = AXL_PF_NONE;
-    req_o.setway     = iss.setway;
-    req_o.part_match = iss.part_match;
-    req_o.bank_valid = iss.setway || iss.sync;
+    req_o             = '0;
+    req_o.op          = iss.op;
+    req_o.src         = AXL_SRC_MAINT;
+    req_o.tag         = iss.tag;
+    req_o.part        = iss.part;
+    req_o.pf_hint     = AXL_PF_NONE;
+    req_o.setway      = iss.setway;
+    req_o.part_match  = iss.part_match;
+    req_o.range_match = iss.range_match;
+    req_o.bank_valid  = iss.setway || iss.sync;
     if (iss.sync) begin
       req_o.bank = iss.bank;
       req_o.part = '0;
@@ -537,10 +569,19 @@ module axl_maint #(
   logic [31:0] busy_slots;  // slots without a free bit
   logic [31:0] cmds_q;  // commands taken and not yet completed
   logic [31:0] lines_q;  // line requests of the command being walked
-  logic        setway_legal;  // set/way operands inside the geometry
-  logic        rsp_kind_ok;  // response of a maintenance request
-  logic        scope_legal;  // a defined scope
-  logic        walk_in_bounds;  // a walk of the cache stays inside its command and its mask
+  logic setway_legal;  // set/way operands inside the geometry
+  logic rsp_kind_ok;  // response of a maintenance request
+  logic scope_legal;  // a defined scope
+  logic walk_in_bounds;  // a walk of the cache stays inside its command and its mask
+  logic [31:0] filt_out_q;  // requests with range_match issued and not yet answered
+  logic [NumBanks-1:0][MntBankCredits-1:0] slot_filt_q;  // slot holds such a request
+  logic issue_filt;  // a request with range_match enters the output register
+  logic rsp_filt;  // the registered response answers one
+  logic [LineAddrW-1:0] head_span;  // lines of the head's range minus one
+
+  assign issue_filt = issue && iss_d.range_match;
+  assign rsp_filt = rsp_v_q && slot_filt_q[rsp_bank][rsp_slot];
+  assign head_span = head.last - head.first;
 
   assign walk_in_bounds = (pos_q <= last_q) && (last_q <= WalkLast) && mask_q[cur_way];
 
@@ -570,15 +611,26 @@ module axl_maint #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_cmds
     if (!rst_ni) begin
-      cmds_q  <= '0;
-      lines_q <= '0;
+      cmds_q     <= '0;
+      lines_q    <= '0;
+      filt_out_q <= '0;
     end else begin
       cmds_q <= cmds_q + 32'(cmd_valid_i && cmd_ready_o) - 32'(done_o);
+      filt_out_q <= filt_out_q + 32'(issue_filt) - 32'(rsp_filt);
       if (start) begin
         lines_q <= '0;
       end else if (issue && (state_q == AXL_MW_LINES)) begin
         lines_q <= lines_q + 1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_filt
+    if (!rst_ni) begin
+      slot_filt_q <= '0;
+    end else begin
+      if (rsp_v_q) slot_filt_q[rsp_bank][rsp_slot] <= 1'b0;
+      if (issue) slot_filt_q[req_bank][slot_idx] <= iss_d.range_match;
     end
   end
 `endif
@@ -607,6 +659,14 @@ module axl_maint #(
   `AXL_ASSERT(a_walk_ctx,
               (state_q != AXL_MW_IDLE) |-> ctx_valid_q[walk_ctx_q] && !ctx_walked_q[walk_ctx_q])
   `AXL_ASSERT(a_retire_walked, retire |-> !((state_q != AXL_MW_IDLE) && (walk_ctx_q == ret_ctx_q)))
+  // Range filter: the range register changes only with no filtered request outstanding
+  `AXL_ASSERT(a_range_stable, start && head.filter |-> (filt_out_q == '0))
+  `AXL_ASSERT(a_range_match_setway,
+              req_valid_o && req_o.range_match |-> req_o.setway && (req_o.op != AXL_OP_SYNC))
+  `AXL_ASSERT(a_range_walk,
+              start && head.filter |-> !head.empty && head.setway && ((head_span >> WalkW) != '0))
+  `AXL_ASSERT(a_range_by_line,
+              start && !head.setway && !head.empty |-> ((head_span >> WalkW) == '0))
   `AXL_ASSERT(a_walk_len, issue && (state_q == AXL_MW_LINES) && setway_q |-> (lines_q < NumLines))
   `AXL_ASSERT(a_walk_bound, (state_q == AXL_MW_LINES) && setway_q |-> walk_in_bounds)
   `AXL_ASSERT(a_sync_drained, issue && (state_q == AXL_MW_SYNC) && (sync_bank_q == '0) |-> drained)

@@ -26,12 +26,16 @@ package axl_maint_pkg;
 
   // A command as it waits in the queue, converted at the queue input. A set/way command and a
   // walk of the cache share one position format, the walk index {way, set, bank} with the bank
-  // in the low bits; a range command walks line addresses.
+  // in the low bits; a range command of at most the cache's line count walks line addresses. A
+  // range of more lines is a filtered walk of the cache: `first` and `last` then hold the range
+  // bounds, and the walk covers every walk index.
   typedef struct packed {
     axl_pkg::axl_op_e              op;          // bank operation of every line request
     logic                          setway;      // positions are walk indices, not lines
     logic                          part_match;  // act only on lines of partition `part`
     logic [axl_pkg::PartW-1:0]     part;        // partition (by-partition commands)
+    logic                          filter;      // filtered range walk: act only on lines in
+                                                // [first, last]
     logic                          empty;       // no line request (range end below its start,
                                                 // empty way mask, barrier command)
     logic                          barrier;     // ends with one AXL_OP_SYNC per bank
@@ -42,14 +46,15 @@ package axl_maint_pkg;
 
   // The fields of one request that vary; the request record is built from them at the output.
   typedef struct packed {
-    axl_pkg::axl_op_e              op;          // bank operation
-    logic                          setway;      // position is a walk index
-    logic                          sync;        // barrier request to `bank`
-    logic                          part_match;  // partition filter
-    logic [axl_pkg::PartW-1:0]     part;        // partition
-    logic [axl_pkg::BankW-1:0]     bank;        // bank of a barrier request
-    logic [axl_pkg::LineAddrW-1:0] pos;         // line address or walk index
-    logic [axl_pkg::ReqTagW-1:0]   tag;         // {bank, credit slot}
+    axl_pkg::axl_op_e              op;           // bank operation
+    logic                          setway;       // position is a walk index
+    logic                          sync;         // barrier request to `bank`
+    logic                          part_match;   // partition filter
+    logic                          range_match;  // range filter (filtered range walk)
+    logic [axl_pkg::PartW-1:0]     part;         // partition
+    logic [axl_pkg::BankW-1:0]     bank;         // bank of a barrier request
+    logic [axl_pkg::LineAddrW-1:0] pos;          // line address or walk index
+    logic [axl_pkg::ReqTagW-1:0]   tag;          // {bank, credit slot}
   } axl_mnt_issue_t;
 
 endpackage

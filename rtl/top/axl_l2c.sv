@@ -214,6 +214,7 @@ module axl_l2c #(
   logic                           mnt_done;
   logic                           mnt_busy;
   axl_mnt_status_t                mnt_status;
+  axl_mnt_range_t                 mnt_range;  // range of a filtered range walk, to every bank
   // Error injection (register block -> every bank) and performance events (banks and prefetcher
   // -> register block counters).
   axl_inj_t                       inj;
@@ -381,6 +382,7 @@ module axl_l2c #(
       .done_o     (mnt_done),
       .status_o   (mnt_status),
       .busy_o     (mnt_busy),
+      .mnt_range_o(mnt_range),
       .req_valid_o(xreq_valid[ReqMaint]),
       .req_ready_i(xreq_ready[ReqMaint]),
       .req_o      (xreq[ReqMaint]),
@@ -442,6 +444,7 @@ module axl_l2c #(
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .csr_i         (csr),
+        .mnt_range_i   (mnt_range),
         .req_valid_i   (breq_valid[k]),
         .req_ready_o   (breq_ready[k]),
         .req_i         (breq[k]),

@@ -188,6 +188,7 @@ module tb_axl_bank_body #(
       .inj_i         ('0),
       .inj_done_o    (),
       .csr_i         (csr),
+      .mnt_range_i   ('0),
       .idle_o        (idle)
   );
 

@@ -189,6 +189,7 @@ module tb_axl_bank_ecc_body #(
       .inj_i         (inj),
       .inj_done_o    (inj_done),
       .csr_i         (csr),
+      .mnt_range_i   ('0),
       .idle_o        (idle)
   );
 
