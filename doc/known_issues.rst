@@ -22,9 +22,6 @@ Features not built
      - Designed in ``mem_mgr.rst``, not built: it changes the bank-side fill interface and the
        request record. Every refill is assembled whole in the manager before the bank sees it,
        which is why ``perf_miss_latency`` misses its target (below).
-   * - Range maintenance larger than the cache by walking sets and ways with an address compare
-     - Designed in ``maint.rst`` ("Large ranges"), not built: it needs a bank-side range filter.
-       A range walk costs one cycle per line of the range (weaknesses, "Maintenance engine").
    * - Line storage in SRAM macros
      - Not built: the reorder buffer's line storage, the MSHR data, the write-back data, the
        response data and the replacement state are flops behind the RAM wrapper or
@@ -246,12 +243,19 @@ Weaknesses found by review, probes or measurement
        only through the page-crossing rule. Timing of the start-depth thermometer and the
        run-ahead product at 500 MHz has not been measured.
    * - Maintenance engine
-     - A range walk costs one cycle per line whether the line is cached or not, so a range larger
-       than the cache is slower than a whole-cache command; the filtered walk that would fix it
-       needs a bank-side range filter and is designed in ``maint.rst`` ("Large ranges"), not
-       built. Walk times with many dirty lines (about 56,000 cycles for Gateway, limited by
-       the banks' write-back buffers, the engine holding sixteen credits per bank) are
-       estimates, not measured.
+     - A whole-cache clean of a cache full of dirty lines runs at the banks' write-back buffer
+       rate, not at the manager ports' write rate: 58,448 cycles on Gateway (0.280 lines per
+       cycle against the ports' 0.5, which would take 32,768 cycles; ``make COVERAGE=0
+       <build>/test/gateway/perf_maint.1.res``, seed 1, run on the maintenance branch before
+       integration). Each write-back entry is held from its push until the write's B response,
+       and eight entries per bank cover about 0.29 lines per cycle with the 100-cycle memory;
+       the engine's credits are not the limit (``maint.rst``, "Measured maintenance times").
+   * - Maintenance engine
+     - A range of more lines than the cache is walked by set and way with a range compare in the
+       bank at S3 (two 34-bit magnitude compares after the tag's ECC correction and the way
+       select); that path has not been timed. A filtered range request on a way reserved by an
+       MSHR waits for the install of its set whether or not the line in flight lies in the
+       range.
    * - Maintenance engine
      - A clean of many dirty lines shares the bank's write-back buffer with live misses; while
        the buffer is full, live requests behind the clean wait in that bank.

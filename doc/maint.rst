@@ -443,7 +443,7 @@ Credit figure
   cleans in a bank's request window in front of live requests.
 
 Estimates for a cache full of dirty lines with ``L`` = 110 cycles (the 100-cycle memory model
-plus the manager and bank), not run:
+plus the manager and bank); the measured figures are under "Measured maintenance times":
 
 .. list-table::
    :header-rows: 1
@@ -483,14 +483,50 @@ Measured maintenance times
     holds a dirty line). Printed beside it: the lines per cycle achieved and the cycles at the
     manager ports' write rate (``NumMemPorts * MemDataW / 512`` lines per cycle);
   - ``maint_range_64m``: a clean of a 64 MiB range (1,048,576 lines, a filtered walk) with 64
-    dirty lines of the range resident and the rest of the cache invalid;
+    dirty lines of the range resident (in different sets) and the rest of the cache invalid;
   - ``maint_range_cache``: a clean of a range of exactly ``NumLines`` lines (the largest range
-    walked by line) with the same 64 dirty lines resident.
+    walked by line) starting at the same base, the same 64 lines written again (one of them lies
+    in that range).
 
   Every figure is printed as a ``PERF`` line with ``target=none``: the specification gives no
   figure for maintenance. The test passes on data and completion only: ``DONE_COUNT`` advances
   by one per command, the DRAM model holds the reference model's content of every line in the
   scope of each clean, and every line reads back the model's data.
+
+  Figures of ``make BUILD=<dir> COVERAGE=0 <dir>/test/<cfg>/perf_maint.1.res`` (seed 1):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Configuration
+       - ``maint_clean_dirty``
+       - ``maint_range_64m``
+       - ``maint_range_cache``
+     * - Gateway
+       - 58,448 cycles: 16,384 lines at 0.280 lines per cycle, 0.562 W beats per cycle on each
+         manager port; the manager ports' rate (0.5 lines per cycle) would take 32,768 cycles
+       - 16,413 cycles
+       - 16,404 cycles
+     * - Controller
+       - 15,128 cycles: 256 lines at 0.017 lines per cycle, 0.137 W beats per cycle; the manager
+         port's rate (0.125 lines per cycle) would take 2,048 cycles
+       - 3,873 cycles: the 64 dirty lines are a quarter of this cache, and its two write-back
+         entries set the time
+       - 273 cycles
+     * - Smoke point
+       - 14,637 cycles: 1,024 lines at 0.070 lines per cycle, 0.282 W beats per cycle; the manager
+         port's rate (0.25 lines per cycle) would take 4,096 cycles
+       - 1,662 cycles
+       - 1,042 cycles
+
+  The whole-cache clean of a dirty cache does not run at the manager ports' write rate on any
+  configuration: it runs at the rate of the banks' write-back buffers, as estimated above (each
+  entry is held from the push until the write's B response, about 110 cycles with the
+  100-cycle memory model, and the specification's eight entries per bank hold 0.29 lines per
+  cycle on Gateway against the ports' 0.5). The engine's credits are not the limit. The 64 MiB
+  range costs what a walk of the cache costs (16,413 cycles on Gateway against at least
+  1,048,576 for a walk by line, which was not run), and the filtered walk of the whole cache
+  costs about as much as the walk by line of the largest range walked by line.
 
 Large ranges
 ------------
@@ -604,6 +640,17 @@ and set indices fit the command record. Concurrent (Verilator with ``--assert``)
 What was run
 ------------
 
+- On the engine and bank with the filtered range walk (this document), on the maintenance
+  branch before integration, Verilator 5.052, ``COVERAGE=0``, seed 1: the top-level tests
+  ``perf_maint``, ``maint``, ``race_spm``, ``reg_features``, ``smoke`` and ``random`` in
+  Gateway, the controller configuration and the smoke point (``make BUILD=<dir> COVERAGE=0
+  <dir>/test/<cfg>/<test>.1.res``): all passed; the figures of "Measured maintenance times"
+  are from these ``perf_maint`` runs. Of them only ``perf_maint`` issues a range of more lines
+  than the cache (a clean; ``maint`` issues ranges of 64 lines or fewer, walked by line). No
+  test of this suite yet checks an invalidate or clean-and-invalidate of a large range, a
+  large range beside live writes, or that lines outside the range are left alone. ``make
+  lint-top`` (three configurations), the unit lint of ``axl_maint``, ``axl_bank`` and
+  ``axl_xbar``, ``make elab-top`` and the unit elaboration of the same three: clean.
 - On the engine described here (way-mask and barrier commands, status, credits per bank):
   ``make lint-units`` for ``axl_maint`` and the top-level Verilator and slang lint of the three
   configurations (``make lint-top``: no message on ``rtl/maint``); the top-level test ``maint``
