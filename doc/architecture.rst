@@ -357,7 +357,8 @@ Request crossbar ``axl_xbar``
 Bank ``axl_bank`` (one per bank, parameter ``BankIdx``)
   Request side: ``req_valid_i``, ``req_ready_o``, ``req_i``; ``rsp_valid_o``, ``rsp_ready_i``,
   ``rsp_o``. Memory side: ``refill_valid_o``, ``refill_ready_i``, ``refill_o``
-  (``axl_refill_req_t``); ``fill_valid_i``, ``fill_ready_o``, ``fill_i`` (``axl_fill_t``);
+  (``axl_refill_req_t``); ``fill_beat_valid_i``, ``fill_beat_i`` (``axl_fill_beat_t``, no
+  ready: one refill beat per cycle at most, always taken);
   ``wb_valid_o``, ``wb_ready_i``, ``wb_o`` (``axl_wb_req_t``); ``wb_ack_valid_i``, ``wb_ack_i``
   (``axl_wb_ack_t``, always accepted). Prefetcher: ``pf_evt_valid_o``, ``pf_evt_o``
   (``axl_pf_event_t``, no backpressure: events may be dropped by the prefetcher);
@@ -376,8 +377,11 @@ Memory-side manager ``axl_mem_mgr`` (one per manager port, parameter ``MemIdx``)
   and write IDs ``{local bank index, write-back index}``: each is unique while outstanding, so
   fills and acknowledgements route back without a lookup and the DRAM controller may reorder
   freely. A refill is a WRAP burst of one line starting at the critical beat, with ARQOS and
-  ARPROT of the refill request; the line is assembled with its RUSER poison flags and handed to
-  the bank whole. A refill that must wait for an earlier write-back of its line waits in a wait
+  ARPROT of the refill request. Each R beat is forwarded to its bank in the cycle after it
+  arrives (``fill_beat_valid_o[l]``, ``fill_beat_o[l]``: MSHR index, beat position in the line,
+  data, RUSER poison flags, response merged over the refill's beats so far, RLAST), without a
+  ready and without storing the line; the bank writes the beat into the MSHR's line buffer.
+  A refill that must wait for an earlier write-back of its line waits in a wait
   table of four entries without holding other refills. A write-back is an INCR burst with
   ``wb.poison`` on WUSER and AWQOS/AWPROT from ``csr_i.wb_qos``/``csr_i.wb_prot``
   (configuration input ``csr_i``).

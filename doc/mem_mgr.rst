@@ -100,9 +100,9 @@ index ``l``; a record array is a packed array of the ``axl_pkg`` record
    * - ``refill_valid_i[NumLocal]``, ``refill_ready_o``, ``refill_i`` (``axl_refill_req_t``)
      - in, out, in
      - refill request of local bank ``l`` (the bank's ``refill_*_o``)
-   * - ``fill_valid_o[NumLocal]``, ``fill_ready_i``, ``fill_o`` (``axl_fill_t``)
-     - out, in, out
-     - whole line, MSHR index and response to local bank ``l`` (the bank's ``fill_*_i``)
+   * - ``fill_beat_valid_o[NumLocal]``, ``fill_beat_o`` (``axl_fill_beat_t``)
+     - out, out
+     - one refill beat to local bank ``l``, no ready (the bank's ``fill_beat_*_i``; below)
    * - ``wb_valid_i[NumLocal]``, ``wb_ready_o``, ``wb_i`` (``axl_wb_req_t``)
      - in, out, in
      - write-back of local bank ``l`` (the bank's ``wb_*_o``)
@@ -241,6 +241,49 @@ Completion and fill
   Latency from the RLAST handshake to ``fill_valid_o``: three cycles. Throughput: one R beat per
   cycle; per bank one fill every two cycles when the bank takes it at once; banks do not block
   each other.
+
+Fill beat interface
+-------------------
+
+``fill_beat_valid_o[l]`` and ``fill_beat_o[l]`` (``axl_pkg::axl_fill_beat_t``), from flops, no
+ready. The manager forwards each R beat from its R register to the bank named by RID bits 5:4
+in the next cycle; the bank must take it. Fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``mshr``
+     - ``MshrIdxW`` (4)
+     - MSHR entry, RID bits 3:0
+   * - ``beat``
+     - ``MemBeatW`` (3)
+     - position of the beat in the line in ``MemDataW`` units (0 to 3 on a 128-bit port, 0 to 7
+       on a 64-bit port): the critical beat for the first beat of the refill, then one up per
+       beat, wrapping at the line (WRAP burst order)
+   * - ``data``
+     - ``MaxMemDataW`` (128)
+     - the beat, line bits ``beat * MemDataW`` upward; bits ``127:64`` zero on a 64-bit port
+   * - ``poison``
+     - ``MaxMemDataW / 64`` (2)
+     - RUSER: bit ``i`` set when 64-bit word ``beat * MemDataW / 64 + i`` of the line arrived
+       poisoned; bit 1 zero on a 64-bit port
+   * - ``resp``
+     - 2
+     - RRESP of this beat merged with the earlier beats of the same refill (DECERR over SLVERR
+       over OKAY; EXOKAY counts as OKAY); on the last beat, the response of the refill
+   * - ``last``
+     - 1
+     - RLAST: the last beat of the refill
+
+Rules: a manager takes at most one R beat per cycle, so a bank sees at most one beat per cycle on
+each manager interface that serves it (one in every shipped configuration); a refill's beats
+arrive in order, each position once, ``last`` on the beat that completes the line; no beat
+arrives for an MSHR that has no refill outstanding. Beats of different MSHRs of one bank may
+interleave (AXI4 read interleaving across IDs).
 
 Write-back path (``axl_mem_wb``)
 --------------------------------

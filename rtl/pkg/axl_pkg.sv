@@ -27,6 +27,8 @@ package axl_pkg;
   localparam int unsigned MaxWays = 16;
   localparam int unsigned MaxParts = 8;
   localparam int unsigned MaxMemPorts = 2;
+  localparam int unsigned MaxMemDataW = 128;  // widest manager data bus
+  localparam int unsigned MemBeatW = 3;  // beat index within a line (8 beats of 64 bits at most)
   localparam int unsigned PartW = 3;  // partition ID width
   localparam int unsigned WayW = 4;  // way index width in records (MaxWays)
   localparam int unsigned BankW = 2;  // bank index width in records (MaxBanks)
@@ -332,33 +334,37 @@ package axl_pkg;
   localparam int unsigned NumAuxSrc = 2;  // prefetcher and maintenance engine
 
   typedef struct packed {
-    axl_op_e              op;
-    logic [AddrW-1:0]     addr;        // byte address; set/way ops: set index in its place
-    axl_src_e             src;         // requester
-    logic [ReqTagW-1:0]   tag;         // requester's tag, returned unchanged in the response
-    logic [PartW-1:0]     part;        // partition ID from AxUSER
-    axl_pf_hint_e         pf_hint;     // prefetch hint from AxUSER
-    logic [QosW-1:0]      qos;         // AxQOS
-    logic                 alloc;       // allocate on a miss (AxCACHE allocate hint)
-    logic                 setway;      // maintenance by set and way (bank in `bank`)
-    logic                 part_match;  // set/way maintenance only if the line's partition
-                                       // equals `part` (maintenance by partition)
-    logic                 bank_valid;  // route to `bank` instead of hashing the address
-    logic [BankW-1:0]     bank;        // explicit bank for set/way and scratchpad requests
-    logic [WayW-1:0]      way;         // way for set/way and scratchpad requests
-    logic [LineBits-1:0]  wdata;       // write data or atomic operand, at its byte lanes
-    logic [LineBytes-1:0] wstrb;       // byte strobes within the line
-    axl_amo_op_e          amo_op;      // atomic operation (op == AXL_OP_ATOMIC)
-    logic [1:0]           amo_size;    // log2 of the atomic operand size in bytes (1 to 8)
-    logic                 amo_ret;     // atomic returns the old value (Load, Swap, Compare)
-    logic [63:0]          amo_cmp;     // AtomicCompare compare value, at the operand's lanes
-                                       // of its 64-bit word
-    logic                 amo_be;      // atomic operands and result are big-endian
-    logic                 excl;        // exclusive access: READ sets, WRITE checks the bank's
-                                       // reservation of (src, excl_slot) (architecture,
-                                       // "Exclusive accesses")
-    logic [ExclSlotW-1:0] excl_slot;   // reservation slot of the requesting port
-    logic [2:0]           prot;        // AxPROT, carried to the refill of a miss
+    axl_op_e                 op;
+    logic [AddrW-1:0]        addr;        // byte address; set/way ops: set index in its place
+    axl_src_e                src;         // requester
+    logic [ReqTagW-1:0]      tag;         // requester's tag, returned unchanged in the response
+    logic [PartW-1:0]        part;        // partition ID from AxUSER
+    axl_pf_hint_e            pf_hint;     // prefetch hint from AxUSER
+    logic [QosW-1:0]         qos;         // AxQOS
+    logic                    alloc;       // allocate on a miss (AxCACHE allocate hint)
+    logic                    setway;      // maintenance by set and way (bank in `bank`)
+    logic                    part_match;  // set/way maintenance only if the line's partition
+                                          // equals `part` (maintenance by partition)
+    logic                    bank_valid;  // route to `bank` instead of hashing the address
+    logic [BankW-1:0]        bank;        // explicit bank for set/way and scratchpad requests
+    logic [WayW-1:0]         way;         // way for set/way and scratchpad requests
+    logic [LineBits-1:0]     wdata;       // write data or atomic operand, at its byte lanes
+    logic [LineBytes-1:0]    wstrb;       // byte strobes within the line
+    axl_amo_op_e             amo_op;      // atomic operation (op == AXL_OP_ATOMIC)
+    logic [1:0]              amo_size;    // log2 of the atomic operand size in bytes (1 to 8)
+    logic                    amo_ret;     // atomic returns the old value (Load, Swap, Compare)
+    logic [63:0]             amo_cmp;     // AtomicCompare compare value, at the operand's lanes
+                                          // of its 64-bit word
+    logic                    amo_be;      // atomic operands and result are big-endian
+    logic                    excl;        // exclusive access: READ sets, WRITE checks the bank's
+                                          // reservation of (src, excl_slot) (architecture,
+                                          // "Exclusive accesses")
+    logic [ExclSlotW-1:0]    excl_slot;   // reservation slot of the requesting port
+    logic [2:0]              prot;        // AxPROT, carried to the refill of a miss
+    logic [WordsPerLine-1:0] need_words;  // READ: 64-bit words of the line that the requester's
+                                          // burst reads (front end); all ones from the
+                                          // prefetcher and the maintenance engine; a read miss
+                                          // is answered once these words have arrived
   } axl_req_t;
 
   // Response from a bank to the requester named in `src`.
@@ -394,6 +400,20 @@ package axl_pkg;
     logic [LineBits-1:0]     data;
     logic [WordsPerLine-1:0] poison;  // word w arrived poisoned (manager RUSER)
   } axl_fill_t;
+
+  // One refill beat, forwarded by the manager from its R register to the bank of the MSHR in the
+  // next cycle. Valid only, no ready: a bank takes every beat, at most one per cycle. A refill's
+  // beats arrive in WRAP order from the critical beat, `last` on the final one. With a 64-bit
+  // manager port `data[127:64]` and `poison[1]` are zero.
+  typedef struct packed {
+    logic [MshrIdxW-1:0]       mshr;    // MSHR entry (RID bits 3:0)
+    logic [MemBeatW-1:0]       beat;    // position in the line, in MemDataW beats
+    logic [MaxMemDataW-1:0]    data;    // beat data (line bits beat * MemDataW upward)
+    logic [MaxMemDataW/64-1:0] poison;  // RUSER: 64-bit word i of the beat arrived poisoned
+    axl_resp_e                 resp;    // RRESP of this beat merged with the earlier beats of
+                                        // the refill (DECERR over SLVERR over OKAY)
+    logic                      last;    // RLAST: the refill is complete
+  } axl_fill_beat_t;
 
   // Write-back of one line (dirty victim, clean by maintenance, or a write not allocated).
   typedef struct packed {
