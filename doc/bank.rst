@@ -137,8 +137,8 @@ cycle (``Sets * Ways`` cycles after reset, see the table). In each cycle it writ
 entry into every way of the tag arrays and zero into the replacement state of the set, and a zero
 line with its check bits into the data word ``{set, way}``. Zeroing the data array means that a
 scratchpad line that was never written reads as zero with OKAY, and that the scrubber finds no
-error in a line that was never written. ``req_ready_o`` and ``fill_ready_o`` stay low and
-``idle_o`` low until the sweep is done: ``req_ready_o`` rises in the cycle after the last sweep
+error in a line that was never written. ``req_ready_o`` stays low (and no refill beat can
+arrive, no MSHR being allocated) and ``idle_o`` low until the sweep is done: ``req_ready_o`` rises in the cycle after the last sweep
 write, ``Sets * Ways + 1`` cycles after reset is released.
 
 Pipeline
@@ -146,6 +146,8 @@ Pipeline
 
 One operation enters per cycle. Kinds: a request (REQ) from ``req_i``; a fill install (FILL) of
 an MSHR; a fill target (TGT), answering a secondary read target of an installed line; a
+critical-beat response (CRIT), answering the primary read of an MSHR from its line buffer once the
+words that read needs have arrived; a
 maintenance response (MRSP), answering a clean whose write-back the memory side has
 acknowledged; a scrub step (SCRUB) of the patrol scrubber; a bubble (no operation, lets the write
 merge buffer drain).
@@ -157,17 +159,18 @@ merge buffer drain).
    * - Stage
      - Work
    * - S1
-     - Arbitration, highest first: reset sweep; TGT; FILL (the head of the fill queue, else a
-       full-line write MSHR that needs no refill); MRSP (the lowest write-back entry holding an
+     - Arbitration, highest first: reset sweep; TGT; CRIT (the lowest MSHR whose primary read
+       can be answered); FILL (the head of the fill queue, unless its MSHR still owes a CRIT,
+       else a full-line write MSHR that needs no refill); MRSP (the lowest write-back entry holding an
        acknowledged clean, else a SYNC whose write-backs are acknowledged); a forced bubble when
        the merge buffer holds ``Depth - 1`` entries or more; REQ: a replay of the wait table
        (lowest eligible entry), else from the request window (a replayed request) or directly
        from ``req_i``; SCRUB
-       (ahead of REQ once the step is urgent: see "Errors"). A REQ, FILL, TGT or MRSP is issued
+       (ahead of REQ once the step is urgent: see "Errors"). A REQ, FILL, TGT, CRIT or MRSP is issued
        only when the response queue has room for every operation in S2 to S5 plus this one. An
        ATOMIC request is held for one cycle while S2 holds an ATOMIC of the same set (see
-       "Atomics"). The tag and replacement state of the operation's set are read. FILL reads the
-       line address of its MSHR.
+       "Atomics"). The tag and replacement state of the operation's set are read. FILL and CRIT
+       read the line address of their MSHR.
    * - S2
      - Tag RAM data out, registered. MSHR lookup of the line against every entry in parallel
        (line match, ways of the same set reserved by an MSHR), write-back buffer lookup (entries
@@ -175,12 +178,14 @@ merge buffer drain).
    * - S3
      - SECDED decode of every way's tag entry, tag compare (hit vector, one-hot), hit way
        encode. Victim choice. Decision (the action, below): hazard check, resource checks,
-       squash. Decision and the tag entry to write are registered.
+       squash. Decision and the tag entry to write are registered. A CRIT has no decision here
+       (no tag or array access, no state change).
    * - S4
      - Data array access of the operation (read or write), or a merge-buffer drain when the
        operation does not use the array. Tag write, replacement update. MSHR allocation, target
-       merge, write-data merge, install (read of the entry, release). FILL merges the pending
-       write bytes of its MSHR into the fill data and encodes the line.
+       merge, write-data merge, install (read of the entry, release). FILL takes the line of its
+       MSHR's line buffer (refill beats and merged write bytes) and encodes it. CRIT reads the
+       line buffer, the primary target and the response of the beats arrived.
    * - S5
      - Data SECDED check and correction of eight words; forwarding from the merge buffer;
        byte merge of a write into the merge buffer; push of a victim, a cleaned line or a
@@ -556,8 +561,12 @@ MSHR file (``axl_mshr``)
 ``pf_hint``; ``pf`` (opened by a prefetch); ``need_refill`` (0 for a full-line write);
 ``sent`` (refill handed to the memory side); ``install`` (install issued for an entry without
 refill); ``wb_wait`` (one bit per write-back entry of the same line not yet handed over);
-``pend_data`` (512) and ``pend_mask`` (64): merged write bytes, which win over the fill data;
-targets: up to five (primary plus four secondary), each ``{kind read/prefetch, src, tag}``, with
+``pend_data`` (512, the line buffer) and ``pend_mask`` (64): merged write bytes and the refill
+beats, the write bytes winning over the beats; ``arrived`` (``WordsPerLine`` = 8 bits: words of
+the refill written), ``poison`` (8 bits: RUSER flag of each arrived word), ``rresp`` (response of
+the beats so far); ``need`` (8 bits: the words the primary read needs, from
+``req.need_words``, all ones when the request carries zero), ``crit_want`` (the primary target is
+a read and the entry needs a refill), ``crit_sent`` (its CRIT was issued); targets: up to five (primary plus four secondary), each ``{kind read/prefetch, src, tag}``, with
 a count; writes and atomics take no target (an atomic is replayed from the request window).
 
 - Lookup at S2: line compare with every valid entry in parallel, and a mask of the ways reserved
@@ -569,13 +578,36 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
   the load. ``refill_o.addr`` is the line with the primary request's byte offset.
 - ``wb_wait`` bits clear when the write-back buffer hands that entry to the memory side; the
   refill is therefore never issued before the write-back of the same line.
-- Fill: ``fill_i`` enters a two-entry fill queue (``fill_ready_o`` is its ready). The head is
-  issued as FILL at S1 (one FILL in S2 to S4 at a time); at S4 the entry is read, the line is
-  installed (tag ``{valid, dirty = |pend_mask, prefetched = pf, part}``), the fill data is merged
-  with ``pend_data`` and written, the entry is released and the queue popped. Secondary targets
-  go to the fill target sequencer, which issues one TGT per cycle with the highest priority at
-  S1; each reads the installed line at S4 and answers at S5. The primary target is answered by
-  the FILL itself at S5. A write primary has no target (it was acknowledged at allocation).
+- Refill beats: ``fill_beat_i`` (``axl_fill_beat_t``, architecture "Unit boundaries"; no ready,
+  at most one per cycle) is written into ``pend_data`` of entry ``fill_beat_i.mshr`` at its beat
+  position, byte by byte under ``~pend_mask``: a byte of a merged write is never overwritten, and
+  a write merging in the same cycle as a beat wins on its bytes by write priority, so merged
+  bytes win over the memory's in either order. The beat's words are set in ``arrived`` with their
+  RUSER flags in ``poison``, and ``rresp`` takes the beat's merged response. With ``last`` the
+  entry's index and response enter the fill queue (``axl_fifo`` of ``{mshr, resp}``, depth
+  ``NumMshr``: one refill per entry, so it never fills; assertion ``a_fillq_overflow``).
+- Critical beat first (CRIT): an entry with ``crit_want``, without ``crit_sent`` and with every
+  ``need`` word in ``arrived`` requests a CRIT (from flops, the cycle after the completing beat);
+  the lowest such entry (``axl_prio_enc``) is issued at S1 after TGT and ahead of FILL, and
+  ``crit_sent`` is set. At S4 the CRIT reads the entry (``pend_data``, ``poison`` of the needed
+  words, ``rresp``, primary target) and at S5 answers the primary read with that line (words
+  outside ``need`` are undefined), the poison flags of the needed words and ``rresp``; an error
+  response carries no data. A primary read has no merged write bytes (writes merge only into an
+  MSHR without read target), so the needed words are the memory's. The head of the fill queue is
+  not issued while its entry still owes a CRIT, so the CRIT precedes the FILL of its entry at
+  every stage.
+- Fill: the head of the fill queue is issued as FILL at S1 (one FILL in S2 to S4 at a time); at
+  S4 the entry is read, the line of ``pend_data`` is installed (tag ``{valid, dirty =
+  |pend_mask, prefetched = pf, part}``) with the ``poison`` flags of the words not wholly
+  covered by merged writes, the entry is released and the queue popped. Secondary targets go to
+  the fill target sequencer, which issues one TGT per cycle with the highest priority at S1;
+  each reads the installed line at S4 and answers at S5. The primary target is answered by the
+  FILL itself at S5 unless a CRIT answered it (always so for a primary read; the FILL answers a
+  primary prefetch). A write primary has no target (it was acknowledged at allocation).
+- A refill whose error response arrives on a beat after the CRIT's needed words answers the
+  primary read OKAY with the memory's words (the error of a later beat does not concern them);
+  the FILL then answers every secondary target with the error and installs nothing. The DRAM
+  model of the test bench answers every beat of a failing burst with the same response.
 - Fill error (``resp`` not OKAY): the line is not installed (the way stays invalid), every
   target gets the response without data, and pending write bytes are pushed to the write-back
   buffer with their mask, so that an acknowledged write still reaches memory. Only such a FILL
@@ -642,9 +674,9 @@ Queues and backpressure
      - 6
      - S1 issues nothing that answers unless there is room for it and everything in S2 to S5;
        ``rsp_ready_i`` low therefore stops issue, never drops a response
-   * - fill queue (``axl_fifo``)
-     - 2
-     - ``fill_ready_o`` low when full
+   * - fill queue (``axl_fifo`` of ``{mshr, resp}``)
+     - ``NumMshr``
+     - none needed: one entry per MSHR at most, so refill beats are taken without a ready
    * - fill target sequencer
      - 4 targets
      - a FILL is issued only when it is empty
@@ -668,9 +700,10 @@ Queues and backpressure
      - 1
      - presented until issued at S1; at most one in the pipeline
 
-No deadlock: FILL has priority over requests at S1 and needs only room in the response queue
-(drained by the requester) and, with an error and pending write bytes, a write-back entry
-(drained by the memory side); write-back and refill outputs depend on nothing in the pipeline;
+No deadlock: CRIT and FILL have priority over requests at S1 and need only room in the response
+queue (a FILL waits for the CRIT of its own MSHR, which needs nothing else)
+(drained by the requester) and, for a FILL with an error and pending write bytes, a write-back
+entry (drained by the memory side); refill beats are never refused; write-back and refill outputs depend on nothing in the pipeline;
 a request waiting for a resource holds only its wait-table entry, or with the table full its
 window entry (see "Wait table", deadlock argument). An atomic miss or a maintenance operation on a
 line in flight waits for an install, which needs only the memory side and the FILL's own resources.
@@ -683,11 +716,14 @@ Ordering of requests to one line
 --------------------------------
 
 Requests of one line commit at S3 in arrival order (window, and the wait table's per-line order:
-see "Wait table"). A request merged into an MSHR is answered by the
+see "Wait table"). The primary read of an MSHR is answered by its CRIT, before the FILL; a
+request merged into an MSHR is answered by the
 FILL or a TGT, which are issued before any later request to the line can pass S3 (the FILL is a
 set hazard, the TGT have priority at S1 and a FILL is issued only when the sequencer is empty).
-Writes merge into an MSHR only while it has no read target, so a read answered at the fill sees
-exactly the writes that arrived before it.
+Writes merge into an MSHR only while it has no read target, so a read answered at the fill or by
+a CRIT sees exactly the writes that arrived before it (none, for a CRIT). A write younger than a
+primary read waits for the install (it finds the MSHR with a read target), which follows the
+CRIT.
 
 Races
 -----
@@ -700,7 +736,9 @@ Dirty victim in the write-back buffer while a new miss to the same line issues
 Write merging into an MSHR whose fill is arriving
   A write older than the FILL merges at its S4, before the FILL reads the entry at its S4; a
   write younger than the FILL is squashed by the set hazard and becomes a write hit of the
-  installed line. The fill data sits in the fill queue meanwhile.
+  installed line. The beats are written into the MSHR's line buffer as they arrive, under the
+  merged bytes' mask, so a write that merges before, between or after the beats (and in the
+  same cycle as one) keeps its bytes.
 
 Range clean overlapping live writes
   Cleans by address are requests and pass S3 in arrival order with the writes of every
@@ -889,7 +927,14 @@ Assertions
 
 One-hot hit and no hit in two ways; a hit and an MSHR match for one line never together; MSHR
 and write-back occupancy within bounds; no two valid MSHRs for one line; a fill only for a valid
-MSHR whose refill was sent; handshake stability on ``req``, ``rsp``, ``refill``, ``wb``;
+MSHR whose refill was sent (``a_beat_allocated``; in ``axl_mshr`` ``a_beat_waiting``: only into an
+entry that waits for its refill, ``a_beat_once``: each word of a line once, ``a_beat_last``:
+``last`` exactly on the beat that completes the line); refill beats not during the reset sweep
+and the fill queue never overflowing (``a_beat_in_sweep``, ``a_fillq_overflow``); CRIT before
+FILL per MSHR (``a_fill_crit_owed`` at S1 in ``axl_bank_front``, ``a_fill_before_crit`` at S4,
+``a_release_crit_owed`` in ``axl_mshr``), a CRIT only for an allocated MSHR whose needed words
+have arrived (``a_crit_allocated``, ``a_crit_words``, ``a_crit_take_ready``), no write merged into
+an MSHR that owes a CRIT (``a_merge_wr_crit``); handshake stability on ``req``, ``rsp``, ``refill``, ``wb``;
 responses never lost (a counter of requests with a requester that are accepted minus responses
 given stays within the bank's capacity, and reaches zero when the bank is idle); the request in
 S3 is the oldest window entry unless it is a replay of the wait table; wait table: a park only

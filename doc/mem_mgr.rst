@@ -2,7 +2,7 @@ Memory-side manager microarchitecture
 =====================================
 
 This document describes ``axl_mem_mgr``, one per AXI4 manager port: downstream ID allocation,
-refill bursts and line assembly, write-back bursts, the ordering of a refill after an earlier
+refill bursts and the forwarding of their beats to the banks, write-back bursts, the ordering of a refill after an earlier
 write-back of the same line, poison on the manager port, the downstream AxQOS and AxPROT, and
 the mapping of downstream errors. Its ports are those of the
 architecture specification, section "Unit boundaries", entry "Memory-side manager".
@@ -26,7 +26,7 @@ Files and parameters
    * - ``rtl/mem/axl_mem_ar.sv``
      - refill arbitration, accept register, wait table, AR register
    * - ``rtl/mem/axl_mem_fill.sv``
-     - R register, per-ID line assembly, completion FIFOs, fill outputs
+     - R handshake, per-ID beat position and response, fill beat register
    * - ``rtl/mem/axl_mem_wb.sv``
      - write-back arbitration, tracking table, AW register, line buffer and W streaming, B
        register, acknowledgements
@@ -36,7 +36,7 @@ Files and parameters
 
 Parameters: ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``axl_pkg::CfgGateway``) and ``MemIdx``
 (manager port index, 0 or 1, default 0). Common cells used: ``axl_rr_arb``, ``axl_spill_reg``,
-``axl_fifo``, ``axl_prio_enc``, ``axl_ram_2p``.
+``axl_fifo``, ``axl_prio_enc``.
 
 Served banks
   ``NumLocal = NumBanks / NumMemPorts`` banks. With one manager port the manager serves every
@@ -72,10 +72,10 @@ Served banks
      - 4
      - 2
      - 4
-   * - Line assembly storage (``axl_ram_2p``, one per served bank and beat, data and poison)
-     - 8 x (16 x 130)
-     - 8 x (4 x 65)
-     - 8 x (8 x 130)
+   * - Beat slots (position and response per read ID)
+     - 32 x 4 bits
+     - 4 x 5 bits
+     - 16 x 4 bits
 
 Ports for the integrator
 ------------------------
@@ -220,27 +220,20 @@ AR register
   legal, wraps at the line boundary and never crosses 4 KiB. Latency from the refill handshake
   to ``ar_valid_o``: two cycles when no write-back holds it.
 
-Line assembly (``axl_mem_fill``)
-  R is registered (``r_ready_o`` from a flop, high whenever out of reset). AXI4 lets read data of
-  different IDs interleave beat by beat, so each (local bank, MSHR) has an assembly slot: a beat
-  position and a combined response. The position is set to the critical beat when the refill is
-  accepted and advances by one (modulo the beats per line, by the counter's width) on each beat;
-  the response starts OKAY and merges each beat's RRESP (DECERR over SLVERR over OKAY; EXOKAY is
-  not expected and counts as OKAY). A beat is written into the ``axl_ram_2p`` of its bank and
-  line position, at the MSHR's address, together with the beat's RUSER bits (one poison flag per
-  64 data bits, stored beside the data in the same RAM word); there is one RAM per served bank
-  and beat position, so a line and its ``WordsPerLine`` poison flags are read whole in one
-  access. ``fill_o.poison[w]`` is the RUSER bit that came with 64-bit word ``w`` of the line.
-
-Completion and fill
-  On RLAST the MSHR index and the final response enter the bank's completion FIFO (``axl_fifo``,
-  depth ``NumMshr``: as many lines as the bank can have outstanding, so it never fills and the R
-  channel never waits for a bank). A bank whose fill output is free reads the head's line from
-  its RAMs; the RAM read register drives ``fill_o.data`` directly and holds until that bank's
-  next read, which waits for the fill handshake. ``fill_valid_o`` rises the cycle after the read.
-  Latency from the RLAST handshake to ``fill_valid_o``: three cycles. Throughput: one R beat per
-  cycle; per bank one fill every two cycles when the bank takes it at once; banks do not block
-  each other.
+Beat forwarding (``axl_mem_fill``)
+  ``r_ready_o`` comes from a flop and is high whenever out of reset. AXI4 lets read data of
+  different IDs interleave beat by beat, so each (local bank, MSHR) has a slot: a beat position
+  and a combined response. The position is set to the critical beat when the refill is accepted
+  and advances by one (modulo the beats per line, by the counter's width) on each beat; the
+  response starts OKAY and merges each beat's RRESP (DECERR over SLVERR over OKAY; EXOKAY is not
+  expected and counts as OKAY). In the R handshake cycle the RID selects the slot (a 32-to-1
+  multiplexer on Gateway), and the fill beat register is loaded with the MSHR index, the slot's
+  position, the data, the RUSER poison flags and the merged response; ``fill_beat_valid_o[l]``
+  is set for the bank ``l`` of RID bits 5:4. The register's payload is shared by the served banks
+  (one beat per cycle), with one valid per bank. The manager stores no line and no completion:
+  the bank writes each beat into the MSHR's line buffer and queues the completed refill itself
+  (``bank.rst``, "MSHR file"). Latency from an R handshake to ``fill_beat_valid_o``: one cycle.
+  Throughput: one R beat per cycle; a bank never holds the R channel.
 
 Fill beat interface
 -------------------
@@ -357,15 +350,9 @@ Queues, backpressure, deadlock
    * - AR register (``axl_spill_reg``)
      - 2
      - the accept register and the wait table wait; ``ar_ready_i`` low holds ``ar_o``
-   * - R register
+   * - fill beat register
      - 1
-     - always drained (RAM write, FIFO push)
-   * - completion FIFO per bank
-     - ``NumMshr``
-     - cannot fill (assertion)
-   * - fill output per bank
-     - 1
-     - that bank's completion FIFO waits
+     - always drained (the banks take every beat)
    * - tracking table
      - ``TblDepth``
      - no ``wb_ready_o``
@@ -383,14 +370,14 @@ No deadlock when the DRAM stalls any channel: R and B never wait for the manager
 AR, AW or W channel only stops acceptance on that path. The write path depends on nothing in the
 read path. The read path depends on the write path only through the accept register and the
 wait table, whose refills wait for B of write-backs already accepted; that write-back's AW and W are
-already queued and progress without any read. A bank that does not take its fill stalls only its own
-completion FIFO, which holds every line it can have outstanding.
+already queued and progress without any read. The banks take every refill beat without a ready, so
+the R channel never waits for a bank.
 
 Reset: the accept register's and the wait table's valid and match bits, the AR, AW and W registers'
-occupancy, the completion FIFOs' pointers, the fill valids, the tracking table's valid bits, the W
-beat counter, the R and B registers' valids and readies, the acknowledgement valids and the
-arbiters' masks are reset. Slot positions and responses, table lines and IDs, RAM contents and
-payload registers are written before they are read and are not reset. ``r_ready_o`` and
+occupancy, the fill beat valids, the tracking table's valid bits, the W beat counter, the B
+register's valid, ``r_ready_o`` and ``b_ready_o``, the acknowledgement valids and the arbiters'
+masks are reset. Slot positions and responses, table lines and IDs and payload registers are
+written before they are read and are not reset. ``r_ready_o`` and
 ``b_ready_o`` are low in reset and rise on the first clock edge after it.
 
 Errors
@@ -401,16 +388,17 @@ Errors
 
    * - Downstream
      - To the bank
-   * - RRESP SLVERR or DECERR on any beat of a refill
-     - ``fill_o.resp`` SLVERR or DECERR (DECERR if both occurred); the data is whatever arrived
+   * - RRESP SLVERR or DECERR on a beat of a refill
+     - ``fill_beat_o.resp`` SLVERR or DECERR from that beat to the last (DECERR once both
+       occurred); the data is whatever arrived
    * - BRESP SLVERR or DECERR
      - ``wb_ack_o.resp`` the same; the bank logs ``AXL_ERR_MEM_WRITE``
    * - RUSER set on a beat (poisoned 64-bit word)
-     - ``fill_o.poison`` set for that word; ``resp`` unchanged. The bank keeps the word poisoned
+     - ``fill_beat_o.poison`` set for that word; ``resp`` unchanged. The bank keeps the word poisoned
        (architecture specification, "Poison and error containment")
 
 Poison is carried, never created: ``wb.poison`` goes out on WUSER with its beats and RUSER comes
-back in ``fill.poison``. A memory that does not store poison ties RUSER low.
+back in ``fill_beat.poison``. A memory that does not store poison ties RUSER low.
 
 The manager creates no error of its own.
 
@@ -420,7 +408,7 @@ Throughput
 Refills: one AR per cycle; R at one beat per cycle with every MSHR of the served banks
 outstanding, so the 0.9 beats per cycle of the miss-bandwidth target needs about 27 refills in
 flight with a 100-cycle memory (architecture specification, section "Throughput arguments").
-The manager adds two cycles before AR and three after RLAST. Write-backs: one burst of beats
+The manager adds two cycles before AR and one after each R beat. Write-backs: one burst of beats
 back to back per line; the write bandwidth is bounded by the tracking entries (the banks'
 write-back entries) over the write round trip, 16 lines per round trip on Gateway.
 
@@ -432,73 +420,51 @@ every bank-side output except the readies comes from a flop; the readies are an 
 ANDed with flops. The widest paths: the refill winner through a 34-bit equality against 16
 table lines into the match register; the table's free-entry encoder through acceptance into the
 table, the AW register and the accept register's match (the longest path of a generic-gate
-synthesis of the Gateway manager: 21 two-input gate levels); the RID decode into a 32-to-1
-multiplexer of slot positions and the RAM write enables; the wait table's ready vector through
-its round-robin arbiter and the 4-to-1 entry select into the AR register. The assembly RAMs are
-``axl_ram_2p`` arrays of at most 2,080 bits (Gateway, data and poison), built from flops (the
-ASAP7 platform has no two-port macro): 16,640 flops per Gateway manager, plus about 4,200 other
-flops.
+synthesis of the Gateway manager: 21 two-input gate levels); the RID input through the decode of
+its slot, a 32-to-1 multiplexer of slot positions and the response merge into the fill beat
+register and the slot update (an input-to-register path, the only logic behind an AXI input);
+the wait table's ready vector through its round-robin arbiter and the 4-to-1 entry select into
+the AR register. The manager holds about 4,200 flops on Gateway besides the fill beat register
+(140 payload bits and a valid per served bank) and the slots (32 x 4 position and response
+bits); it has no RAM.
 
-``make synth-units SYNTH_UNITS=mem_mgr`` on the manager described here (Gateway, ``MemIdx`` 0;
-settings in ``synthesis.rst``): 104,541 cells, 20,815 flops, worst setup slack +767.0 ps
-(``refill_valid_i`` through the refill arbiter to ``refill_ready_o``, within the port budgets),
-worst register-to-register slack +1,314.2 ps (the R register's bank index into an assembly RAM
-word), hold +37.1 ps, no failing endpoint. The same target on a manager without the wait table and
-poison gave 101,180 cells and +764.9 ps.
+Synthesis (``make synth-units SYNTH_UNITS=mem_mgr``), placement and routing have not been run
+for this manager.
 
-Placement, routing and the fast-corner setup have not been run for this unit.
+Early restart
+-------------
 
-Early restart (design, not built)
----------------------------------
+The manager forwards every refill beat to its bank in the cycle after the R handshake
+(``fill_beat_*`` above); it stores no line. The bank (``bank.rst``, "MSHR file") writes each
+beat into the MSHR's line buffer ``pend_data`` under the bytes of merged writes, queues the
+MSHR's index and response with the last beat (a FIFO as deep as the MSHR file), installs the line
+of ``pend_data`` with its FILL, and answers the primary read of the MSHR with a CRIT operation as
+soon as the words it needs (``req.need_words``, set by the front end's read splitter) have
+arrived; the FILL then installs without answering it. For a read of a whole line the needed
+words are the whole line, so the CRIT follows the last beat; a read of one beat (or a WRAP
+burst inside a beat) is answered from the beat that carries it.
 
-A refill's line is assembled in the manager (``axl_ram_2p`` per served bank and beat: 16,384
-data flops and 256 poison flops per Gateway manager) and handed to the bank whole
-three cycles after RLAST; the bank then queues it (two-entry fill queue, 2 x 530 bits) and
-installs it through its pipeline, and answers the primary target at the FILL's S5. The MSHR
-already holds a line buffer per entry (``pend_data``, 512 bits, and ``pend_mask``), so the
-assembly storage is a second copy. The design below removes that copy and answers the
-primary read from the critical beat. It changes the bank-side fill interface and the request
-record, so it is not built; nothing of it is compatible with the current
-interface except the manager's per-ID slot state, which stays as it is.
+Storage removed (flop counts by arithmetic, Gateway):
 
-Fill beat interface (replaces ``fill_*``)
-  ``fill_beat_valid_o[l]`` and ``fill_beat_o[l]`` = ``{mshr, beat, data[MemDataW],
-  poison[MemDataW/64], resp, last}``, no ready: the manager forwards each R beat from its R
-  register in the next cycle, with the beat position of its slot (as the built manager tracks it)
-  and the response merged so far. A manager takes at most one R beat per cycle, so each bank gets at
-  most one beat per cycle and must always take it. The completion FIFOs and assembly RAMs go away;
-  ``r_ready_o`` stays high.
+- per manager: the assembly RAMs, 2 banks x 4 beats x 16 entries x 130 bits = 16,640 flops;
+  the completion FIFOs, 2 x 16 x 6 bits = 192 flops and their pointers (2 x 13); the fill
+  output registers, 2 x (6 + 1); the R register is now the fill beat register (140 payload
+  bits either way): about 16,880 flops per manager, 33,760 for the two;
+- per bank: the fill queue's line data, 2 x 526 bits = 1,052 flops, replaced by a queue of
+  16 x 6 bits (96 flops and 13 pointer flops);
+- added per bank in the MSHR file: ``need``, ``arrived`` and ``poison`` (8 bits each),
+  ``rresp`` (2), ``crit_want`` and ``crit_sent`` per entry, 16 x 28 = 448 flops;
+- added for ``need_words`` (8 bits) in the request record where it is stored: the crossbar's
+  header queues (6 requesters x 4 banks x 2 entries x 8 = 384 flops), each bank's request window
+  (4 x 8) and wait table (8 x 8), and the front ends' request registers (4 x 8): 384 + 4 x 96 +
+  32 = 800 flops.
 
-Bank side
-  - The beat is written into ``pend_data`` of its MSHR at the beat's position, under
-    ``~pend_mask`` of those bytes (bytes of merged writes win, as in the built FILL merge), with
-    its poison flags; a per-entry ``beats_arrived`` mask (4 or 8 bits) records it. The write port
-    is one MemDataW-wide beat per cycle with byte enables, beside the existing merge port; a
-    merge and a beat write of the same entry in one cycle touch disjoint bytes (write bytes set
-    ``pend_mask`` first, beat bytes are masked by it) except in that same cycle, where the write
-    wins by write-enable priority.
-  - With ``last`` the entry's index and response enter the fill queue (index only); FILL reads
-    ``pend_data`` as the line. The install, the secondary targets and the error handling stay
-    as they are.
-  - Critical beat first: the request record gains ``need_words`` (``WordsPerLine`` bits, the
-    64-bit words that the requester's burst reads from this line, set by the front end's
-    splitter; all ones from the prefetcher). When every needed word of the primary read target
-    has arrived (for a burst within one beat, with the first beat of the WRAP burst), the bank
-    issues a response operation CRIT for it into S1 (priority after TGT) that reads the entry's
-    ``pend_data`` at S4 and answers at S5 with the line (words outside ``need_words``
-    undefined) and its poison. The FILL later installs the line without answering the primary.
-    A primary READ has no merged write (writes merge only into an MSHR without read target),
-    so the forwarded words are the memory's.
+Net on Gateway: about 33,760 + 4 x (1,052 - 109 - 448) - 800 = 34,940 flops fewer.
 
-Gain and cost (Gateway)
-  - Latency of a read miss to its first R beat: from the critical beat rather than from RLAST
-    plus three manager cycles, the fill queue and the FILL's five stages: three beats and about
-    four cycles less for a 128-bit manager port (seven beats on Controller).
-  - Storage: minus 16,640 flops per manager (assembly RAMs with poison) and 1,060 per bank
-    (fill queue data); plus ``beats_arrived`` (16 x 4 per bank), the beat-write enables and one
-    ``need_words`` field (8 bits) in the request record and in each MSHR target.
-  - Risks: the beat write port widens the MSHR's ``pend_data`` write multiplexers; a CRIT and a
-    FILL of the same entry must keep their order at S1 (CRIT first, held by the entry's state).
+Latency gain, read miss to its first R beat: the CRIT reaches S1 one cycle after the last
+(needed) beat is written, against three manager cycles, a fill handshake and the fill queue
+before; and the refill request of a new MSHR is loaded at its allocation edge when no other
+entry requests. Measured figures: ``doc/architecture.rst``, "Read-miss latency".
 
 Assertions
 ----------
@@ -507,10 +473,10 @@ Parameter checks: a legal ``Cfg``; ``MemIdx`` below ``NumMemPorts``; banks divid
 the manager ports; local bank, MSHR and write-back indices that fit their ID fields; 4 or 8 beats
 per line. Concurrent:
 
-- handshakes: stability of ``refill``, ``wb`` (inputs), ``ar``, ``aw``, ``w``, ``fill``
-  (outputs);
+- handshakes: stability of ``refill``, ``wb`` (inputs), ``ar``, ``aw``, ``w`` (outputs);
+  ``a_beat_onehot`` (one fill beat per cycle, to one bank);
 - ID uniqueness: ``a_id_unique`` in ``axl_mem_fill`` (a refill is accepted only for an MSHR whose
-  previous read has been filled) and in ``axl_mem_wb`` (no write-back with the AWID of an
+  previous read has had its last beat) and in ``axl_mem_wb`` (no write-back with the AWID of an
   outstanding one); ``a_line_unique`` (no second write-back of an outstanding line);
   ``a_b_matches`` (each B retires exactly one outstanding write-back); ``a_rid_range``,
   ``a_bid_range``, ``a_beat_not_outstanding`` (every RID and BID is one the manager issued);
@@ -523,8 +489,8 @@ per line. Concurrent:
   the table), ``a_wait_alloc_busy``, ``a_wait_alloc_onehot``, ``a_ar_one_source``,
   ``a_wait_line_unique`` (no two refills of one line in the table), and in ``axl_mem_mgr``
   ``a_one_refill_per_line`` (no refill accepted for a line that has a refill between acceptance
-  and fill);
-- queues: ``a_cpl_overflow``, ``a_cpl_count``, ``a_buf_count``, ``a_alloc_onehot``,
+  and its last beat);
+- queues: ``a_buf_count``, ``a_alloc_onehot``,
   ``a_alloc_busy``; the common cells add their own FIFO, spill-register and arbiter checks;
 - bank mapping: ``a_refill_bank``, ``a_wb_bank`` (the record's bank field is the served bank of
   that local index), ``a_refill_mshr``, ``a_wb_index``;

@@ -47,7 +47,7 @@ bind axl_bank axl_bank_cov_mon #(
     .obs_scrub_i      (obs_scrub),
     .obs_tag_fix_i    (obs_tag_fix),
     .obs_data_fix_i   (obs_data_fix),
-    .fill_valid_i     (fill_valid_i)
+    .fill_valid_i     (fill_beat_valid_i)
 );
 
 // Race and resource cover monitor of every bank, on the bank's ports and its MSHR file's ports.
@@ -60,8 +60,8 @@ bind axl_bank axl_bank_race_mon #(
     .req_valid_i   (req_valid_i),
     .req_ready_i   (req_ready_o),
     .req_i         (req_i),
-    .fill_valid_i  (fill_valid_i),
-    .fill_mshr_i   (fill_i.mshr),
+    .fill_valid_i  (fill_beat_valid_i),
+    .fill_mshr_i   (fill_beat_i.mshr),
     .wb_valid_i    (wb_valid_o),
     .wb_ready_i    (wb_ready_i),
     .wb_i          (wb_o),

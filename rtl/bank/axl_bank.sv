@@ -6,7 +6,9 @@
 // exclusive reservation table at S3. doc/bank.rst describes every stage, queue, hazard and race.
 // Latency: a read hit accepted on req_i in cycle c is on rsp_valid_o in cycle c + 5.
 // Throughput: one request per cycle; one line read or written per cycle in the data array.
-// Handshakes: req, rsp, refill, fill, wb are valid/ready; wb_ack, err, pf_evt, pmu_evt are strobes.
+// A read miss is answered from the MSHR's line buffer once its needed words have arrived (CRIT).
+// Handshakes: req, rsp, refill, wb are valid/ready; fill_beat, wb_ack, err, pf_evt, pmu_evt are
+// strobes (no ready).
 // Reset: a sweep clears the tags and zeroes the data of every {set, way} (Sets * Ways cycles);
 // req_ready_o stays low meanwhile.
 `include "axl_assert.svh"
@@ -29,9 +31,8 @@ module axl_bank #(
     output logic refill_valid_o,  // refill read request
     input logic refill_ready_i,  // refill taken
     output axl_pkg::axl_refill_req_t refill_o,  // line, critical offset, MSHR
-    input logic fill_valid_i,  // refill data
-    output logic fill_ready_o,  // fill accepted
-    input axl_pkg::axl_fill_t fill_i,  // MSHR, response, line
+    input logic fill_beat_valid_i,  // refill beat (always taken)
+    input axl_pkg::axl_fill_beat_t fill_beat_i,  // MSHR, position, data, poison, response, last
     output logic wb_valid_o,  // write-back request
     input logic wb_ready_i,  // write-back taken
     output axl_pkg::axl_wb_req_t wb_o,  // line, entry, data, strobes
@@ -66,7 +67,7 @@ module axl_bank #(
   localparam int unsigned WbCntW = $clog2(Cfg.NumWb + 1);
   localparam int unsigned WmbCntW = $clog2(WmbDepth + 1);
   localparam int unsigned RspCntW = $clog2(RspDepth + 1);
-  localparam int unsigned FillW = $bits(axl_fill_t);
+  localparam int unsigned FqCntW = $clog2(NumMshr + 1);
 
   // Field extraction: each function reads only some bits of its argument.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,130 +123,135 @@ module axl_bank #(
   // Stage registers
   logic s2_valid_q, s3_valid_q, s4_valid_q, s5_valid_q;
   axl_bk_op_t s2_op_q, s3_op_q, s4_op_q;
-  axl_bk_dec_t                               s4_dec_q;
+  axl_bk_dec_t                             s4_dec_q;
   // S5 uses only the fields of the records that concern the response and the pushes.
   /* verilator lint_off UNUSEDSIGNAL */
-  axl_bk_op_t                                s5_op_q;
-  axl_bk_dec_t                               s5_dec_q;
+  axl_bk_op_t                              s5_op_q;
+  axl_bk_dec_t                             s5_dec_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      s6_upd_q;
-  logic            [               SetW-1:0] s6_set_q;
+  logic                                    s6_upd_q;
+  logic            [             SetW-1:0] s6_set_q;
   // Effective way of the operation in S4, at record width; bits above the way count are zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [      axl_pkg::WayW-1:0] s4_way;
+  logic            [    axl_pkg::WayW-1:0] s4_way;
   /* verilator lint_on UNUSEDSIGNAL */
   // S3
-  logic                                      squash;
-  logic                                      squash_wait;
+  logic                                    squash;
+  logic                                    squash_wait;
   // Wait table
-  logic                                      squash_pipe;  // kills S2 and S1, rewinds window
-  logic                                      park;  // the request in S3 is parked
-  logic                                      hold;  // it waits in the window (table full)
-  logic                                      win_commit;  // the window's oldest leaves it
-  logic                                      s3_replay;  // S3 holds a replay
-  axl_bk_wake_t                              wake;
-  logic                                      wt_behind;
-  logic                                      wt_room;
-  logic                                      rp_valid;
-  logic            [           WaitIdxW-1:0] rp_idx;
-  axl_req_t                                  rp_req;
-  axl_resp_e                                 rp_resp;
-  logic                                      rp_take;
-  logic                                      wt_empty;
-  logic                                      wt_free_evt;
-  logic                                      keep;
-  logic                                      fill_drop;  // FILL at S3 waits for a write-back entry
-  logic                                      m_fill_pend;  // MSHR of the FILL in S3 holds bytes
-  logic                                      commit;
-  axl_bk_dec_t                               s3_dec;
-  // Fill queue
-  logic                                      fq_valid;
-  // The refill's per-word poison flags are not stored by this data path (the line is installed
-  // with the refill response only).
-  /* verilator lint_off UNUSEDSIGNAL */
-  axl_fill_t                                 fq_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      fq_pop;
-  logic                                      fill_accept;
-  logic            [$clog2(FillDepth+1)-1:0] fq_count;
-  logic                                      fq_in_ready;
+  logic                                    squash_pipe;  // kills S2 and S1, rewinds window
+  logic                                    park;  // the request in S3 is parked
+  logic                                    hold;  // it waits in the window (table full)
+  logic                                    win_commit;  // the window's oldest leaves it
+  logic                                    s3_replay;  // S3 holds a replay
+  axl_bk_wake_t                            wake;
+  logic                                    wt_behind;
+  logic                                    wt_room;
+  logic                                    rp_valid;
+  logic            [         WaitIdxW-1:0] rp_idx;
+  axl_req_t                                rp_req;
+  axl_resp_e                               rp_resp;
+  logic                                    rp_take;
+  logic                                    wt_empty;
+  logic                                    wt_free_evt;
+  logic                                    keep;
+  logic                                    fill_drop;  // FILL at S3 waits for a write-back entry
+  logic                                    m_fill_pend;  // MSHR of the FILL in S3 holds bytes
+  logic                                    commit;
+  axl_bk_dec_t                             s3_dec;
+  // Fill queue (MSHR index and response of each completed refill)
+  logic                                    fq_valid;
+  axl_bk_fq_t                              fq_head;
+  axl_bk_fq_t                              fq_in;
+  logic                                    fq_pop;
+  logic            [           FqCntW-1:0] fq_count;
+  logic                                    fq_in_ready;
+  // Critical-beat responses
+  logic                                    m_crit_valid;
+  logic            [axl_pkg::MshrIdxW-1:0] m_crit_idx;
+  logic                                    crit_take;
+  logic            [          NumMshr-1:0] m_crit_pend;
+  logic            [     WordsPerLine-1:0] m_inst_poison;
+  logic            [     WordsPerLine-1:0] m_inst_need;
+  axl_resp_e                               m_inst_rresp;
+  logic                                    m_inst_crit;
   // Tag lookup at S3
-  axl_bk_tag_t     [               Ways-1:0] t_ent;
-  logic            [               Ways-1:0] t_hit;
-  logic            [            WaySelW-1:0] t_hit_way;
-  logic                                      t_hit_any;
-  logic                                      t_err_any;
-  logic            [               Ways-1:0] t_uncorr;
-  logic            [            WaySelW-1:0] t_err_way;
-  logic            [                    7:0] t_err_syn;
-  logic                                      tag_blocked;
+  axl_bk_tag_t     [             Ways-1:0] t_ent;
+  logic            [             Ways-1:0] t_hit;
+  logic            [          WaySelW-1:0] t_hit_way;
+  logic                                    t_hit_any;
+  logic                                    t_err_any;
+  logic            [             Ways-1:0] t_uncorr;
+  logic            [          WaySelW-1:0] t_err_way;
+  logic            [                  7:0] t_err_syn;
+  logic                                    tag_blocked;
   // MSHR
-  logic            [            NumMshr-1:0] m_lk_hit;
-  logic            [               Ways-1:0] m_lk_resv;
-  logic            [           MshrIdxW-1:0] m_st_idx;
-  logic                                      m_st_full;
-  logic                                      m_st_has_rd;
-  logic                                      m_st_pf;
-  logic            [           MshrCntW-1:0] m_free;
-  logic                                      m_si_valid;
-  logic            [           MshrIdxW-1:0] m_si_idx;
-  logic            [          LineAddrW-1:0] m_inst_line;
-  logic            [      axl_pkg::WayW-1:0] m_inst_way;
-  logic            [              PartW-1:0] m_inst_part;
-  logic                                      m_inst_pf;
-  logic            [           LineBits-1:0] m_inst_pdata;
-  logic            [          LineBytes-1:0] m_inst_pmask;
-  axl_bk_tgt_t     [             MaxTgt-1:0] m_inst_tgt;
-  logic            [            TgtCntW-1:0] m_inst_cnt;
-  logic            [            NumMshr-1:0] m_valid;
-  logic            [            NumMshr-1:0] m_sent;
+  logic            [          NumMshr-1:0] m_lk_hit;
+  logic            [             Ways-1:0] m_lk_resv;
+  logic            [         MshrIdxW-1:0] m_st_idx;
+  logic                                    m_st_full;
+  logic                                    m_st_has_rd;
+  logic                                    m_st_pf;
+  logic            [         MshrCntW-1:0] m_free;
+  logic                                    m_si_valid;
+  logic            [         MshrIdxW-1:0] m_si_idx;
+  logic            [        LineAddrW-1:0] m_inst_line;
+  logic            [    axl_pkg::WayW-1:0] m_inst_way;
+  logic            [            PartW-1:0] m_inst_part;
+  logic                                    m_inst_pf;
+  logic            [         LineBits-1:0] m_inst_pdata;
+  logic            [        LineBytes-1:0] m_inst_pmask;
+  axl_bk_tgt_t     [           MaxTgt-1:0] m_inst_tgt;
+  logic            [          TgtCntW-1:0] m_inst_cnt;
+  logic            [          NumMshr-1:0] m_valid;
+  logic            [          NumMshr-1:0] m_sent;
   // Write-back buffer
-  logic            [             WbCntW-1:0] wb_free;
-  logic            [              MaxWb-1:0] wb_lk_match;
-  logic            [              MaxWb-1:0] wb_pend;
-  logic            [              MaxWb-1:0] wb_handover;
-  logic                                      wb_lk_busy;
-  logic                                      wb_sync_busy;
-  logic                                      wb_empty;
-  logic                                      wb_free_evt;
-  logic                                      wb_err_valid;
-  axl_err_rec_t                              wb_err;
-  logic                                      wb_push;
-  axl_bk_wb_push_t                           wb_push_data;
-  logic                                      wb_mrsp_valid;
-  axl_bk_mrsp_t                              wb_mrsp;
-  logic                                      wb_mrsp_take;
+  logic            [           WbCntW-1:0] wb_free;
+  logic            [            MaxWb-1:0] wb_lk_match;
+  logic            [            MaxWb-1:0] wb_pend;
+  logic            [            MaxWb-1:0] wb_handover;
+  logic                                    wb_lk_busy;
+  logic                                    wb_sync_busy;
+  logic                                    wb_empty;
+  logic                                    wb_free_evt;
+  logic                                    wb_err_valid;
+  axl_err_rec_t                            wb_err;
+  logic                                    wb_push;
+  axl_bk_wb_push_t                         wb_push_data;
+  logic                                    wb_mrsp_valid;
+  axl_bk_mrsp_t                            wb_mrsp;
+  logic                                    wb_mrsp_take;
   // Replacement
-  logic            [               Ways-1:0] r_cand;
-  logic            [               Ways-1:0] r_invalid;
-  logic            [            WaySelW-1:0] r_victim;
-  logic                                      r_victim_ok;
+  logic            [             Ways-1:0] r_cand;
+  logic            [             Ways-1:0] r_invalid;
+  logic            [          WaySelW-1:0] r_victim;
+  logic                                    r_victim_ok;
   // Data array and merge buffer
-  logic            [           LineBits-1:0] d_base;
-  logic            [       WordsPerLine-1:0] d_base_poison;
-  logic                                      d_fwd;
-  logic                                      d_uncorr;
-  logic            [       WordsPerLine-1:0] d_uncorr_w;
-  logic                                      d_err;
-  logic            [                    7:0] d_syn;
-  logic                                      d_fix;
-  logic            [                    2:0] d_word;
-  logic                                      d_drain;
-  logic            [            WmbCntW-1:0] wmb_count;
-  logic                                      wmb_free_evt;
+  logic            [         LineBits-1:0] d_base;
+  logic            [     WordsPerLine-1:0] d_base_poison;
+  logic                                    d_fwd;
+  logic                                    d_uncorr;
+  logic            [     WordsPerLine-1:0] d_uncorr_w;
+  logic                                    d_err;
+  logic            [                  7:0] d_syn;
+  logic                                    d_fix;
+  logic            [                  2:0] d_word;
+  logic                                    d_drain;
+  logic            [          WmbCntW-1:0] wmb_count;
+  logic                                    wmb_free_evt;
   // Response queue
-  logic                                      rspq_push;
-  axl_rsp_t                                  rspq_data;
-  logic            [            RspCntW-1:0] rspq_count;
-  logic                                      rspq_ready;
+  logic                                    rspq_push;
+  axl_rsp_t                                rspq_data;
+  logic            [          RspCntW-1:0] rspq_count;
+  logic                                    rspq_ready;
 
   // =============================================================================================
   // S1: front (window, target sequencer, sweep, arbitration)
   // =============================================================================================
-  logic            [                    2:0] inflight;  // operations in S2 to S5
-  logic                                      rsp_room;
-  logic                                      fill_busy;
-  logic                                      res_evt;
+  logic            [                  2:0] inflight;  // operations in S2 to S5
+  logic                                    rsp_room;
+  logic                                    fill_busy;
+  logic                                    res_evt;
 
   assign inflight = 3'(s2_valid_q) + 3'(s3_valid_q) + 3'(s4_valid_q) + 3'(s5_valid_q);
   assign rsp_room = (32'(rspq_count) + 32'(inflight) + 1) <= RspDepth;
@@ -266,6 +272,10 @@ module axl_bank #(
       .fq_valid_i(fq_valid),
       .fq_mshr_i(fq_head.mshr),
       .fq_resp_i(fq_head.resp),
+      .fq_crit_pend_i(m_crit_pend[fq_head.mshr[idx_w(NumMshr)-1:0]]),
+      .crit_valid_i(m_crit_valid),
+      .crit_mshr_i(m_crit_idx),
+      .crit_take_o(crit_take),
       .si_valid_i(m_si_valid),
       .si_idx_i(m_si_idx),
       .si_take_o(si_take),
@@ -310,26 +320,29 @@ module axl_bank #(
       .tgt_empty_o(tgt_empty)
   );
 
-  // Fill queue: the head is issued as FILL at S1 and popped by that FILL at S4.
+  // Fill queue: the last beat of a refill pushes its MSHR and response (the beat itself goes
+  // into the MSHR's line buffer at the same edge); the head is issued as FILL at S1 and popped by
+  // that FILL at S4. As deep as the MSHR file, since each MSHR has at most one refill: it never
+  // fills, and beats need no ready.
+  assign fq_in.mshr = fill_beat_i.mshr;
+  assign fq_in.resp = fill_beat_i.resp;
+
   axl_fifo #(
-      .Width      (FillW),
-      .Depth      (FillDepth),
+      .Width      ($bits(axl_bk_fq_t)),
+      .Depth      (NumMshr),
       .FallThrough(1'b0)
   ) u_fillq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (fill_valid_i && fill_accept),
+      .in_valid_i (fill_beat_valid_i && fill_beat_i.last),
       .in_ready_o (fq_in_ready),
-      .in_data_i  (fill_i),
+      .in_data_i  (fq_in),
       .out_valid_o(fq_valid),
       .out_ready_i(fq_pop),
       .out_data_o (fq_head),
       .count_o    (fq_count)
   );
-  // No fill before the reset sweep is over (no refill can be outstanding then anyway).
-  assign fill_accept  = !sweep_en;
-  assign fill_ready_o = fq_in_ready && fill_accept;
 
   // =============================================================================================
   // Stage registers. A squash at S3 kills the requests in S2 and at S1 (they are still in the
@@ -368,6 +381,7 @@ module axl_bank #(
   logic        [    LineAddrW-1:0] s4_line;
   logic                            s4_fill;
   logic                            s4_fill_ok;
+  logic                            s4_crit;  // CRIT in S4: reads the MSHR's line buffer
   logic                            tag_we;
   // Ways at record width; bits above the way count are zero.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -391,6 +405,7 @@ module axl_bank #(
   assign s4_line = line_of(s4_op_q.req.addr);
   assign s4_fill = s4_valid_q && (s4_op_q.kind == AXL_BK_FILL);
   assign s4_fill_ok = s4_fill && (s4_op_q.resp == AXL_RESP_OKAY);
+  assign s4_crit = s4_valid_q && (s4_op_q.kind == AXL_BK_CRIT);
 
   axl_bank_tag #(
       .Cfg(Cfg)
@@ -639,20 +654,19 @@ module axl_bank #(
   // S4: data access, tag write, MSHR updates
   // =============================================================================================
   logic                       s4_req;
-  logic        [LineBits-1:0] s4_fill_line;  // fill data merged with the pending writes
-  logic        [LineBits-1:0] s4_fill_raw;
+  logic        [LineBits-1:0] s4_fill_line;  // the MSHR's line: refill beats and merged writes
   axl_bk_tgt_t                s4_tgt;
   axl_bk_dec_t                s4_dec_out;
 
   assign s4_req       = s4_valid_q && (s4_op_q.kind == AXL_BK_REQ);
   assign s4_way       = s4_fill ? m_inst_way : s4_dec_q.way;
-  assign s4_fill_raw  = s4_op_q.self_fill ? '0 : fq_head.data;
-  assign s4_fill_line = merge_bytes(s4_fill_raw, m_inst_pdata, m_inst_pmask);
+  // The line buffer holds the merged line: a beat never overwrites a byte of a merged write.
+  assign s4_fill_line = m_inst_pdata;
   // Words that arrived poisoned stay poisoned unless the pending writes cover them whole.
   logic [WordsPerLine-1:0] s4_fill_poison;
   always_comb begin : p_s4_fill_poison
     for (int unsigned w = 0; w < WordsPerLine; w++) begin
-      s4_fill_poison[w] = !s4_op_q.self_fill && fq_head.poison[w] && !(&m_inst_pmask[8*w+:8]);
+      s4_fill_poison[w] = !s4_op_q.self_fill && m_inst_poison[w] && !(&m_inst_pmask[8*w+:8]);
     end
   end
   assign fq_pop = s4_fill && !s4_op_q.self_fill;
@@ -702,6 +716,7 @@ module axl_bank #(
       .alloc_line_i     (s4_line),
       .alloc_way_i      (s4_dec_q.way),
       .alloc_crit_i     (s4_op_q.req.addr[OffW-1:0]),
+      .alloc_need_i     ((s4_op_q.req.need_words == '0) ? '1 : s4_op_q.req.need_words),
       .alloc_part_i     ((32'(s4_op_q.req.part) < Cfg.NumParts) ? s4_op_q.req.part : '0),
       .alloc_qos_i      (s4_op_q.req.qos),
       .alloc_prot_i     (s4_op_q.req.prot),
@@ -731,9 +746,19 @@ module axl_bank #(
       .inst_pf_o        (m_inst_pf),
       .inst_pdata_o     (m_inst_pdata),
       .inst_pmask_o     (m_inst_pmask),
+      .inst_poison_o    (m_inst_poison),
+      .inst_need_o      (m_inst_need),
+      .inst_rresp_o     (m_inst_rresp),
+      .inst_crit_o      (m_inst_crit),
       .inst_tgt_o       (m_inst_tgt),
       .inst_tgt_cnt_o   (m_inst_cnt),
       .wb_handover_i    (wb_handover),
+      .beat_valid_i     (fill_beat_valid_i),
+      .beat_i           (fill_beat_i),
+      .crit_valid_o     (m_crit_valid),
+      .crit_idx_o       (m_crit_idx),
+      .crit_take_i      (crit_take),
+      .crit_pend_o      (m_crit_pend),
       .refill_valid_o   (refill_valid_o),
       .refill_ready_i   (refill_ready_i),
       .refill_o         (refill_o),
@@ -741,30 +766,38 @@ module axl_bank #(
       .sent_o           (m_sent)
   );
 
-  // Decision as seen by S5: a FILL answers its primary target (if any) and pushes its pending
-  // writes to memory when the refill failed.
+  // Decision as seen by S5: a FILL answers its primary target (if any, and unless a CRIT has
+  // answered it) and pushes its pending writes to memory when the refill failed. A CRIT (no
+  // decision at S3) answers the primary read with the response of the beats arrived so far.
   always_comb begin : p_s4_dec_out
     s4_dec_out = s4_dec_q;
     if (s4_fill) begin
       s4_dec_out.way      = m_inst_way;
-      s4_dec_out.rsp      = (m_inst_cnt != '0);
+      s4_dec_out.rsp      = (m_inst_cnt != '0) && !m_inst_crit;
       s4_dec_out.rsp_resp = s4_op_q.resp;
       s4_dec_out.wb_push  = !s4_fill_ok && (m_inst_pmask != '0);
+    end else if (s4_crit) begin
+      s4_dec_out          = '0;
+      s4_dec_out.act      = AXL_ACT_CRIT;
+      s4_dec_out.rsp      = 1'b1;
+      s4_dec_out.rsp_resp = m_inst_rresp;
     end
   end
 
-  // S4 -> S5 registers of a FILL: line (or pending bytes when failed) and primary target.
+  // S4 -> S5 registers of a FILL or CRIT: line (pending bytes when a FILL failed), primary
+  // target, poisoned words (of the installed line; of the needed words for a CRIT, whose other
+  // words may not have arrived).
   logic        [    LineBits-1:0] s5_line_q;
   logic        [   LineBytes-1:0] s5_mask_q;
   axl_bk_tgt_t                    s5_tgt_q;
-  logic        [WordsPerLine-1:0] s5_fpoison_q;  // poisoned words of an installed fill
+  logic        [WordsPerLine-1:0] s5_fpoison_q;
 
   always_ff @(posedge clk_i) begin : p_s5_fill
-    if (s4_fill) begin
-      s5_line_q <= s4_fill_ok ? s4_fill_line : m_inst_pdata;
+    if (s4_fill || s4_crit) begin
+      s5_line_q <= m_inst_pdata;
       s5_mask_q <= m_inst_pmask;
       s5_tgt_q <= m_inst_tgt[0];
-      s5_fpoison_q <= s4_fill_ok ? s4_fill_poison : '0;
+      s5_fpoison_q <= s4_crit ? (m_inst_poison & m_inst_need) : s4_fill_ok ? s4_fill_poison : '0;
     end
   end
 
@@ -980,7 +1013,7 @@ module axl_bank #(
         rspq_data.rdata  = d_base;
         rspq_data.poison = d_base_poison;
       end
-    end else if (s5_dec_q.act == AXL_ACT_FILL) begin
+    end else if ((s5_dec_q.act == AXL_ACT_FILL) || (s5_dec_q.act == AXL_ACT_CRIT)) begin
       rspq_data.src = s5_tgt_q.src;
       rspq_data.tag = s5_tgt_q.tag;
       rspq_data.op  = s5_tgt_q.is_pf ? AXL_OP_PREFETCH : AXL_OP_READ;
@@ -990,8 +1023,9 @@ module axl_bank #(
       end
     end
 
-    // Exclusive outcome (the primary target's for a FILL) and prefetch drop.
-    rspq_data.exokay  = (s5_dec_q.act == AXL_ACT_FILL) ? s5_tgt_q.exokay : s5_dec_q.exokay;
+    // Exclusive outcome (the primary target's for a FILL or CRIT) and prefetch drop.
+    rspq_data.exokay  = ((s5_dec_q.act == AXL_ACT_FILL) || (s5_dec_q.act == AXL_ACT_CRIT)) ?
+        s5_tgt_q.exokay : s5_dec_q.exokay;
     rspq_data.pf_drop = s5_dec_q.pf_drop;
   end
 
@@ -1567,9 +1601,20 @@ module axl_bank #(
   `AXL_ASSERT(a_amo_pend_mshr, amo_pend |-> (m_valid != '0))
   // An atomic exempt from the hazard of an atomic in S5 or S6 uses the same way.
   `AXL_ASSERT(a_amo_fwd_way, obs_amo_fwd && hz_amo[1] |-> (s3_dec.way == s5_dec_q.way))
-  `AXL_ASSERT(a_fill_allocated, fill_valid_i && fill_ready_o |-> m_valid[fill_i.mshr[idx_w(NumMshr
-                                )-1:0]] && m_sent[fill_i.mshr[idx_w(NumMshr
-                                )-1:0]] && (32'(fill_i.mshr) < NumMshr))
+  // Refill beats: one per cycle on the one input, only for an MSHR that waits for its refill
+  // (checked in axl_mshr), never during the reset sweep; the fill queue never overflows.
+  `AXL_ASSERT_NEVER(a_beat_in_sweep, fill_beat_valid_i && sweep_en)
+  `AXL_ASSERT(a_beat_allocated, fill_beat_valid_i |-> m_valid[fill_beat_i.mshr[idx_w(NumMshr
+                                )-1:0]] && m_sent[fill_beat_i.mshr[idx_w(NumMshr
+                                )-1:0]] && (32'(fill_beat_i.mshr) < NumMshr))
+  `AXL_ASSERT_NEVER(a_fillq_overflow, fill_beat_valid_i && fill_beat_i.last && !fq_in_ready)
+  // CRIT before FILL per MSHR: a FILL reaching S4 finds its CRIT issued (or none owed), and a
+  // CRIT in S4 reads an MSHR that is still allocated.
+  `AXL_ASSERT_NEVER(a_fill_before_crit, s4_fill && m_crit_pend[s4_op_q.mshr[idx_w(NumMshr)-1:0]])
+  `AXL_ASSERT(a_crit_allocated, s4_crit |-> m_valid[s4_op_q.mshr[idx_w(NumMshr)-1:0]])
+  // The CRIT's needed words have all arrived when it reads the line buffer.
+  `AXL_ASSERT(a_crit_words, s4_crit |-> ((m_inst_need & ~u_mshr.arr_q[s4_op_q.mshr[idx_w(NumMshr
+                            )-1:0]]) == '0))
   logic chk_s3_win;  // S3 holds a request of the window
   assign chk_s3_win = s3_valid_q && (s3_op_q.kind == AXL_BK_REQ) && !s3_op_q.replay;
   `AXL_ASSERT(a_s3_oldest, chk_s3_win |-> (s3_op_q.win == u_front.head_q))
@@ -1582,9 +1627,8 @@ module axl_bank #(
   `AXL_ASSERT_HANDSHAKE(a_refill_stable, refill_valid_o, refill_ready_i, refill_o)
   `AXL_ASSERT_HANDSHAKE(a_wb_stable, wb_valid_o, wb_ready_i, wb_o)
   `AXL_ASSUME(a_req_stable, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
-  `AXL_ASSUME(a_fill_stable, fill_valid_i && !fill_ready_o |=> fill_valid_i && $stable(fill_i))
-  `AXL_ASSERT_KNOWN(a_known_out, {req_ready_o, rsp_valid_o, refill_valid_o, fill_ready_o,
-                                  wb_valid_o, pf_evt_valid_o, err_valid_o, idle_o})
+  `AXL_ASSERT_KNOWN(a_known_out, {req_ready_o, rsp_valid_o, refill_valid_o, wb_valid_o,
+                                  pf_evt_valid_o, err_valid_o, idle_o})
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -11,7 +11,10 @@
 // req_ready_o depends on registers only.
 // Fill target sequencer: loaded by a FILL at S4 with the MSHR's targets; issues one TGT per cycle
 // for the secondary targets (the FILL answers the primary one).
-// S1 priority: reset sweep, TGT, FILL (fill queue head, else an MSHR without refill), MRSP,
+// CRIT: the primary read of an MSHR whose needed words have arrived, answered from the MSHR's
+// line buffer; issued before the FILL of that MSHR (the fill queue head waits while its MSHR
+// owes a CRIT).
+// S1 priority: reset sweep, TGT, CRIT, FILL (fill queue head, else an MSHR without refill), MRSP,
 // forced bubble, replay, request, scrub step (ahead of requests when urgent). An atomic is held
 // at S1 for one cycle while an atomic to its set is in S2 (see the set hazard of axl_bank_ctl).
 // The reset sweep runs Sets * Ways cycles after reset, one {set, way} per cycle (tags of the
@@ -33,10 +36,14 @@ module axl_bank_front #(
     input logic fq_valid_i,  // fill queue head
     input logic [axl_pkg::MshrIdxW-1:0] fq_mshr_i,  // its MSHR
     input axl_pkg::axl_resp_e fq_resp_i,  // its response
+    input logic fq_crit_pend_i,  // its MSHR still owes a CRIT
+    input logic crit_valid_i,  // an MSHR's primary read can be answered
+    input logic [axl_pkg::MshrIdxW-1:0] crit_mshr_i,  // that MSHR
+    output logic crit_take_o,  // issued now as CRIT
     input logic si_valid_i,  // MSHR without refill
     input logic [axl_pkg::MshrIdxW-1:0] si_idx_i,  // that MSHR
     output logic si_take_o,  // issued now
-    output logic [axl_pkg::MshrIdxW-1:0] s1_mshr_o,  // MSHR of a FILL at S1
+    output logic [axl_pkg::MshrIdxW-1:0] s1_mshr_o,  // MSHR of a FILL or CRIT at S1
     input logic [axl_pkg::LineAddrW-1:0] s1_mshr_line_i,  // its line
     // Issue conditions
     input logic fill_busy_i,  // a FILL in S2 to S4
@@ -237,29 +244,34 @@ module axl_bank_front #(
   logic issue_fq;
   logic issue_scrub;
   logic issue_mrsp;
+  logic issue_crit;
 
   // A FILL with an error that must push pending write bytes checks its write-back entry at S3.
-  assign fq_ok = fq_valid_i;
+  // The head's MSHR answers its primary read first (CRIT).
+  assign fq_ok = fq_valid_i && !fq_crit_pend_i;
   assign fill_ok = !fill_busy_i && !tq_pend && rsp_room_i && (fq_ok || (!fq_valid_i && si_valid_i));
   assign issue_tgt = !sweeping_q && tq_pend && rsp_room_i;
-  assign issue_fill = !sweeping_q && !issue_tgt && fill_ok;
+  assign issue_crit = !sweeping_q && !issue_tgt && crit_valid_i && rsp_room_i;
+  assign issue_fill = !sweeping_q && !issue_tgt && !issue_crit && fill_ok;
   assign issue_fq = issue_fill && fq_valid_i;
+  assign crit_take_o = issue_crit;
   // A maintenance response goes ahead of requests, so that live traffic cannot hold back the
   // completion of a clean (and its write-back entry, which stays taken until this issue).
-  assign issue_mrsp = !sweeping_q && !issue_tgt && !issue_fill && mrsp_valid_i && rsp_room_i;
+  assign issue_mrsp = !sweeping_q && !issue_tgt && !issue_crit && !issue_fill && mrsp_valid_i &&
+                      rsp_room_i;
   // A replay goes ahead of new requests; it is not held by the window's wait.
-  assign req_slot   = !sweeping_q && !issue_tgt && !issue_fill && !issue_mrsp && !force_bubble_i &&
-                      rsp_room_i && !tag_blocked_i && !scrub_urgent_i;
+  assign req_slot   = !sweeping_q && !issue_tgt && !issue_crit && !issue_fill && !issue_mrsp &&
+                      !force_bubble_i && rsp_room_i && !tag_blocked_i && !scrub_urgent_i;
   assign issue_rp = req_slot && rp_valid_i && !rp_amo_hold;
   assign issue_win = req_slot && !issue_rp && !wait_q && req_avail && !amo_hold;
   assign issue_req = issue_rp || issue_win;
   assign rp_take_o = issue_rp;
-  assign issue_scrub = !sweeping_q && !issue_tgt && !issue_fill && !issue_mrsp && !issue_req &&
-                       !force_bubble_i && !tag_blocked_i && scrub_valid_i;
+  assign issue_scrub = !sweeping_q && !issue_tgt && !issue_crit && !issue_fill && !issue_mrsp &&
+                       !issue_req && !force_bubble_i && !tag_blocked_i && scrub_valid_i;
   assign mrsp_take_o = issue_mrsp;
   assign scrub_take_o = issue_scrub;
   assign si_take_o = issue_fill && !fq_valid_i;
-  assign s1_mshr_o = fq_valid_i ? fq_mshr_i : si_idx_i;
+  assign s1_mshr_o = issue_crit ? crit_mshr_i : fq_valid_i ? fq_mshr_i : si_idx_i;
 
   // Secondary targets are reads only: `is_pf` of the record is not used here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -278,6 +290,11 @@ module axl_bank_front #(
       s1_op_o.req.excl = t.exokay;  // an exclusive read target: answered exokay
       s1_op_o.resp     = tq_resp_q;
       s1_op_o.way      = tq_way_q;
+    end else if (issue_crit) begin
+      s1_op_o.kind     = AXL_BK_CRIT;
+      s1_op_o.req.op   = AXL_OP_READ;
+      s1_op_o.req.addr = {s1_mshr_line_i, OffW'(0)};
+      s1_op_o.mshr     = crit_mshr_i;
     end else if (issue_fill) begin
       s1_op_o.kind      = AXL_BK_FILL;
       s1_op_o.req.addr  = {s1_mshr_line_i, OffW'(0)};
@@ -307,7 +324,8 @@ module axl_bank_front #(
     end
   end
 
-  assign s1_valid_o  = issue_tgt || issue_fill || issue_mrsp || issue_req || issue_scrub;
+  assign s1_valid_o  = issue_tgt || issue_crit || issue_fill || issue_mrsp || issue_req ||
+                       issue_scrub;
   assign s1_is_req_o = issue_req;
 
   // ---------------------------------------------------------------------------------------------
@@ -320,7 +338,9 @@ module axl_bank_front #(
   `AXL_ASSERT_NEVER(a_commit_and_squash, s3_commit_i && s3_squash_i)
   `AXL_ASSERT(a_commit_issued, s3_commit_i |-> (iss_q != '0))
   `AXL_ASSERT_NEVER(a_load_busy, tl_valid_i && tq_pend)
-  `AXL_ASSERT_ONEHOT0(a_issue_onehot, {issue_tgt, issue_fill, issue_mrsp, issue_req, issue_scrub})
+  `AXL_ASSERT_ONEHOT0(a_issue_onehot, {issue_tgt, issue_crit, issue_fill, issue_mrsp, issue_req,
+                                       issue_scrub})
+  `AXL_ASSERT_NEVER(a_fill_crit_owed, issue_fq && fq_crit_pend_i)
   `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_i, req_ready_o, req_i)
   `AXL_ASSERT_KNOWN(a_known, {req_ready_o, s1_valid_o, sweep_en_o})
   /* verilator lint_on SYNCASYNCNET */

@@ -14,14 +14,14 @@ package axl_bank_pkg;
     AXL_BK_FILL  = 3'd1,  // install of an MSHR's line (refill data or a full-line write)
     AXL_BK_TGT   = 3'd2,  // answer to a secondary read target of an installed line
     AXL_BK_SCRUB = 3'd3,  // patrol scrub step: check the tags of a set and the line of one way
-    AXL_BK_MRSP  = 3'd4   // answer to a clean whose write-back the memory side acknowledged
+    AXL_BK_MRSP  = 3'd4,  // answer to a clean whose write-back the memory side acknowledged
+    AXL_BK_CRIT  = 3'd5   // answer to an MSHR's primary read once its needed words arrived
   } axl_bk_kind_e;
 
   localparam int unsigned WinDepth = 4;  // request window entries
   localparam int unsigned WinIdxW = 2;  // request window index width
   localparam int unsigned WmbDepth = 4;  // write merge buffer entries
   localparam int unsigned RspDepth = 6;  // response queue entries
-  localparam int unsigned FillDepth = 2;  // fill queue entries
   localparam int unsigned MaxTgt = MshrTargets + 1;  // targets per MSHR: primary + secondary
   localparam int unsigned TgtCntW = 3;  // target count width (0 to MaxTgt)
   localparam int unsigned WaitIdxW = 3;  // wait table index width (at most 8 entries)
@@ -41,13 +41,21 @@ package axl_bank_pkg;
     logic wmb;   // a merge-buffer entry is freed
   } axl_bk_wake_t;
 
-  // Operation in the pipeline. `req` carries the request of a REQ; for FILL and TGT its `addr`
-  // holds the line address (offset zero) and, for TGT, `src`, `tag` and `op` of the target. A
+  // Fill queue entry: an MSHR whose refill has completed (last beat) and its response. The line
+  // is in the MSHR's line buffer.
+  typedef struct packed {
+    logic [MshrIdxW-1:0] mshr;
+    axl_resp_e           resp;
+  } axl_bk_fq_t;
+
+  // Operation in the pipeline. `req` carries the request of a REQ; for FILL, TGT and CRIT its
+  // `addr` holds the line address (offset zero) and, for TGT, `src`, `tag` and `op` of the
+  // target (a CRIT reads its target from the MSHR at S4). A
   // REQ replayed from the wait table carries in `resp` the failed refill of a parked atomic.
   typedef struct packed {
     axl_bk_kind_e        kind;
     axl_req_t            req;
-    logic [MshrIdxW-1:0] mshr;       // FILL: MSHR entry
+    logic [MshrIdxW-1:0] mshr;       // FILL, CRIT: MSHR entry
     logic                self_fill;  // FILL: full-line write, no refill data
     axl_resp_e           resp;       // FILL, TGT: response of the refill
     logic [WayW-1:0]     way;        // TGT: way of the installed line; SCRUB: way to check
@@ -74,23 +82,24 @@ package axl_bank_pkg;
   } axl_bk_tgt_t;
 
   // Action decided at S3.
-  typedef enum logic [3:0] {
-    AXL_ACT_NONE      = 4'd0,   // nothing (squashed, or a bubble)
-    AXL_ACT_RD_HIT    = 4'd1,   // read the line, answer with it
-    AXL_ACT_WR_HIT    = 4'd2,   // read the line, merge the write into the merge buffer, ack
-    AXL_ACT_MERGE_RD  = 4'd3,   // add a read target to an MSHR
-    AXL_ACT_MERGE_WR  = 4'd4,   // merge write bytes into an MSHR, ack
-    AXL_ACT_ALLOC     = 4'd5,   // allocate an MSHR, evict the victim way
-    AXL_ACT_WR_AROUND = 4'd6,   // push a non-allocating write into the write-back buffer, ack
-    AXL_ACT_PF_DONE   = 4'd7,   // answer a prefetch at once (present, in flight or dropped)
-    AXL_ACT_ERR_RSP   = 4'd8,   // answer with an error, no state change
-    AXL_ACT_FILL      = 4'd9,   // install an MSHR's line, answer its primary target
-    AXL_ACT_TGT       = 4'd10,  // read the installed line, answer a secondary target
-    AXL_ACT_AMO       = 4'd11,  // read the line, answer with it, write the atomic's result
-    AXL_ACT_MAINT     = 4'd12,  // clean and/or invalidate one line, answer when handed over
-    AXL_ACT_SCRUB     = 4'd13,  // read the line of a scrub step, correct or report its errors
-    AXL_ACT_MNT_RSP   = 4'd14,  // answer a clean once its write-back has been acknowledged
-    AXL_ACT_SYNC      = 4'd15   // barrier: answered once every earlier write-back is acknowledged
+  typedef enum logic [4:0] {
+    AXL_ACT_NONE      = 5'd0,   // nothing (squashed, or a bubble)
+    AXL_ACT_RD_HIT    = 5'd1,   // read the line, answer with it
+    AXL_ACT_WR_HIT    = 5'd2,   // read the line, merge the write into the merge buffer, ack
+    AXL_ACT_MERGE_RD  = 5'd3,   // add a read target to an MSHR
+    AXL_ACT_MERGE_WR  = 5'd4,   // merge write bytes into an MSHR, ack
+    AXL_ACT_ALLOC     = 5'd5,   // allocate an MSHR, evict the victim way
+    AXL_ACT_WR_AROUND = 5'd6,   // push a non-allocating write into the write-back buffer, ack
+    AXL_ACT_PF_DONE   = 5'd7,   // answer a prefetch at once (present, in flight or dropped)
+    AXL_ACT_ERR_RSP   = 5'd8,   // answer with an error, no state change
+    AXL_ACT_FILL      = 5'd9,   // install an MSHR's line, answer its primary target
+    AXL_ACT_TGT       = 5'd10,  // read the installed line, answer a secondary target
+    AXL_ACT_AMO       = 5'd11,  // read the line, answer with it, write the atomic's result
+    AXL_ACT_MAINT     = 5'd12,  // clean and/or invalidate one line, answer when handed over
+    AXL_ACT_SCRUB     = 5'd13,  // read the line of a scrub step, correct or report its errors
+    AXL_ACT_MNT_RSP   = 5'd14,  // answer a clean once its write-back has been acknowledged
+    AXL_ACT_SYNC      = 5'd15,  // barrier: answered once every earlier write-back is acknowledged
+    AXL_ACT_CRIT      = 5'd16   // answer an MSHR's primary read from its line buffer (S4 only)
   } axl_bk_act_e;
 
   // Decision of S3, registered into S4 and S5.

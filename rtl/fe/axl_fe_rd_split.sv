@@ -130,6 +130,7 @@ module axl_fe_rd_split #(
   logic [NumCtx-1:0] seg_last;
   logic [PageW-1:0] seg_next[NumCtx];
   logic [6:0] to_line_end[NumCtx];
+  logic [axl_pkg::WordsPerLine-1:0] need_words[NumCtx];  // 64-bit words the segment reads
   logic [axl_pkg::BankW-1:0] spm_bank[NumCtx];
 
   // ---------------------------------------------------------------------------------------------
@@ -262,6 +263,23 @@ module axl_fe_rd_split #(
       seg_next[c] = is_wrap ? ((vaddr[c] & ~cmask[c]) | (line_next & cmask[c])) : line_next;
     end
 
+    // Words of the line that the segment reads, for the bank's critical-beat response: a WRAP
+    // burst inside the line reads its whole container (the word of the address when the
+    // container is narrower than a word); any other segment the bytes from its aligned start
+    // to its end, seg_beats << size of them (at most to the line end).
+    logic [6:0] seg_end;
+    always_comb begin : p_need
+      seg_end = 7'(off_aligned) + (7'(seg_beats[c]) << vax[c].size);
+      for (int unsigned w = 0; w < axl_pkg::WordsPerLine; w++) begin
+        if (wrap_in_line[c]) begin
+          need_words[c][w] = (3'(w) == vaddr[c][OffW-1:3]) ||
+              ((OffW'(8 * w) & ~cmask[c][OffW-1:0]) == (vaddr[c][OffW-1:0] & ~cmask[c][OffW-1:0]));
+        end else begin
+          need_words[c][w] = (7'(8 * w + 7) >= 7'(off_aligned)) && (7'(8 * w) < seg_end);
+        end
+      end
+    end
+
     // The bank bits are the low line-address bits: they change from line to line of a burst.
     if (BankSelW == axl_pkg::BankW) begin : gen_spm_bank
       assign spm_bank[c] = vaddr[c][OffW+:axl_pkg::BankW];
@@ -312,6 +330,7 @@ module axl_fe_rd_split #(
     req_o.amo_be     = 1'b0;
     req_o.excl       = excl[sel];
     req_o.excl_slot  = excl_slot_i;
+    req_o.need_words = need_words[sel];
   end
 
   // A one-line exclusive read has one segment: its slot is stored when its request is taken.

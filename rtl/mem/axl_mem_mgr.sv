@@ -4,14 +4,14 @@
 //
 // Refills (axl_mem_ar, axl_mem_fill): round-robin over the served banks, one WRAP burst of one
 // line per refill from the critical beat, ARID = {l, MSHR}, ARQOS/ARPROT of the refill; R beats
-// of different IDs may interleave and are assembled per ID with their RUSER poison flags; the
-// whole line goes to its bank with the combined response (DECERR over SLVERR over OKAY). A
+// of different IDs may interleave; each goes to its bank in the next cycle with its line position,
+// RUSER poison flags and the response merged so far (DECERR over SLVERR over OKAY). A
 // refill waits, in a wait table, for every write-back of the same line accepted before it to be
 // answered on B; other refills pass it. Write-backs (axl_mem_wb): round-robin over the served
 // banks, one INCR burst of one line with the line strobes and WUSER poison flags, AWID = {l,
 // 1'b0, write-back index}, AWQOS/AWPROT = csr_i.wb_qos/wb_prot; B returns to the bank as
 // axl_wb_ack_t. IDs are unique while outstanding, so the downstream may reorder freely.
-// Latency: refill handshake to AR valid two cycles; RLAST to fill valid three cycles;
+// Latency: refill handshake to AR valid two cycles; R handshake to fill beat valid one cycle;
 // write-back handshake to AW valid one cycle and to the first W beat two cycles; B to the
 // acknowledgement two cycles. Every AXI output comes from a flop. r_ready_o and b_ready_o are
 // high whenever out of reset: neither R nor B ever waits for a bank.
@@ -24,52 +24,51 @@ module axl_mem_mgr #(
         Cfg.NumBanks, Cfg.NumMemPorts
     )  // served banks
 ) (
-    input  logic                                           clk_i,           // clock
-    input  logic                                           rst_ni,          // asynchronous reset
+    input  logic                                           clk_i,              // clock
+    input  logic                                           rst_ni,             // asynchronous reset
     // Configuration: wb_qos and wb_prot are used; the other fields are not
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axl_pkg::axl_csr_t                              csr_i,           // register values
+    input  axl_pkg::axl_csr_t                              csr_i,              // register values
     /* verilator lint_on UNUSEDSIGNAL */
     // Refill requests from the served banks
-    input  logic                     [       NumLocal-1:0] refill_valid_i,  // refill request
-    output logic                     [       NumLocal-1:0] refill_ready_o,  // refill accepted
-    input  axl_pkg::axl_refill_req_t [       NumLocal-1:0] refill_i,        // line, MSHR
-    // Fills to the served banks
-    output logic                     [       NumLocal-1:0] fill_valid_o,    // whole line valid
-    input  logic                     [       NumLocal-1:0] fill_ready_i,    // bank takes it
-    output axl_pkg::axl_fill_t       [       NumLocal-1:0] fill_o,          // line, MSHR, resp
+    input  logic                     [       NumLocal-1:0] refill_valid_i,     // refill request
+    output logic                     [       NumLocal-1:0] refill_ready_o,     // refill accepted
+    input  axl_pkg::axl_refill_req_t [       NumLocal-1:0] refill_i,           // line, MSHR
+    // Fill beats to the served banks (no ready)
+    output logic                     [       NumLocal-1:0] fill_beat_valid_o,  // beat valid
+    output axl_pkg::axl_fill_beat_t  [       NumLocal-1:0] fill_beat_o,        // the beat
     // Write-backs from the served banks
-    input  logic                     [       NumLocal-1:0] wb_valid_i,      // write-back
-    output logic                     [       NumLocal-1:0] wb_ready_o,      // accepted
-    input  axl_pkg::axl_wb_req_t     [       NumLocal-1:0] wb_i,            // line, data, strb
+    input  logic                     [       NumLocal-1:0] wb_valid_i,         // write-back
+    output logic                     [       NumLocal-1:0] wb_ready_o,         // accepted
+    input  axl_pkg::axl_wb_req_t     [       NumLocal-1:0] wb_i,               // line, data, strb
     // Write-back acknowledgements to the served banks (always accepted)
-    output logic                     [       NumLocal-1:0] wb_ack_valid_o,  // acknowledgement
-    output axl_pkg::axl_wb_ack_t     [       NumLocal-1:0] wb_ack_o,        // index, response
+    output logic                     [       NumLocal-1:0] wb_ack_valid_o,     // acknowledgement
+    output axl_pkg::axl_wb_ack_t     [       NumLocal-1:0] wb_ack_o,           // index, response
     // AXI4 manager port: write address
-    output logic                                           aw_valid_o,      // AW valid
-    input  logic                                           aw_ready_i,      // AW ready
-    output axl_pkg::axl_ax_t                               aw_o,            // AW payload
+    output logic                                           aw_valid_o,         // AW valid
+    input  logic                                           aw_ready_i,         // AW ready
+    output axl_pkg::axl_ax_t                               aw_o,               // AW payload
     // AXI4 manager port: write data
-    output logic                                           w_valid_o,       // W valid
-    input  logic                                           w_ready_i,       // W ready
-    output logic                     [   Cfg.MemDataW-1:0] w_data_o,        // W data
-    output logic                     [ Cfg.MemDataW/8-1:0] w_strb_o,        // W strobes
-    output logic                     [Cfg.MemDataW/64-1:0] w_poison_o,      // WUSER poison
-    output logic                                           w_last_o,        // W last
+    output logic                                           w_valid_o,          // W valid
+    input  logic                                           w_ready_i,          // W ready
+    output logic                     [   Cfg.MemDataW-1:0] w_data_o,           // W data
+    output logic                     [ Cfg.MemDataW/8-1:0] w_strb_o,           // W strobes
+    output logic                     [Cfg.MemDataW/64-1:0] w_poison_o,         // WUSER poison
+    output logic                                           w_last_o,           // W last
     // AXI4 manager port: write response
-    input  logic                                           b_valid_i,       // B valid
-    output logic                                           b_ready_o,       // B ready
-    input  axl_pkg::axl_b_t                                b_i,             // B ID, response
+    input  logic                                           b_valid_i,          // B valid
+    output logic                                           b_ready_o,          // B ready
+    input  axl_pkg::axl_b_t                                b_i,                // B ID, response
     // AXI4 manager port: read address
-    output logic                                           ar_valid_o,      // AR valid
-    input  logic                                           ar_ready_i,      // AR ready
-    output axl_pkg::axl_ax_t                               ar_o,            // AR payload
+    output logic                                           ar_valid_o,         // AR valid
+    input  logic                                           ar_ready_i,         // AR ready
+    output axl_pkg::axl_ax_t                               ar_o,               // AR payload
     // AXI4 manager port: read data
-    input  logic                                           r_valid_i,       // R valid
-    output logic                                           r_ready_o,       // R ready
-    input  logic                     [   Cfg.MemDataW-1:0] r_data_i,        // R data
-    input  axl_pkg::axl_r_meta_t                           r_i,             // R ID, resp, last
-    input  logic                     [Cfg.MemDataW/64-1:0] r_poison_i       // RUSER poison
+    input  logic                                           r_valid_i,          // R valid
+    output logic                                           r_ready_o,          // R ready
+    input  logic                     [   Cfg.MemDataW-1:0] r_data_i,           // R data
+    input  axl_pkg::axl_r_meta_t                           r_i,                // R ID, resp, last
+    input  logic                     [Cfg.MemDataW/64-1:0] r_poison_i          // RUSER poison
 );
 
   import axl_pkg::*;
@@ -113,20 +112,19 @@ module axl_mem_mgr #(
   axl_mem_fill #(
       .Cfg(Cfg)
   ) u_fill (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_valid_i(init_valid),
-      .init_bank_i (init_bank),
-      .init_mshr_i (init_mshr),
-      .init_beat_i (init_beat),
-      .r_valid_i   (r_valid_i),
-      .r_ready_o   (r_ready_o),
-      .r_data_i    (r_data_i),
-      .r_i         (r_i),
-      .r_poison_i  (r_poison_i),
-      .fill_valid_o(fill_valid_o),
-      .fill_ready_i(fill_ready_i),
-      .fill_o      (fill_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_valid_i     (init_valid),
+      .init_bank_i      (init_bank),
+      .init_mshr_i      (init_mshr),
+      .init_beat_i      (init_beat),
+      .r_valid_i        (r_valid_i),
+      .r_ready_o        (r_ready_o),
+      .r_data_i         (r_data_i),
+      .r_i              (r_i),
+      .r_poison_i       (r_poison_i),
+      .fill_beat_valid_o(fill_beat_valid_o),
+      .fill_beat_o      (fill_beat_o)
   );
 
   axl_mem_wb #(
@@ -174,7 +172,7 @@ module axl_mem_mgr #(
 
 `ifndef AXL_ASSERT_OFF
   // One refill per line outstanding: a refill is accepted only for a line that has no refill
-  // between acceptance and its fill, so refills of one line never reorder on the port and the
+  // between acceptance and its last beat, so refills of one line never reorder on the port and the
   // wait table never holds two refills of one line. Kept per (local bank, MSHR) for the check.
   logic [NumLocal-1:0][Cfg.NumMshr-1:0]                chk_busy_q;
   logic [NumLocal-1:0][Cfg.NumMshr-1:0][LineAddrW-1:0] chk_line_q;
@@ -186,8 +184,8 @@ module axl_mem_mgr #(
       logic done;
       assign set = init_valid && (init_bank == LbW'(unsigned'(l)))
           && (init_mshr == MshrW'(unsigned'(m)));
-      assign done = fill_valid_o[l] && fill_ready_i[l]
-          && (fill_o[l].mshr == MshrIdxW'(unsigned'(m)));
+      assign done = fill_beat_valid_o[l] && fill_beat_o[l].last
+          && (fill_beat_o[l].mshr == MshrIdxW'(unsigned'(m)));
       assign chk_same_line[l][m] = chk_busy_q[l][m] && (chk_line_q[l][m] == chk_line);
       always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_line
         if (!rst_ni) begin

@@ -9,8 +9,14 @@
 // requests; a round-robin arbiter loads the refill output register (valid/ready) with the line,
 // the entry and the AxQOS and AxPROT of the allocating request. An entry that
 // needs no refill (full-line write) requests an install instead (inst_req_*, taken at S1).
-// wb_handover_i clears the write-back waits. Latency: lookup one cycle; refill request two cycles
-// after the allocation at the earliest.
+// Refill beats (beat_*, no ready, one per cycle) are written into the entry's line buffer under
+// the bytes that merged writes have not set (a write in the same cycle wins), with their poison
+// flags; the entry records the words arrived and the response so far. Critical beat first: an
+// entry whose primary target is a read asks for a CRIT (crit_*, taken at S1) once every word in
+// that target's need mask has arrived, from the cycle after the beat that completes them.
+// wb_handover_i clears the write-back waits. Latency: lookup one cycle; refill request in the
+// cycle after the allocation when no other entry requests, else through the arbiter; CRIT request
+// one cycle after the beat.
 `include "axl_assert.svh"
 
 module axl_mshr #(
@@ -45,6 +51,7 @@ module axl_mshr #(
     input logic [axl_pkg::LineAddrW-1:0] alloc_line_i,  // line
     input logic [axl_pkg::WayW-1:0] alloc_way_i,  // reserved victim way
     input logic [axl_pkg::OffW-1:0] alloc_crit_i,  // critical byte offset
+    input logic [axl_pkg::WordsPerLine-1:0] alloc_need_i,  // words the primary read needs
     input logic [axl_pkg::PartW-1:0] alloc_part_i,  // partition
     input logic [axl_pkg::QosW-1:0] alloc_qos_i,  // AxQOS of the request, for its refill
     input logic [2:0] alloc_prot_i,  // AxPROT of the request, for its refill
@@ -83,12 +90,24 @@ module axl_mshr #(
     output logic [axl_pkg::WayW-1:0] inst_way_o,  // reserved way
     output logic [axl_pkg::PartW-1:0] inst_part_o,  // partition
     output logic inst_pf_o,  // opened by a prefetch
-    output logic [axl_pkg::LineBits-1:0] inst_pdata_o,  // pending write data
+    output logic [axl_pkg::LineBits-1:0] inst_pdata_o,  // line buffer: beats and write bytes
     output logic [axl_pkg::LineBytes-1:0] inst_pmask_o,  // pending write mask
+    output logic [axl_pkg::WordsPerLine-1:0] inst_poison_o,  // words that arrived poisoned
+    output logic [axl_pkg::WordsPerLine-1:0] inst_need_o,  // words the primary read needs
+    output axl_pkg::axl_resp_e inst_rresp_o,  // response of the beats arrived
+    output logic inst_crit_o,  // the primary read was answered by a CRIT
     output axl_bank_pkg::axl_bk_tgt_t [axl_bank_pkg::MaxTgt-1:0] inst_tgt_o,  // targets
     output logic [axl_bank_pkg::TgtCntW-1:0] inst_tgt_cnt_o,  // number of targets
     // Write-back hand-over
     input logic [axl_pkg::MaxWb-1:0] wb_handover_i,  // entry handed this cycle
+    // Refill beats (no ready)
+    input logic beat_valid_i,  // a beat of an outstanding refill
+    input axl_pkg::axl_fill_beat_t beat_i,  // the beat
+    // Critical-beat response of a primary read
+    output logic crit_valid_o,  // an entry's needed words have all arrived
+    output logic [axl_pkg::MshrIdxW-1:0] crit_idx_o,  // that entry
+    input logic crit_take_i,  // issued at S1
+    output logic [NumMshr-1:0] crit_pend_o,  // entries whose CRIT is still owed
     // Refill
     output logic refill_valid_o,  // refill request
     input logic refill_ready_i,  // taken by the manager
@@ -106,6 +125,11 @@ module axl_mshr #(
   localparam int unsigned SetW = cfg_set_w(Cfg);
   localparam int unsigned SetLo = cfg_bank_sel_w(Cfg);
   localparam logic [TgtCntW-1:0] TgtOne = 1;
+  localparam int unsigned Beats = cfg_mem_beats(Cfg);  // refill beats per line
+  localparam int unsigned BeatWords = Cfg.MemDataW / 64;  // 64-bit words per beat
+  localparam int unsigned BeatBytes = Cfg.MemDataW / 8;  // bytes per beat
+  localparam int unsigned BeatWordLog = $clog2(BeatWords);
+  localparam int unsigned BeatByteLog = $clog2(BeatBytes);
 
   // Entry index at record width.
   function automatic logic [MshrIdxW-1:0] rec_idx(logic [IdxW-1:0] i);
@@ -122,10 +146,18 @@ module axl_mshr #(
   logic [NumMshr-1:0][MaxWb-1:0] wait_q, wait_d;
   logic [NumMshr-1:0][TgtCntW-1:0] cnt_q, cnt_d;
   logic [NumMshr-1:0] has_rd_q, has_rd_d;
-  logic        [NumMshr-1:0][LineAddrW-1:0] line_q;
-  logic        [NumMshr-1:0][     WayW-1:0] way_q;
-  logic        [NumMshr-1:0][     OffW-1:0] crit_q;
-  logic        [NumMshr-1:0][    PartW-1:0] part_q;
+  logic [NumMshr-1:0][   LineAddrW-1:0] line_q;
+  logic [NumMshr-1:0][        WayW-1:0] way_q;
+  logic [NumMshr-1:0][        OffW-1:0] crit_q;
+  logic [NumMshr-1:0][       PartW-1:0] part_q;
+  logic [NumMshr-1:0][WordsPerLine-1:0] need_q;  // words the primary read needs
+  logic [NumMshr-1:0][WordsPerLine-1:0] arr_q, arr_d;  // words arrived
+  logic [NumMshr-1:0][WordsPerLine-1:0] ppoison_q;  // words arrived poisoned
+  axl_resp_e [NumMshr-1:0] rresp_q, rresp_d;  // response of the beats so far
+  logic [NumMshr-1:0] crit_want_q;  // primary target is a read
+  logic [NumMshr-1:0] crit_sent_q, crit_sent_d;  // its CRIT was issued
+  logic        [NumMshr-1:0]                beat_oh;  // entry of the refill beat
+  logic        [NumMshr-1:0]                crit_oh;  // entry of the CRIT taken at S1
   logic        [NumMshr-1:0]                pf_q;
   logic        [NumMshr-1:0][     QosW-1:0] qos_q;
   logic        [NumMshr-1:0][          2:0] prot_q;
@@ -201,6 +233,16 @@ module axl_mshr #(
       alloc_oh[e] = alloc_i && (free_idx == IdxW'(e));
       mrg_oh[e]   = (mrg_rd_i || mrg_wr_i) && (mrg_idx_i[IdxW-1:0] == IdxW'(e));
       rel_oh[e]   = inst_release_i && (inst_idx_i[IdxW-1:0] == IdxW'(e));
+      beat_oh[e]  = beat_valid_i && (beat_i.mshr[IdxW-1:0] == IdxW'(e));
+      crit_oh[e]  = crit_take_i && (crit_idx_o[IdxW-1:0] == IdxW'(e));
+    end
+  end
+
+  // Words of the line carried by the refill beat (its position in MemDataW units).
+  logic [WordsPerLine-1:0] beat_words;
+  always_comb begin : p_beat_words
+    for (int unsigned w = 0; w < WordsPerLine; w++) begin
+      beat_words[w] = (beat_i.beat == MemBeatW'(w >> BeatWordLog));
     end
   end
 
@@ -208,10 +250,11 @@ module axl_mshr #(
   // Control state
   // ---------------------------------------------------------------------------------------------
   logic [NumMshr-1:0] refill_load;  // refill request loaded into the output register
+  logic               rf_byp;  // the allocation loads the refill output register itself
 
   always_comb begin : p_ctrl_next
     valid_d  = (valid_q & ~rel_oh) | alloc_oh;
-    sent_d   = (sent_q | refill_load) & ~alloc_oh;
+    sent_d   = ((sent_q | refill_load) & ~alloc_oh) | (rf_byp ? alloc_oh : '0);
     inst_d   = inst_q & ~alloc_oh;
     has_rd_d = has_rd_q;
     cnt_d    = cnt_q;
@@ -219,6 +262,15 @@ module axl_mshr #(
     for (int unsigned e = 0; e < NumMshr; e++) begin
       wait_d[e] = wait_q[e] & ~wb_handover_i;
       if (inst_req_take_i && (inst_req_idx_o[IdxW-1:0] == IdxW'(e))) inst_d[e] = 1'b1;
+      if (alloc_oh[e]) begin
+        arr_d[e]       = '0;
+        rresp_d[e]     = AXL_RESP_OKAY;
+        crit_sent_d[e] = 1'b0;
+      end else begin
+        arr_d[e]       = beat_oh[e] ? (arr_q[e] | beat_words) : arr_q[e];
+        rresp_d[e]     = beat_oh[e] ? beat_i.resp : rresp_q[e];
+        crit_sent_d[e] = crit_sent_q[e] || crit_oh[e];
+      end
       if (alloc_oh[e]) begin
         wait_d[e]   = alloc_wb_wait_i & ~wb_handover_i;
         cnt_d[e]    = alloc_tgt_valid_i ? TgtOne : '0;
@@ -244,7 +296,14 @@ module axl_mshr #(
       cnt_q    <= '0;
       has_rd_q <= '0;
       refill_q <= '0;
+      arr_q    <= '0;
+      for (int unsigned e = 0; e < NumMshr; e++) rresp_q[e] <= AXL_RESP_OKAY;
+      crit_want_q <= '0;
+      crit_sent_q <= '0;
     end else begin
+      arr_q    <= arr_d;
+      rresp_q  <= rresp_d;
+      crit_sent_q <= crit_sent_d;
       valid_q  <= valid_d;
       sent_q   <= sent_d;
       inst_q   <= inst_d;
@@ -253,6 +312,10 @@ module axl_mshr #(
       has_rd_q <= has_rd_d;
       for (int unsigned e = 0; e < NumMshr; e++) begin
         if (alloc_oh[e]) refill_q[e] <= alloc_refill_i;
+        // The primary target is the allocating request: a read (not a prefetch) with a refill.
+        if (alloc_oh[e]) begin
+          crit_want_q[e] <= alloc_tgt_valid_i && !alloc_tgt_i.is_pf && alloc_refill_i;
+        end
       end
     end
   end
@@ -266,6 +329,7 @@ module axl_mshr #(
         line_q[e] <= alloc_line_i;
         way_q[e]  <= alloc_way_i;
         crit_q[e] <= alloc_crit_i;
+        need_q[e] <= alloc_need_i;
         part_q[e] <= alloc_part_i;
         pf_q[e]   <= alloc_pf_i;
         qos_q[e]  <= alloc_qos_i;
@@ -277,8 +341,11 @@ module axl_mshr #(
     end
   end
 
-  // Pending write bytes: an allocation loads the write (strobes zero for a read); a write merge
-  // updates the strobed bytes. The mask is reset with the entry.
+  // Line buffer. An allocation loads the write (strobes zero for a read); a write merge updates
+  // the strobed bytes; a refill beat writes its bytes that no merged write has set (pmask_q).
+  // A write merge and a beat of one entry in one cycle: the write wins on its bytes, and the
+  // beat's copy of them is masked from the next cycle on, so merged bytes always win over the
+  // memory's, in either order. The mask is reset with the entry.
   always_ff @(posedge clk_i) begin : p_pdata
     for (int unsigned e = 0; e < NumMshr; e++) begin
       for (int unsigned by = 0; by < LineBytes; by++) begin
@@ -286,6 +353,20 @@ module axl_mshr #(
           pdata_q[e][8*by+:8] <= alloc_wdata_i[8*by+:8];
         end else if (mrg_oh[e] && mrg_wr_i && mrg_wstrb_i[by]) begin
           pdata_q[e][8*by+:8] <= mrg_wdata_i[8*by+:8];
+        end else if (beat_oh[e] && !pmask_q[e][by] &&
+                     (beat_i.beat == MemBeatW'(by >> BeatByteLog))) begin
+          pdata_q[e][8*by+:8] <= beat_i.data[8*(by&(BeatBytes-1))+:8];
+        end
+      end
+    end
+  end
+
+  // Poison flags of the words that arrived (RUSER); read only for words in arr_q.
+  always_ff @(posedge clk_i) begin : p_ppoison
+    for (int unsigned e = 0; e < NumMshr; e++) begin
+      for (int unsigned w = 0; w < WordsPerLine; w++) begin
+        if (beat_oh[e] && beat_words[w]) begin
+          ppoison_q[e][w] <= beat_i.poison[w&(BeatWords-1)];
         end
       end
     end
@@ -317,6 +398,10 @@ module axl_mshr #(
   assign inst_pf_o      = pf_q[inst_idx];
   assign inst_pdata_o   = pdata_q[inst_idx];
   assign inst_pmask_o   = pmask_q[inst_idx];
+  assign inst_poison_o  = ppoison_q[inst_idx] & arr_q[inst_idx];
+  assign inst_need_o    = need_q[inst_idx];
+  assign inst_rresp_o   = rresp_q[inst_idx];
+  assign inst_crit_o    = crit_sent_q[inst_idx];
   assign inst_tgt_o     = tgt_q[inst_idx];
   assign inst_tgt_cnt_o = cnt_q[inst_idx];
 
@@ -333,6 +418,31 @@ module axl_mshr #(
       .valid_o(inst_req_valid_o)
   );
   assign inst_req_idx_o = rec_idx(inst_cand_idx);
+
+  // ---------------------------------------------------------------------------------------------
+  // Critical-beat responses
+  // ---------------------------------------------------------------------------------------------
+  // From flops only: the beat that completes the needed words is written at an edge, and the
+  // CRIT request follows in the next cycle. The FILL of an entry waits while its CRIT is owed
+  // (crit_pend_o), so the CRIT reaches S1 before the FILL that releases the entry.
+  logic [NumMshr-1:0] crit_rdy;
+  logic [   IdxW-1:0] crit_enc_idx;
+
+  always_comb begin : p_crit_rdy
+    for (int unsigned e = 0; e < NumMshr; e++) begin
+      crit_pend_o[e] = valid_q[e] && crit_want_q[e] && !crit_sent_q[e];
+      crit_rdy[e]    = crit_pend_o[e] && ((need_q[e] & ~arr_q[e]) == '0);
+    end
+  end
+
+  axl_prio_enc #(
+      .N(NumMshr)
+  ) u_crit_enc (
+      .in_i   (crit_rdy),
+      .idx_o  (crit_enc_idx),
+      .valid_o(crit_valid_o)
+  );
+  assign crit_idx_o = rec_idx(crit_enc_idx);
 
   // ---------------------------------------------------------------------------------------------
   // Refill requests
@@ -365,11 +475,16 @@ module axl_mshr #(
 
   assign rf_load = rf_any && (!rf_valid_q || refill_ready_i);
   assign refill_load = rf_load ? rf_gnt : '0;
+  // An allocation that needs a refill and waits for no write-back loads the output register in
+  // its own cycle when no other entry requests and the register is free: one cycle less to the
+  // manager than through the arbiter. The entry is allocated with `sent` set.
+  assign rf_byp = alloc_i && alloc_refill_i && ((alloc_wb_wait_i & ~wb_handover_i) == '0) &&
+                  !rf_any && (!rf_valid_q || refill_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_rf_ctrl
     if (!rst_ni) begin
       rf_valid_q <= 1'b0;
-    end else if (rf_load) begin
+    end else if (rf_load || rf_byp) begin
       rf_valid_q <= 1'b1;
     end else if (refill_ready_i) begin
       rf_valid_q <= 1'b0;
@@ -383,6 +498,12 @@ module axl_mshr #(
       rf_q.mshr <= rec_idx(rf_idx);
       rf_q.qos  <= qos_q[rf_idx];
       rf_q.prot <= prot_q[rf_idx];
+    end else if (rf_byp) begin
+      rf_q.addr <= {alloc_line_i, alloc_crit_i};
+      rf_q.bank <= BankW'(BankIdx);
+      rf_q.mshr <= rec_idx(free_idx);
+      rf_q.qos  <= alloc_qos_i;
+      rf_q.prot <= alloc_prot_i;
     end
   end
 
@@ -406,7 +527,29 @@ module axl_mshr #(
   `AXL_ASSERT_ONEHOT0(a_lookup_onehot, lk_hit_q)
   `AXL_ASSERT(a_free_bound, 32'(free_cnt_o) <= NumMshr)
   `AXL_ASSERT_HANDSHAKE(a_refill_stable, refill_valid_o, refill_ready_i, refill_o)
-  `AXL_ASSERT_KNOWN(a_known, {refill_valid_o, free_cnt_o, inst_req_valid_o})
+  `AXL_ASSERT_KNOWN(a_known, {refill_valid_o, free_cnt_o, inst_req_valid_o, crit_valid_o})
+  `AXL_ELAB_CHECK(gen_chk_beats, (Beats == 4) || (Beats == 8), "MemDataW must be 64 or 128")
+  // A refill beat belongs to an entry whose refill was sent and whose line is not complete, and
+  // carries words that have not arrived yet (every beat of a line arrives once).
+`ifndef AXL_ASSERT_OFF
+  logic [IdxW-1:0] chk_beat_idx;
+  logic            chk_beat_ok;  // the beat's entry waits for its refill
+  assign chk_beat_idx = beat_i.mshr[IdxW-1:0];
+  assign chk_beat_ok = valid_q[chk_beat_idx] && refill_q[chk_beat_idx] && sent_q[chk_beat_idx] &&
+      (32'(beat_i.mshr) < NumMshr);
+`endif
+  `AXL_ASSERT(a_beat_waiting, beat_valid_i |-> chk_beat_ok)
+  `AXL_ASSERT(a_beat_once, beat_valid_i |-> ((arr_q[beat_i.mshr[IdxW-1:0]] & beat_words) == '0))
+  `AXL_ASSERT(a_beat_in_line, beat_valid_i |-> (32'(beat_i.beat) < Beats))
+  // The last beat completes the line.
+  `AXL_ASSERT(a_beat_last,
+              beat_valid_i |-> (beat_i.last == ((arr_q[beat_i.mshr[IdxW-1:0]] | beat_words) == '1)))
+  // A CRIT is taken only for an entry that owes one and has its needed words; an entry is
+  // released (FILL at S4) only after its CRIT was issued.
+  `AXL_ASSERT(a_crit_take_ready, crit_take_i |-> crit_valid_o)
+  `AXL_ASSERT_NEVER(a_rf_byp_and_load, rf_byp && rf_load)
+  `AXL_ASSERT_NEVER(a_release_crit_owed, inst_release_i && crit_pend_o[inst_idx])
+  `AXL_ASSERT_NEVER(a_merge_wr_crit, mrg_wr_i && crit_want_q[mrg_idx_i[IdxW-1:0]])
   for (genvar i = 0; i < NumMshr; i++) begin : gen_unique
     for (genvar j = i + 1; j < NumMshr; j++) begin : gen_pair
       `AXL_ASSERT_NEVER(a_no_duplicate_line, valid_q[i] && valid_q[j] && (line_q[i] == line_q[j]))

@@ -393,14 +393,6 @@ package axl_pkg;
     logic [2:0]          prot;  // AxPROT of that request
   } axl_refill_req_t;
 
-  // Refill data: the whole line, assembled by the manager.
-  typedef struct packed {
-    logic [MshrIdxW-1:0]     mshr;
-    axl_resp_e               resp;    // OKAY, SLVERR or DECERR from the downstream read
-    logic [LineBits-1:0]     data;
-    logic [WordsPerLine-1:0] poison;  // word w arrived poisoned (manager RUSER)
-  } axl_fill_t;
-
   // One refill beat, forwarded by the manager from its R register to the bank of the MSHR in the
   // next cycle. Valid only, no ready: a bank takes every beat, at most one per cycle. A refill's
   // beats arrive in WRAP order from the critical beat, `last` on the final one. With a 64-bit

@@ -425,9 +425,8 @@ module axl_l2c #(
   logic            [NumBanks-1:0] refill_valid;
   logic            [NumBanks-1:0] refill_ready;
   axl_refill_req_t [NumBanks-1:0] refill;
-  logic            [NumBanks-1:0] fill_valid;
-  logic            [NumBanks-1:0] fill_ready;
-  axl_fill_t       [NumBanks-1:0] fill;
+  logic            [NumBanks-1:0] fill_beat_valid;
+  axl_fill_beat_t  [NumBanks-1:0] fill_beat;
   logic            [NumBanks-1:0] wb_valid;
   logic            [NumBanks-1:0] wb_ready;
   axl_wb_req_t     [NumBanks-1:0] wb;
@@ -439,35 +438,34 @@ module axl_l2c #(
         .Cfg    (Cfg),
         .BankIdx(k)
     ) u_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .csr_i         (csr),
-        .req_valid_i   (breq_valid[k]),
-        .req_ready_o   (breq_ready[k]),
-        .req_i         (breq[k]),
-        .rsp_valid_o   (brsp_valid[k]),
-        .rsp_ready_i   (brsp_ready[k]),
-        .rsp_o         (brsp[k]),
-        .refill_valid_o(refill_valid[k]),
-        .refill_ready_i(refill_ready[k]),
-        .refill_o      (refill[k]),
-        .fill_valid_i  (fill_valid[k]),
-        .fill_ready_o  (fill_ready[k]),
-        .fill_i        (fill[k]),
-        .wb_valid_o    (wb_valid[k]),
-        .wb_ready_i    (wb_ready[k]),
-        .wb_o          (wb[k]),
-        .wb_ack_valid_i(wb_ack_valid[k]),
-        .wb_ack_i      (wb_ack[k]),
-        .pf_evt_valid_o(pf_evt_valid[k]),
-        .pf_evt_o      (pf_evt[k]),
-        .mshr_free_o   (mshr_free[k]),
-        .pmu_evt_o     (bank_pmu_evt[k]),
-        .err_valid_o   (bank_err_valid[k]),
-        .err_o         (bank_err[k]),
-        .inj_i         (inj),
-        .inj_done_o    (bank_inj_done[k]),
-        .idle_o        (bank_idle[k])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .csr_i            (csr),
+        .req_valid_i      (breq_valid[k]),
+        .req_ready_o      (breq_ready[k]),
+        .req_i            (breq[k]),
+        .rsp_valid_o      (brsp_valid[k]),
+        .rsp_ready_i      (brsp_ready[k]),
+        .rsp_o            (brsp[k]),
+        .refill_valid_o   (refill_valid[k]),
+        .refill_ready_i   (refill_ready[k]),
+        .refill_o         (refill[k]),
+        .fill_beat_valid_i(fill_beat_valid[k]),
+        .fill_beat_i      (fill_beat[k]),
+        .wb_valid_o       (wb_valid[k]),
+        .wb_ready_i       (wb_ready[k]),
+        .wb_o             (wb[k]),
+        .wb_ack_valid_i   (wb_ack_valid[k]),
+        .wb_ack_i         (wb_ack[k]),
+        .pf_evt_valid_o   (pf_evt_valid[k]),
+        .pf_evt_o         (pf_evt[k]),
+        .mshr_free_o      (mshr_free[k]),
+        .pmu_evt_o        (bank_pmu_evt[k]),
+        .err_valid_o      (bank_err_valid[k]),
+        .err_o            (bank_err[k]),
+        .inj_i            (inj),
+        .inj_done_o       (bank_inj_done[k]),
+        .idle_o           (bank_idle[k])
     );
   end
 
@@ -478,9 +476,8 @@ module axl_l2c #(
     logic            [BanksPerMem-1:0] mm_refill_valid;
     logic            [BanksPerMem-1:0] mm_refill_ready;
     axl_refill_req_t [BanksPerMem-1:0] mm_refill;
-    logic            [BanksPerMem-1:0] mm_fill_valid;
-    logic            [BanksPerMem-1:0] mm_fill_ready;
-    axl_fill_t       [BanksPerMem-1:0] mm_fill;
+    logic            [BanksPerMem-1:0] mm_fill_beat_valid;
+    axl_fill_beat_t  [BanksPerMem-1:0] mm_fill_beat;
     logic            [BanksPerMem-1:0] mm_wb_valid;
     logic            [BanksPerMem-1:0] mm_wb_ready;
     axl_wb_req_t     [BanksPerMem-1:0] mm_wb;
@@ -500,9 +497,8 @@ module axl_l2c #(
       assign mm_refill_valid[j] = refill_valid[K];
       assign refill_ready[K]    = mm_refill_ready[j];
       assign mm_refill[j]       = refill[K];
-      assign fill_valid[K]      = mm_fill_valid[j];
-      assign mm_fill_ready[j]   = fill_ready[K];
-      assign fill[K]            = mm_fill[j];
+      assign fill_beat_valid[K] = mm_fill_beat_valid[j];
+      assign fill_beat[K]       = mm_fill_beat[j];
       assign mm_wb_valid[j]     = wb_valid[K];
       assign wb_ready[K]        = mm_wb_ready[j];
       assign mm_wb[j]           = wb[K];
@@ -517,40 +513,39 @@ module axl_l2c #(
         .Cfg   (Cfg),
         .MemIdx(m)
     ) u_mem_mgr (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .csr_i         (csr),
-        .refill_valid_i(mm_refill_valid),
-        .refill_ready_o(mm_refill_ready),
-        .refill_i      (mm_refill),
-        .fill_valid_o  (mm_fill_valid),
-        .fill_ready_i  (mm_fill_ready),
-        .fill_o        (mm_fill),
-        .wb_valid_i    (mm_wb_valid),
-        .wb_ready_o    (mm_wb_ready),
-        .wb_i          (mm_wb),
-        .wb_ack_valid_o(mm_wb_ack_valid),
-        .wb_ack_o      (mm_wb_ack),
-        .aw_valid_o    (m_axi_awvalid_o[m]),
-        .aw_ready_i    (m_axi_awready_i[m]),
-        .aw_o          (aw),
-        .w_valid_o     (m_axi_wvalid_o[m]),
-        .w_ready_i     (m_axi_wready_i[m]),
-        .w_data_o      (m_axi_wdata_o[m]),
-        .w_strb_o      (m_axi_wstrb_o[m]),
-        .w_poison_o    (m_axi_wuser_o[m]),
-        .w_last_o      (m_axi_wlast_o[m]),
-        .b_valid_i     (m_axi_bvalid_i[m]),
-        .b_ready_o     (m_axi_bready_o[m]),
-        .b_i           (b),
-        .ar_valid_o    (m_axi_arvalid_o[m]),
-        .ar_ready_i    (m_axi_arready_i[m]),
-        .ar_o          (ar),
-        .r_valid_i     (m_axi_rvalid_i[m]),
-        .r_ready_o     (m_axi_rready_o[m]),
-        .r_data_i      (m_axi_rdata_i[m]),
-        .r_i           (r),
-        .r_poison_i    (m_axi_ruser_i[m])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .csr_i            (csr),
+        .refill_valid_i   (mm_refill_valid),
+        .refill_ready_o   (mm_refill_ready),
+        .refill_i         (mm_refill),
+        .fill_beat_valid_o(mm_fill_beat_valid),
+        .fill_beat_o      (mm_fill_beat),
+        .wb_valid_i       (mm_wb_valid),
+        .wb_ready_o       (mm_wb_ready),
+        .wb_i             (mm_wb),
+        .wb_ack_valid_o   (mm_wb_ack_valid),
+        .wb_ack_o         (mm_wb_ack),
+        .aw_valid_o       (m_axi_awvalid_o[m]),
+        .aw_ready_i       (m_axi_awready_i[m]),
+        .aw_o             (aw),
+        .w_valid_o        (m_axi_wvalid_o[m]),
+        .w_ready_i        (m_axi_wready_i[m]),
+        .w_data_o         (m_axi_wdata_o[m]),
+        .w_strb_o         (m_axi_wstrb_o[m]),
+        .w_poison_o       (m_axi_wuser_o[m]),
+        .w_last_o         (m_axi_wlast_o[m]),
+        .b_valid_i        (m_axi_bvalid_i[m]),
+        .b_ready_o        (m_axi_bready_o[m]),
+        .b_i              (b),
+        .ar_valid_o       (m_axi_arvalid_o[m]),
+        .ar_ready_i       (m_axi_arready_i[m]),
+        .ar_o             (ar),
+        .r_valid_i        (m_axi_rvalid_i[m]),
+        .r_ready_o        (m_axi_rready_o[m]),
+        .r_data_i         (m_axi_rdata_i[m]),
+        .r_i              (r),
+        .r_poison_i       (m_axi_ruser_i[m])
     );
 
     assign m_axi_awid_o[m]    = aw.id;

@@ -10,26 +10,27 @@ package axl_xbar_pkg;
 
   // Every field of axl_pkg::axl_req_t except wdata, wstrb and amo_cmp, in the record's order.
   typedef struct packed {
-    axl_pkg::axl_op_e              op;
-    logic [axl_pkg::AddrW-1:0]     addr;
-    axl_pkg::axl_src_e             src;
-    logic [axl_pkg::ReqTagW-1:0]   tag;
-    logic [axl_pkg::PartW-1:0]     part;
-    axl_pkg::axl_pf_hint_e         pf_hint;
-    logic [axl_pkg::QosW-1:0]      qos;
-    logic                          alloc;
-    logic                          setway;
-    logic                          part_match;
-    logic                          bank_valid;
-    logic [axl_pkg::BankW-1:0]     bank;
-    logic [axl_pkg::WayW-1:0]      way;
-    axl_pkg::axl_amo_op_e          amo_op;
-    logic [1:0]                    amo_size;
-    logic                          amo_ret;
-    logic                          amo_be;
-    logic                          excl;
-    logic [axl_pkg::ExclSlotW-1:0] excl_slot;
-    logic [2:0]                    prot;
+    axl_pkg::axl_op_e                 op;
+    logic [axl_pkg::AddrW-1:0]        addr;
+    axl_pkg::axl_src_e                src;
+    logic [axl_pkg::ReqTagW-1:0]      tag;
+    logic [axl_pkg::PartW-1:0]        part;
+    axl_pkg::axl_pf_hint_e            pf_hint;
+    logic [axl_pkg::QosW-1:0]         qos;
+    logic                             alloc;
+    logic                             setway;
+    logic                             part_match;
+    logic                             bank_valid;
+    logic [axl_pkg::BankW-1:0]        bank;
+    logic [axl_pkg::WayW-1:0]         way;
+    axl_pkg::axl_amo_op_e             amo_op;
+    logic [1:0]                       amo_size;
+    logic                             amo_ret;
+    logic                             amo_be;
+    logic                             excl;
+    logic [axl_pkg::ExclSlotW-1:0]    excl_slot;
+    logic [2:0]                       prot;
+    logic [axl_pkg::WordsPerLine-1:0] need_words;
   } xbar_hdr_t;
 
   typedef struct packed {
@@ -68,6 +69,7 @@ package axl_xbar_pkg;
     h.excl       = r.excl;
     h.excl_slot  = r.excl_slot;
     h.prot       = r.prot;
+    h.need_words = r.need_words;
     return h;
   endfunction
 
@@ -106,6 +108,7 @@ package axl_xbar_pkg;
     r.excl       = h.excl;
     r.excl_slot  = h.excl_slot;
     r.prot       = h.prot;
+    r.need_words = h.need_words;
     return r;
   endfunction
 
