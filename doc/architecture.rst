@@ -450,6 +450,56 @@ cycle of its own (``fe.rst``, "Timing per stage"); each unit owns its cycles and
 one. A unit that cannot meet its stage at 500 MHz reports it rather than borrowing a
 neighbour's cycle.
 
+Read-miss latency
+~~~~~~~~~~~~~~~~~
+
+Gateway, unloaded, a line read (four 128-bit port beats, ``need_words`` all ones) to a line that
+misses, with the 100-cycle memory model of ``gateway/perf_miss_latency`` (the DRAM model presents
+the first R beat 100 cycles after its AR handshake, then one beat per cycle). Counted as above.
+The specification allows the memory latency plus 16 cycles, 116 here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge or cycle
+     - Unit
+     - Work
+   * - 0 to 5
+     - front end, crossbar, bank S1 to S4
+     - as for a hit; S3 decides the allocation, S4 allocates the MSHR and, with no other refill
+       request pending, loads the refill output register at edge 5
+   * - 6
+     - memory-side manager
+     - refill handshake; accept register with the write-back match (edge 6)
+   * - 7 to 8
+     - memory-side manager
+     - AR register (edge 7); AR valid during cycle 8, AR handshake at edge 8
+   * - 108 to 111
+     - memory
+     - R handshakes of the four beats at edges 108 to 111 (critical beat first)
+   * - 108 to 111
+     - memory-side manager
+     - each beat into the fill beat register at its R handshake edge
+   * - 109 to 112
+     - bank MSHR
+     - each beat written into the line buffer at the next edge (the last at edge 112)
+   * - 113
+     - bank S1
+     - CRIT issued (its needed words all arrived, from flops)
+   * - 114 to 117
+     - bank S2 to S5
+     - CRIT reads the line buffer at S4; response register at edge 117
+   * - 118 to 119
+     - crossbar, front end
+     - response register (edge 118); first R handshake at edge 119
+
+Measured: 119 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0
+build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is missed by
+three cycles. A read of one 128-bit beat (``need_words`` of one beat) is answered from that
+beat, which is the refill's first (critical) beat, so by the same count three cycles earlier
+(116); no test measures that case. A whole-line read needs its last beat. The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
+to S4 before the refill, S1 to S5 for the CRIT) and the manager's two cycles before AR.
+
 Throughput arguments
 --------------------
 

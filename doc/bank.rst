@@ -575,7 +575,10 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
   entry for the allocation in S4 and for its own.
 - Refill: an entry with ``need_refill``, not ``sent`` and no ``wb_wait`` bit requests; a
   round-robin arbiter loads the refill output register (``refill_valid_o``), ``sent`` is set at
-  the load. ``refill_o.addr`` is the line with the primary request's byte offset.
+  the load. An allocation that needs a refill, waits for no write-back and finds no other entry
+  requesting and the register free loads the register itself at its S4 edge (``sent`` set with
+  the allocation), one cycle earlier than through the arbiter. ``refill_o.addr`` is the line with
+  the primary request's byte offset.
 - ``wb_wait`` bits clear when the write-back buffer hands that entry to the memory side; the
   refill is therefore never issued before the write-back of the same line.
 - Refill beats: ``fill_beat_i`` (``axl_fill_beat_t``, architecture "Unit boundaries"; no ready,

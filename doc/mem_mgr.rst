@@ -82,7 +82,7 @@ Ports for the integrator
 
 Bank-side arrays are packed, index 0 at the least significant end, element ``l`` for local
 index ``l``; a record array is a packed array of the ``axl_pkg`` record
-(``axl_fill_t [NumLocal-1:0] fill_o``).
+(``axl_fill_beat_t [NumLocal-1:0] fill_beat_o``).
 
 .. list-table::
    :header-rows: 1
@@ -449,17 +449,19 @@ Storage removed (flop counts by arithmetic, Gateway):
 - per manager: the assembly RAMs, 2 banks x 4 beats x 16 entries x 130 bits = 16,640 flops;
   the completion FIFOs, 2 x 16 x 6 bits = 192 flops and their pointers (2 x 13); the fill
   output registers, 2 x (6 + 1); the R register is now the fill beat register (140 payload
-  bits either way): about 16,880 flops per manager, 33,760 for the two;
+  bits either way, one valid more): about 16,870 flops per manager, 33,740 for the two;
 - per bank: the fill queue's line data, 2 x 526 bits = 1,052 flops, replaced by a queue of
   16 x 6 bits (96 flops and 13 pointer flops);
 - added per bank in the MSHR file: ``need``, ``arrived`` and ``poison`` (8 bits each),
   ``rresp`` (2), ``crit_want`` and ``crit_sent`` per entry, 16 x 28 = 448 flops;
 - added for ``need_words`` (8 bits) in the request record where it is stored: the crossbar's
-  header queues (6 requesters x 4 banks x 2 entries x 8 = 384 flops), each bank's request window
-  (4 x 8) and wait table (8 x 8), and the front ends' request registers (4 x 8): 384 + 4 x 96 +
-  32 = 800 flops.
+  header queues (6 requesters x 4 banks x 2 entries x 8 = 384 flops), its input registers of
+  the prefetcher and the maintenance engine and its request registers toward the banks (2 x 8
+  + 4 x 8), each bank's request window (4 x 8), wait table (8 x 8) and stage registers S2 to S5
+  (4 x 8), and the front ends' request registers (4 x 8): about 384 + 48 + 4 x 128 + 32 = 976
+  flops.
 
-Net on Gateway: about 33,760 + 4 x (1,052 - 109 - 448) - 800 = 34,940 flops fewer.
+Net on Gateway: about 33,740 + 4 x (1,052 - 109 - 448) - 976 = 34,744 flops fewer.
 
 Latency gain, read miss to its first R beat: the CRIT reaches S1 one cycle after the last
 (needed) beat is written, against three manager cycles, a fill handshake and the fill queue
