@@ -331,7 +331,10 @@ Port front end ``axl_port_fe`` (one per subordinate port, parameter ``PortIdx``)
   before it issues a read line request and a write slot before a write line request, so it
   always accepts responses; it still drives ``rsp_ready_o`` and may lower it for one cycle at a
   time when two internal writers of the reorder buffer collide. Every request carries
-  ``prot`` (AxPROT) and ``amo_be``.
+  ``prot`` (AxPROT) and ``amo_be``; a read line request carries ``need_words``, the 64-bit words
+  of the line that its burst segment reads (a WRAP burst inside the line: its whole container),
+  by which the bank answers a miss from the refill's critical beats. Requesters that leave
+  ``need_words`` zero (prefetcher, maintenance engine) are treated as needing the whole line.
 
 Request crossbar ``axl_xbar``
   ``NumReq = NumPorts + 2`` requesters: ports ``0 .. NumPorts-1``, the prefetcher at index

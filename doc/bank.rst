@@ -914,7 +914,12 @@ S3 holds the longest logic: tag SECDED decode (about 12 gate levels for the 32-b
 margin. If it fails, the victim choice moves to S4 (the first victim candidate is known at S3
 without the tree walk). The MSHR and write-back lookups are registered at S2 (16 x 34-bit and
 8 x 34-bit compares). S5: data decode (12 levels), forwarding mux and byte merge (3 levels).
-S4: 16:1 pending-data mux, byte merge and the 576-bit encode (about 10 levels) into the RAM.
+S4: 16:1 line-buffer mux and the 576-bit encode (about 10 levels) into the RAM; the refill beat
+write into the line buffer is a 4-bit entry decode and a 3-bit position compare ANDed with the
+byte's pending mask into each byte's enable (about 5 levels from the memory-side manager's beat
+register); the CRIT request is the needed-words check (8-bit AND-OR per entry) and a 16-input
+priority encoder from MSHR flops into the S1 arbitration (about 7 levels ahead of it). Neither
+has been synthesized.
 S6: the ALU's operands are registers (the word of the address is selected at S5, after the data
 decode and forwarding mux: about 18 levels to the register); its critical path is the masking,
 the 64-bit add, a four-way result select and the lane merge (about 1.7 ns at the slow corner by

@@ -362,9 +362,9 @@ package axl_pkg;
     logic [ExclSlotW-1:0]    excl_slot;   // reservation slot of the requesting port
     logic [2:0]              prot;        // AxPROT, carried to the refill of a miss
     logic [WordsPerLine-1:0] need_words;  // READ: 64-bit words of the line that the requester's
-                                          // burst reads (front end); all ones from the
-                                          // prefetcher and the maintenance engine; a read miss
-                                          // is answered once these words have arrived
+                                          // burst reads (front end); zero counts as all ones
+                                          // (prefetcher, maintenance engine); a read miss is
+                                          // answered once these words have arrived
   } axl_req_t;
 
   // Response from a bank to the requester named in `src`.
