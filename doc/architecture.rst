@@ -349,7 +349,10 @@ Port front end ``axl_port_fe`` (one per subordinate port, parameter ``PortIdx``)
   before it issues a read line request and a write slot before a write line request, so it
   always accepts responses; it still drives ``rsp_ready_o`` and may lower it for one cycle at a
   time when two internal writers of the reorder buffer collide. Every request carries
-  ``prot`` (AxPROT) and ``amo_be``.
+  ``prot`` (AxPROT) and ``amo_be``; a read line request carries ``need_words``, the 64-bit words
+  of the line that its burst segment reads (a WRAP burst inside the line: its whole container),
+  by which the bank answers a miss from the refill's critical beats. Requesters that leave
+  ``need_words`` zero (prefetcher, maintenance engine) are treated as needing the whole line.
 
 Request crossbar ``axl_xbar``
   ``NumReq = NumPorts + 2`` requesters: ports ``0 .. NumPorts-1``, the prefetcher at index
@@ -375,7 +378,8 @@ Request crossbar ``axl_xbar``
 Bank ``axl_bank`` (one per bank, parameter ``BankIdx``)
   Request side: ``req_valid_i``, ``req_ready_o``, ``req_i``; ``rsp_valid_o``, ``rsp_ready_i``,
   ``rsp_o``. Memory side: ``refill_valid_o``, ``refill_ready_i``, ``refill_o``
-  (``axl_refill_req_t``); ``fill_valid_i``, ``fill_ready_o``, ``fill_i`` (``axl_fill_t``);
+  (``axl_refill_req_t``); ``fill_beat_valid_i``, ``fill_beat_i`` (``axl_fill_beat_t``, no
+  ready: one refill beat per cycle at most, always taken);
   ``wb_valid_o``, ``wb_ready_i``, ``wb_o`` (``axl_wb_req_t``); ``wb_ack_valid_i``, ``wb_ack_i``
   (``axl_wb_ack_t``, always accepted). Prefetcher: ``pf_evt_valid_o``, ``pf_evt_o``
   (``axl_pf_event_t``, no backpressure: events may be dropped by the prefetcher);
@@ -395,8 +399,11 @@ Memory-side manager ``axl_mem_mgr`` (one per manager port, parameter ``MemIdx``)
   and write IDs ``{local bank index, write-back index}``: each is unique while outstanding, so
   fills and acknowledgements route back without a lookup and the DRAM controller may reorder
   freely. A refill is a WRAP burst of one line starting at the critical beat, with ARQOS and
-  ARPROT of the refill request; the line is assembled with its RUSER poison flags and handed to
-  the bank whole. A refill that must wait for an earlier write-back of its line waits in a wait
+  ARPROT of the refill request. Each R beat is forwarded to its bank in the cycle after it
+  arrives (``fill_beat_valid_o[l]``, ``fill_beat_o[l]``: MSHR index, beat position in the line,
+  data, RUSER poison flags, response merged over the refill's beats so far, RLAST), without a
+  ready and without storing the line; the bank writes the beat into the MSHR's line buffer.
+  A refill that must wait for an earlier write-back of its line waits in a wait
   table of four entries without holding other refills. A write-back is an INCR burst with
   ``wb.poison`` on WUSER and AWQOS/AWPROT from ``csr_i.wb_qos``/``csr_i.wb_prot``
   (configuration input ``csr_i``).
@@ -465,6 +472,56 @@ From the AR handshake to R valid: 7 cycles; to the first R handshake: 8. The fro
 cycle of its own (``fe.rst``, "Timing per stage"); each unit owns its cycles and may not add
 one. A unit that cannot meet its stage at 500 MHz reports it rather than borrowing a
 neighbour's cycle.
+
+Read-miss latency
+~~~~~~~~~~~~~~~~~
+
+Gateway, unloaded, a line read (four 128-bit port beats, ``need_words`` all ones) to a line that
+misses, with the 100-cycle memory model of ``gateway/perf_miss_latency`` (the DRAM model presents
+the first R beat 100 cycles after its AR handshake, then one beat per cycle). Counted as above.
+The specification allows the memory latency plus 16 cycles, 116 here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge or cycle
+     - Unit
+     - Work
+   * - 0 to 5
+     - front end, crossbar, bank S1 to S4
+     - as for a hit; S3 decides the allocation, S4 allocates the MSHR and, with no other refill
+       request pending, loads the refill output register at edge 5
+   * - 6
+     - memory-side manager
+     - refill handshake; accept register with the write-back match (edge 6)
+   * - 7 to 8
+     - memory-side manager
+     - AR register (edge 7); AR valid during cycle 8, AR handshake at edge 8
+   * - 108 to 111
+     - memory
+     - R handshakes of the four beats at edges 108 to 111 (critical beat first)
+   * - 108 to 111
+     - memory-side manager
+     - each beat into the fill beat register at its R handshake edge
+   * - 109 to 112
+     - bank MSHR
+     - each beat written into the line buffer at the next edge (the last at edge 112)
+   * - 113
+     - bank S1
+     - CRIT issued (its needed words all arrived, from flops)
+   * - 114 to 117
+     - bank S2 to S5
+     - CRIT reads the line buffer at S4; response register at edge 117
+   * - 118 to 119
+     - crossbar, front end
+     - response register (edge 118); first R handshake at edge 119
+
+Measured: 119 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0
+build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is missed by
+three cycles. A read of one 128-bit beat (``need_words`` of one beat) is answered from that
+beat, which is the refill's first (critical) beat, so by the same count three cycles earlier
+(116); no test measures that case. A whole-line read needs its last beat. The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
+to S4 before the refill, S1 to S5 for the CRIT) and the manager's two cycles before AR.
 
 Throughput arguments
 --------------------
