@@ -424,12 +424,15 @@ synthesis of the Gateway manager: 21 two-input gate levels); the RID input throu
 its slot, a 32-to-1 multiplexer of slot positions and the response merge into the fill beat
 register and the slot update (an input-to-register path, the only logic behind an AXI input);
 the wait table's ready vector through its round-robin arbiter and the 4-to-1 entry select into
-the AR register. The manager holds about 4,200 flops on Gateway besides the fill beat register
-(140 payload bits and a valid per served bank) and the slots (32 x 4 position and response
-bits); it has no RAM.
+the AR register. The manager has no RAM.
 
-Synthesis (``make synth-units SYNTH_UNITS=mem_mgr``), placement and routing have not been run
-for this manager.
+``make synth-units SYNTH_UNITS=mem_mgr SYNTH_JOBS=1 NUM_CORES=1`` on the manager described here
+(Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729 cells, 2,905 flops, 2,320 um2 of
+standard cells, worst setup slack +788.1 ps (``wb_valid_i[1]`` through the write-back arbiter to
+``wb_ready_o[0]``, within the port budgets), worst register-to-register slack +1,377.1 ps (the
+refill arbiter's mask into the accept register's match bits), hold +39.2 ps, no failing
+endpoint. The RID input path into the fill beat register is not among the worst paths of that
+report. Placement, routing and the fast-corner setup have not been run for this unit.
 
 Early restart
 -------------
@@ -446,10 +449,11 @@ burst inside a beat) is answered from the beat that carries it.
 
 Storage removed (flop counts by arithmetic, Gateway):
 
-- per manager: the assembly RAMs, 2 banks x 4 beats x 16 entries x 130 bits = 16,640 flops;
-  the completion FIFOs, 2 x 16 x 6 bits = 192 flops and their pointers (2 x 13); the fill
-  output registers, 2 x (6 + 1); the R register is now the fill beat register (140 payload
-  bits either way, one valid more): about 16,870 flops per manager, 33,740 for the two;
+- per manager: the assembly RAMs, 2 banks x 4 beats x 16 entries x 130 bits = 16,640 flops,
+  and their read registers, 8 x 130 = 1,040; the completion FIFOs, 2 x 16 x 6 bits = 192 flops
+  and their pointers (2 x 13); the fill output registers, 2 x (6 + 1); the R register is now
+  the fill beat register (140 payload bits either way, one valid more): about 17,910 flops per
+  manager, 35,820 for the two;
 - per bank: the fill queue's line data, 2 x 526 bits = 1,052 flops, replaced by a queue of
   16 x 6 bits (96 flops and 13 pointer flops);
 - added per bank in the MSHR file: ``need``, ``arrived`` and ``poison`` (8 bits each),
@@ -461,7 +465,7 @@ Storage removed (flop counts by arithmetic, Gateway):
   (4 x 8), and the front ends' request registers (4 x 8): about 384 + 48 + 4 x 128 + 32 = 976
   flops.
 
-Net on Gateway: about 33,740 + 4 x (1,052 - 109 - 448) - 976 = 34,744 flops fewer.
+Net on Gateway: about 35,820 + 4 x (1,052 - 109 - 448) - 976 = 36,824 flops fewer.
 
 Latency gain, read miss to its first R beat: the CRIT reaches S1 one cycle after the last
 (needed) beat is written, against three manager cycles, a fill handshake and the fill queue

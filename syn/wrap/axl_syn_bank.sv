@@ -48,9 +48,8 @@ module axl_syn_bank #(
     output logic refill_valid_o,  // refill read request
     input logic refill_ready_i,  // refill taken
     output axl_pkg::axl_refill_req_t refill_o,  // line, critical offset, MSHR
-    input logic fill_valid_i,  // refill data
-    output logic fill_ready_o,  // fill accepted
-    input axl_pkg::axl_fill_t fill_i,  // MSHR, response, line
+    input logic fill_beat_valid_i,  // refill beat (always taken)
+    input axl_pkg::axl_fill_beat_t fill_beat_i,  // MSHR, position, data, poison, resp, last
     output logic wb_valid_o,  // write-back request
     input logic wb_ready_i,  // write-back taken
     output axl_pkg::axl_wb_req_t wb_o,  // line, entry, data, strobes
@@ -75,34 +74,33 @@ module axl_syn_bank #(
       .Cfg    (Cfg),
       .BankIdx(BankIdx)
   ) u_bank (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .req_valid_i   (req_valid_i),
-      .req_ready_o   (req_ready_o),
-      .req_i         (req_i),
-      .rsp_valid_o   (rsp_valid_o),
-      .rsp_ready_i   (rsp_ready_i),
-      .rsp_o         (rsp_o),
-      .refill_valid_o(refill_valid_o),
-      .refill_ready_i(refill_ready_i),
-      .refill_o      (refill_o),
-      .fill_valid_i  (fill_valid_i),
-      .fill_ready_o  (fill_ready_o),
-      .fill_i        (fill_i),
-      .wb_valid_o    (wb_valid_o),
-      .wb_ready_i    (wb_ready_i),
-      .wb_o          (wb_o),
-      .wb_ack_valid_i(wb_ack_valid_i),
-      .wb_ack_i      (wb_ack_i),
-      .pf_evt_valid_o(pf_evt_valid_o),
-      .pf_evt_o      (pf_evt_o),
-      .mshr_free_o   (mshr_free_o),
-      .wr_obs_valid_o(wr_obs_valid_o),
-      .wr_obs_line_o (wr_obs_line_o),
-      .err_valid_o   (err_valid_o),
-      .err_o         (err_o),
-      .csr_i         (csr_i),
-      .idle_o        (idle_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready_o),
+      .req_i            (req_i),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_ready_i      (rsp_ready_i),
+      .rsp_o            (rsp_o),
+      .refill_valid_o   (refill_valid_o),
+      .refill_ready_i   (refill_ready_i),
+      .refill_o         (refill_o),
+      .fill_beat_valid_i(fill_beat_valid_i),
+      .fill_beat_i      (fill_beat_i),
+      .wb_valid_o       (wb_valid_o),
+      .wb_ready_i       (wb_ready_i),
+      .wb_o             (wb_o),
+      .wb_ack_valid_i   (wb_ack_valid_i),
+      .wb_ack_i         (wb_ack_i),
+      .pf_evt_valid_o   (pf_evt_valid_o),
+      .pf_evt_o         (pf_evt_o),
+      .mshr_free_o      (mshr_free_o),
+      .wr_obs_valid_o   (wr_obs_valid_o),
+      .wr_obs_line_o    (wr_obs_line_o),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o),
+      .csr_i            (csr_i),
+      .idle_o           (idle_o)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -46,9 +46,8 @@ module axl_syn_mem_mgr #(
     output logic [NumLocal-1:0] refill_ready_o,  // refill accepted
     input axl_pkg::axl_refill_req_t [NumLocal-1:0] refill_i,  // line, MSHR
     // Fills to the served banks
-    output logic [NumLocal-1:0] fill_valid_o,  // whole line valid
-    input logic [NumLocal-1:0] fill_ready_i,  // bank takes it
-    output axl_pkg::axl_fill_t [NumLocal-1:0] fill_o,  // line, MSHR, resp
+    output logic [NumLocal-1:0] fill_beat_valid_o,  // refill beat valid (no ready)
+    output axl_pkg::axl_fill_beat_t [NumLocal-1:0] fill_beat_o,  // MSHR, position, data, resp
     // Write-backs from the served banks
     input logic [NumLocal-1:0] wb_valid_i,  // write-back
     output logic [NumLocal-1:0] wb_ready_o,  // accepted
@@ -87,40 +86,39 @@ module axl_syn_mem_mgr #(
       .Cfg   (Cfg),
       .MemIdx(MemIdx)
   ) u_mem (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .csr_i         (csr_i),
-      .refill_valid_i(refill_valid_i),
-      .refill_ready_o(refill_ready_o),
-      .refill_i      (refill_i),
-      .fill_valid_o  (fill_valid_o),
-      .fill_ready_i  (fill_ready_i),
-      .fill_o        (fill_o),
-      .wb_valid_i    (wb_valid_i),
-      .wb_ready_o    (wb_ready_o),
-      .wb_i          (wb_i),
-      .wb_ack_valid_o(wb_ack_valid_o),
-      .wb_ack_o      (wb_ack_o),
-      .aw_valid_o    (aw_valid_o),
-      .aw_ready_i    (aw_ready_i),
-      .aw_o          (aw_o),
-      .w_valid_o     (w_valid_o),
-      .w_ready_i     (w_ready_i),
-      .w_data_o      (w_data_o),
-      .w_strb_o      (w_strb_o),
-      .w_poison_o    (w_poison_o),
-      .w_last_o      (w_last_o),
-      .b_valid_i     (b_valid_i),
-      .b_ready_o     (b_ready_o),
-      .b_i           (b_i),
-      .ar_valid_o    (ar_valid_o),
-      .ar_ready_i    (ar_ready_i),
-      .ar_o          (ar_o),
-      .r_valid_i     (r_valid_i),
-      .r_ready_o     (r_ready_o),
-      .r_data_i      (r_data_i),
-      .r_i           (r_i),
-      .r_poison_i    (r_poison_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .csr_i            (csr_i),
+      .refill_valid_i   (refill_valid_i),
+      .refill_ready_o   (refill_ready_o),
+      .refill_i         (refill_i),
+      .fill_beat_valid_o(fill_beat_valid_o),
+      .fill_beat_o      (fill_beat_o),
+      .wb_valid_i       (wb_valid_i),
+      .wb_ready_o       (wb_ready_o),
+      .wb_i             (wb_i),
+      .wb_ack_valid_o   (wb_ack_valid_o),
+      .wb_ack_o         (wb_ack_o),
+      .aw_valid_o       (aw_valid_o),
+      .aw_ready_i       (aw_ready_i),
+      .aw_o             (aw_o),
+      .w_valid_o        (w_valid_o),
+      .w_ready_i        (w_ready_i),
+      .w_data_o         (w_data_o),
+      .w_strb_o         (w_strb_o),
+      .w_poison_o       (w_poison_o),
+      .w_last_o         (w_last_o),
+      .b_valid_i        (b_valid_i),
+      .b_ready_o        (b_ready_o),
+      .b_i              (b_i),
+      .ar_valid_o       (ar_valid_o),
+      .ar_ready_i       (ar_ready_i),
+      .ar_o             (ar_o),
+      .r_valid_i        (r_valid_i),
+      .r_ready_o        (r_ready_o),
+      .r_data_i         (r_data_i),
+      .r_i              (r_i),
+      .r_poison_i       (r_poison_i)
   );
 
   // ---------------------------------------------------------------------------------------------
