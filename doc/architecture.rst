@@ -500,7 +500,10 @@ Measured: 119 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0
 build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is missed by
 three cycles. A read of one 128-bit beat (``need_words`` of one beat) is answered from that
 beat, which is the refill's first (critical) beat, so by the same count three cycles earlier
-(116); no test measures that case. A whole-line read needs its last beat. The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
+(116); no test measures that case. A whole-line read needs its last beat. The same test on
+the smoke point (one 128-bit manager port) measures 119 cycles and on Controller (a 64-bit
+manager port, eight beats per line) 123 cycles (``smoke/perf_miss_latency``,
+``controller/perf_miss_latency``, seed 1; no target there). The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
 to S4 before the refill, S1 to S5 for the CRIT) and the manager's two cycles before AR.
 
 Throughput arguments
