@@ -329,17 +329,24 @@ Weaknesses found by review, probes or measurement
        wrapper's list: each way takes two ``fakeram7_256x32`` (25 of 64 bits unused, 32 macros
        per bank).
    * - Verification environment
-     - Race cover points (``axl_bank_race_mon``): ``clean_wr_hit`` counts a write-back of line L
-       handed over within 64 cycles of a clean of L as the clean's; ``spm_drain_dirty`` pairs
-       each maintenance strobe at S5 with the oldest accepted set/way maintenance request (a
-       replay that reorders them would misattribute one). The victim re-miss of ``races`` sweeps
-       its filler count over 2 to 7 write-backs, since how many the memory side takes while the
-       DRAM refuses them is not visible from outside; only the matching iterations hit the race.
-       Write-back buffer full, target list full and parked requests have no observation point
-       on the bank's ports and are not counted; they wait for the bank's performance events.
-       On Controller (two write-back entries, one bank) ``races`` hits neither the victim
-       re-miss nor the clean against live writes; the counts come from Gateway and the smoke
-       point.
+     - Race cover points (``axl_bank_race_mon``): ``clean_wr_hit`` counts the first write-back
+       of line L handed over within 2,048 cycles of a clean of L as the clean's (a clean of a
+       line that is not dirty hands none over; a victim write-back of L in that window would be
+       taken for the clean's); ``victim_remiss_wb`` takes every whole-line write-back that is not
+       a clean's for a victim; ``spm_drain_dirty`` pairs each maintenance strobe at S5 with the
+       oldest accepted set/way maintenance request (a replay that reorders them would
+       misattribute one) and counts the drain's pushes of a way when that way enters
+       ``spm_ways`` within 4,096 cycles of the bank's last SYNC (a software way-mask
+       clean-and-invalidate that ends that close before a scratchpad move of the same ways
+       would count too). The victim re-miss of ``races`` sweeps its filler count over 2 to 7
+       write-backs, since how many the memory side takes while the DRAM refuses them is not
+       visible from outside; only the matching iterations hit the race. Write-back buffer full
+       and target list full have no observation point on the bank's ports and are not counted.
+       On Controller the memory side tracks as many write-backs as the bank has entries (two),
+       so a victim is always handed over at once and ``victim_remiss`` (an allocation waiting
+       for the hand-over) cannot occur; ``races`` hits ``victim_remiss_wb`` there instead, and
+       ``victim_remiss`` comes from Gateway and the smoke point.
+
    * - Verification environment
      - ``wlast_chk`` turns every concurrent assertion off (``$assertoff``; the simulator's
        assertion control has no scope) while its WLAST mismatches are on the bus, so that no
@@ -409,8 +416,14 @@ Weaknesses found by review, probes or measurement
      - After reset the banks are not ready for ``Sets * Ways + 1`` cycles (4,097 on Gateway):
        the reset sweep clears tag and data arrays one (set, way) per cycle.
    * - Scrubber
-     - The urgent and dropped-step paths are reachable (``bank.rst``, "Errors", gives the
-       stimulus) but no test drives them yet, so their branches stay uncovered.
+     - ``scrub`` drives the dropped-step path (its phase 1) and urgent steps (phases 5 and 6).
+       Three branches of ``axl_scrub`` stay unreached at the top level: ``interval_i == 0``
+       (the register refuses ``SCRUB_INTERVAL`` = 0 with PSLVERR), the saturation of the
+       interval counter (a step is due at ``cnt + 1 >= interval``, so the 16-bit count never
+       reaches its maximum) and the saturation of the step's age (a step waiting at S1 at the
+       age limit of 255 cycles while fills, fill targets or maintenance answers take S1; phase
+       6 aims at it, whether it reaches it was not measured in a full run).
+
    * - Bank ECC unit test
      - Errors are injected only into an idle bank: errors meeting live traffic, several records
        in one cycle, and a double-bit error on a line that a clean-and-invalidate writes back
@@ -534,7 +547,3 @@ the bin's name as the report prints it), and on a row that matches no unhit bin.
      - No top-level test injects a tag error and no test reads the window beyond the scratchpad
        ways at the bank (the ECC and register tests of the test plan's "Not yet written" list).
        Counts read from the coverage data of the full ``make test``.
-   * - ``cg_race\.cp_ev\.spm_drain_dirty$``
-     - Meant to be counted by ``race_spm``; in the full ``make test`` its runs pass on every
-       configuration but count 0 on every bank: the stimulus does not reach the race (why is
-       not analysed).

@@ -194,13 +194,20 @@ file and counts the exact event; every run prints the counts as ``RACE EVENTS`` 
      - ``races``, victim re-miss: the DRAM models stop taking AW and W; every way of one set is
        written (dirty); reads of new lines of the set evict ``min(ways, 2 + NumWb)`` dirty
        lines (the memory side takes two, the rest stay in the bank's buffer); another port
-       re-reads every dirtied line; the DRAM channels reopen. 40 iterations per run.
+       re-reads every dirtied line; the DRAM channels reopen. 80 iterations per run. Then
+       20 iterations with write acknowledgements 200 cycles late: every way of a set written,
+       as many reads of new lines of the set, every target re-read from another port.
      - ``victim_remiss``: an MSHR allocation that waits for the write-back of its own line
-       (the bank's ``obs_wb_wait``)
+       (the bank's ``obs_wb_wait``: the victim not yet handed to the memory side);
+       ``victim_remiss_wb``: a demand request for line L accepted while a whole-line
+       write-back of L that is not a clean's has been handed over and not yet acknowledged
+       (its entry still in the buffer). On Controller the memory side tracks as many
+       write-backs as the bank has entries (two), so every victim is handed over at once and
+       only ``victim_remiss_wb`` can occur there
    * - 2. A write merging into an MSHR whose fill is arriving
      - ``races``, fill merge: a partial write-allocate miss (MSHR without read target), then
        every port writes other bytes of the line back to back from before the refill can
-       return (fixed DRAM latency 40) until after its install. 40 iterations per run.
+       return (fixed DRAM latency 40) until after its install. 120 iterations per run.
      - ``merge_fill``: a write merged into MSHR ``e`` (``u_mshr.mrg_wr_i``, ``mrg_idx_i``)
        between the presentation of ``e``'s fill at the bank (``fill_valid_i``,
        ``fill_i.mshr``) and its install (``u_mshr.inst_release_i``, ``inst_idx_i``)
@@ -209,26 +216,31 @@ file and counts the exact event; every run prints the counts as ``RACE EVENTS`` 
        writing the same lines while the clean walks; write-backs answered after 150 cycles.
        11 cleans per run.
      - ``clean_wr_hit``: a write to line L accepted by the bank while the write-back that a
-       clean of L handed over (within 64 cycles of the clean) is unacknowledged
+       clean of L handed over (the first write-back of L within 2,048 cycles of the clean's
+       acceptance: on Controller a clean waits for one of the two write-back entries) is
+       unacknowledged
    * - 4. Ways moved to scratchpad while they hold dirty lines
      - ``race_spm``: the upper half of the ways filled with dirty lines in eight sets of every
        bank, taken out of the partitions, then ``SPM_WAYS`` written with no software clean
        (the drain of the architecture's "Maintenance barrier and way-mask commands") while
        every port reads and writes the same sets; every dirtied line read back and compared
        in the DRAM
-     - ``spm_drain_dirty``: a set/way clean-and-invalidate of a way in ``spm_ways`` (now or
-       before its last change) that pushed a dirty line
+     - ``spm_drain_dirty``: a set/way clean-and-invalidate of way w that pushed a dirty line,
+       where w then enters ``spm_ways`` within 4,096 cycles of the bank's last SYNC (the drain
+       ends with one SYNC per bank, and a way enters the split in effect only when the drain
+       has completed: registers document, "Scratchpad drain (hardware)")
    * - 5. An uncorrectable error found on a dirty victim during eviction
      - ``race_uncorr``: a dirty line alone in its set, two bits of word 0 flipped by the
-       storage error injector, the set filled until the line is evicted, the line read back
-       (SLVERR on the beats of word 0, OKAY and data elsewhere: "Poison and error
-       containment")
+       storage error injector, the set filled (batches of ``NumWays + 1`` reads) until the
+       line's ``AXL_ERR_WB_UNCORR`` record is read from the error queue (the test fails
+       without it), the line read back (SLVERR on the beats of word 0, OKAY and data
+       elsewhere: "Poison and error containment"). 40 lines per run.
      - ``wb_uncorr``: an error record of kind ``AXL_ERR_WB_UNCORR``
 
 The same monitor counts ``mshr_full`` (a request offered while no MSHR is free). Write-back
 buffer full, target list full and parked requests have no observation point on the bank's
-ports: they wait for the bank's performance-event output
-(``axl_pmu_evt_t.park``, ``mshr_full``) and observation points, and are not counted.
+ports and are not counted by the monitor; ``pmu_events`` makes parked requests happen by
+construction and counts them exactly through the performance counters.
 ``race_spm`` and ``race_uncorr`` are written from the architecture (hardware drain, per-word
 poison, poison in the DRAM model and the scoreboard); ``race_uncorr`` uses the testbench's
 storage injector, not the register-based error injection (``axl_inj_t``).
@@ -503,6 +515,43 @@ of ``cfg.mk``) and ``qos_share`` (smoke and Gateway).
        uncorrected ECC events equal to the records read, bounds for MSHR-full, park, replay,
        eviction, write-back and prefetch events; stopped counters, ``RESET``; ``PMU_OCCn`` per
        partition after misses, write misses and a partition clean and invalidate.
+   * - ``pmu_events``
+     - Every performance event against a count that is not the design's event output, from an
+       emptied cache (every ``PMU_OCCn`` 0 after a whole-cache clean and invalidate): exact
+       write misses, evictions and write-backs of one set filled past its partition's ways
+       (write-backs also equal to the DRAM models' write bursts and the bank-port monitor's
+       write-back handshakes), ``PMU_OCCn`` after each phase; exact parked requests (reads
+       beyond the four secondary targets of one MSHR, ``wait-table entries - 1`` of them),
+       read misses and hits of that line, with partition and requester filters both ways;
+       MSHR-full cycles within 12 of the distance from the bank's last accepted request to its
+       first fill (bank-port monitor, ``NumMshr`` misses, 600-cycle DRAM); exact prefetches
+       issued (prefetch requests accepted by the banks), useful and late prefetches and read
+       hits and misses (the classification monitor's resident and prefetch-MSHR classes of each
+       demand read) over a slow and a fast ascending stream; partition ID 7 counted as
+       partition 0 where ``NumParts`` < 8. Bounded, not exact: replays (each parked read
+       replays at least once; a replay squashed by the set hazard of the fill that woke it is
+       offered again, a timing the bank document does not fix: K to 3K + 2) and MSHR-full
+       cycles (allocation and release lie pipeline stages inside the bank's ports). Atomics,
+       ECC corrections and the cycle counter are counted by ``pmu``.
+   * - ``maint_range``
+     - Range clean, invalidate and clean-and-invalidate of one line, of ``NumLines + 1`` lines
+       (larger than the cache) and of ``4 NumLines`` (only where the cache has at most 1,024
+       lines), with every port writing the ranges' outside neighbours meanwhile: lines at both
+       ends of the range and spread over it dirty, at most half the ways of a set each; after a
+       clean the DRAM image holds the model's data of the inside lines; after an invalidate the
+       inside lines read the DRAM content changed behind the cache (not written back, dropped);
+       after a clean and invalidate both; the lines just outside are neither written back nor
+       dropped (DRAM initial content, reads of the written data by the scoreboard).
+   * - ``reg_map``
+     - Every register over APB at the top level against the register tables: reset values
+       (configuration-dependent ones by their rule), PSLVERR with PRDATA 0 on every word offset
+       not in the map and on PADDR[1:0] not zero, PSLVERR on writes to registers without a
+       writable field, all ones and a pattern through every read-write field (fields the
+       configuration lacks read 0), PSTRB byte selection, write-only fields reading 0, W1C and
+       WC registers staying 0, the largest legal set, bank, way and partition values, and every
+       PSLVERR rule of "Access rules and errors" that needs no traffic (a failing write changes
+       nothing); a scratchpad move of way 0 after taking it out of every partition; every
+       register back at its reset value at the end.
    * - ``reg_features``
      - ``WB_ATTR`` on every write-back AW (AWQOS, AWPROT sampled on the manager ports), way-mask
        clean and invalidate (``MNT_WAYS``, PSLVERR with no way, memory image, lines dropped),

@@ -28,6 +28,9 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_repl repl;
   axl_test_pmu_reset pmu_reset;
   axl_test_reg_features reg_features;
+  axl_test_pmu_events pmu_events;
+  axl_test_maint_range maint_range;
+  axl_test_reg_map reg_map;
   case (name)
     "races": begin
       races = new(cfg);
@@ -136,6 +139,18 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "qos_share": begin
       qos_share = new(cfg);
       return qos_share;
+    end
+    "pmu_events": begin
+      pmu_events = new(cfg);
+      return pmu_events;
+    end
+    "maint_range": begin
+      maint_range = new(cfg);
+      return maint_range;
+    end
+    "reg_map": begin
+      reg_map = new(cfg);
+      return reg_map;
     end
     default: return null;
   endcase

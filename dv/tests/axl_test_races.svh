@@ -12,12 +12,21 @@
 //    filler count matches what the memory side takes; another port reads
 //    every target line again, and each read of a victim still in the buffer is a new miss to
 //    its line. The DRAM channels open again after a while; the re-reads must return the data.
+//    Then, for every configuration (the step above needs more write-back entries than the
+//    Controller's two to leave a victim in the buffer), the same race with slow write
+//    acknowledgements instead: the DRAM latency is raised to SlowWbLat, every way of one set is
+//    written (dirty), as many reads of new lines of the set evict every target line, and
+//    another port reads every target line again shortly after: each victim still waiting for
+//    its write acknowledgement in the buffer is a new miss to its line (victim_remiss_wb:
+//    the write-back was handed over; on the Controller the memory side takes every victim at
+//    once, so victim_remiss cannot occur there). iters / 2 iterations.
 // 2. Fill merge (merge_fill): port 0 writes a few bytes of a line that misses (write-allocate:
 //    the MSHR refills the rest and has no read target, so writes merge into it); from shortly
 //    before the refill can return until after it is installed, every port writes other bytes
 //    of the line back to back, so that writes reach the MSHR while its fill is presented and
 //    not yet installed. The DRAM latency is fixed, so the window is known. Then both ports
-//    read the line back. One and a half times the iterations of the others.
+//    read the line back. Three times the iterations of the others (about one merge into the
+//    arriving fill per iteration).
 // 3. Range clean against live writes (clean_wr_hit): a block of lines is written (dirty), a
 //    range clean of the block is issued, and meanwhile every port keeps writing the block's
 //    lines; the DRAM answers write-backs late (its latency is raised), so writes meet lines
@@ -28,6 +37,7 @@ class axl_test_races extends axl_test_feat_base;
 
   localparam int Lat = 40;  // DRAM latency of the fill-merge phase
   localparam int CleanLines = 64;  // lines of each range clean
+  localparam int SlowWbLat = 200;  // DRAM latency of the slow-acknowledgement victim step
 
   int iters;
 
@@ -39,7 +49,7 @@ class axl_test_races extends axl_test_feat_base;
   virtual function void configure();
     void'($value$plusargs("race_iters=%d", iters));
     cfg.min_reads = iters * (int'(cfg.num_ways) + 2);
-    cfg.watchdog_cycles = 4_000_000;
+    cfg.watchdog_cycles = 8_000_000;
   endfunction
 
   virtual function void configure_env();
@@ -50,6 +60,7 @@ class axl_test_races extends axl_test_feat_base;
   virtual task body();
     apb_start();
     victim_remiss(34'h0280_0000);  // byte address 0xa0_0000_0000
+    victim_remiss_slow(34'h02A0_0000);  // byte address 0xa8_0000_0000
     merge_fill(34'h0260_0000);  // byte address 0x98_0000_0000
     clean_writes(34'h0240_0000);  // byte address 0x90_0000_0000
   endtask
@@ -131,6 +142,30 @@ class axl_test_races extends axl_test_feat_base;
     end
   endtask
 
+  task victim_remiss_slow(bit [33:0] base);
+    bit [33:0] q[$];
+    int nways;
+    int bank;
+    int set;
+    int rp;
+    nways = int'(cfg.num_ways);
+    rp = 1 % int'(cfg.num_ports);
+    foreach (env.dram[m]) env.dram[m].set_fixed_latency(SlowWbLat);
+    for (int it = 0; it < iters / 2; it++) begin
+      bank = it % int'(cfg.num_banks);
+      set  = (5 * it + 3) % int'(env.ref_mem.map.sets);
+      // Targets (the first nways) and as many new lines of the same set.
+      lines_of_set(base + 34'(it) * 34'h1_0000, bank, set, 2 * nways, q);
+      for (int i = 0; i < nways; i++) submit(no_pf_write(0, q[i], 6'(i % 16)));
+      env.wait_quiet();
+      for (int i = nways; i < 2 * nways; i++) submit(no_pf_read(0, q[i], 6'(16 + i % 16)));
+      ctrl.wait_cycles(24);
+      for (int i = 0; i < nways; i++) submit(no_pf_read(rp, q[i], 6'(32 + i % 16)));
+      env.wait_quiet();
+    end
+    foreach (env.dram[m]) env.dram[m].set_fixed_latency(Lat);
+  endtask
+
   task merge_fill(bit [33:0] base);
     axl_axi_txn w0;
     axl_axi_txn w;
@@ -138,7 +173,7 @@ class axl_test_races extends axl_test_feat_base;
     int np;
     int k;
     np = int'(cfg.num_ports);
-    for (int it = 0; it < iters; it++) begin
+    for (int it = 0; it < 3 * iters; it++) begin
       l = base + 34'(it);
       w0 = gen.make(AXL_TXN_WRITE, 0, {l, 6'd0}, 0, 3'd2, axl_pkg::AXL_BURST_INCR, 6'd1);
       w0.user = {2'(axl_pkg::AXL_PF_NONE), 3'd0};

@@ -22,6 +22,9 @@
 //    every port keep the bank's S1 busy with the scrubber on at SCRUB_INTERVAL 4 (urgent
 //    steps), while the interval is changed to 200 and then to 3; the scoreboard checks every
 //    beat. A single-bit error injected at the end is still found and reported by the scrubber.
+// 6. Saturation: SCRUB_INTERVAL 300 (a step turns urgent after 255 cycles at S1), read hit
+//    trains from every port to bank B with misses of that bank (fills) spread over them; data
+//    checked by the scoreboard, no uncorrectable record.
 // Injections are armed for the bank's next data-array write while no other access of the test
 // is in flight; every access of the test carries the prefetch hint AXL_PF_NONE so that no
 // prefetch fill takes the injection.
@@ -38,6 +41,7 @@ class axl_test_scrub extends axl_test_ras_base;
   localparam bit [31:0] CtrlPfScrub = 32'h3;  // CTRL.PF_ENABLE, CTRL.SCRUB_ENABLE
   localparam bit [31:0] CtrlPf = 32'h1;
   localparam bit [2:0] SrcScrub = 3'(axl_pkg::AXL_ESRC_SCRUB);
+  localparam int NSatMiss = 160;  // misses of the saturation phase
 
   int n_txns;
   int unsigned bank;
@@ -272,6 +276,34 @@ class axl_test_scrub extends axl_test_ras_base;
     reg_wr(RegCtrl, CtrlPf);
   endtask
 
+  // Saturation: at an interval above 255 a step becomes urgent after 255 cycles at S1; read hit
+  // trains from every port keep S1 busy while misses of the same bank bring fills, which go
+  // ahead of an urgent step, so that a step also waits at the saturated age.
+  task phase_saturate(bit [33:0] lines[$]);
+    bit [33:0] q[$];
+    reg_wr(RegScrubInterval, 32'd300);
+    reg_wr(RegCtrl, CtrlPfScrub);
+    for (int s = 0; s < NSatMiss; s++) begin
+      lines_of_set(Base + 34'h8000 + 34'(s) * 34'h1_0000, bank, 9 + s % 4, 1, q);
+      begin
+        axl_axi_txn t;
+        t = gen.line_read(s % int'(cfg.num_ports), q[0], 6'(40 + s % 8));
+        t.user = axuser;
+        q.delete();
+        fork
+          begin
+            ctrl.wait_cycles(6 * s);
+            submit(t);
+          end
+        join_none
+      end
+    end
+    hit_train(lines, 1500);
+    env.wait_quiet();
+    reg_wr(RegCtrl, CtrlPf);
+    reg_wr(RegScrubInterval, 32'(quiet_interval()));
+  endtask
+
   virtual task body();
     bit [33:0] q[$];
     bit [33:0] lines[$];
@@ -304,7 +336,11 @@ class axl_test_scrub extends axl_test_ras_base;
     phase_corr(lines[0], lines[1]);
     phase_uncorr(lines[2]);
     phase_live(lines);
+    phase_saturate(lines);
     err_drain();
+    foreach (recs[i]) begin
+      if (recs[i].ue) fail("uncorrectable record during the saturation phase without an injection");
+    end
   endtask
 
 endclass

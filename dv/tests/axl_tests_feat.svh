@@ -32,3 +32,7 @@
 `include "axl_test_reg_features.svh"
 `include "axl_test_repl.svh"
 `include "axl_test_pmu_reset.svh"
+`include "axl_bank_evt_log.svh"
+`include "axl_test_pmu_events.svh"
+`include "axl_test_maint_range.svh"
+`include "axl_test_reg_map.svh"
