@@ -115,6 +115,19 @@ top level 7 to 32 minutes each). Every unit on every group, after the exclusions
   ``spm_drain_dirty`` and ``wb_uncorr`` 0 (their tests failed on that RTL, which had neither
   the hardware scratchpad drain nor per-word poison).
 
+Since that run, ``reg_map`` (every register over APB) was added. ``dv/scripts/coverage.sh`` on
+its runs alone (with ``pmu_events`` and ``race_uncorr`` on Gateway, seed 1) gives ``regs`` lines
+90.4% on Gateway (160/177) and Controller (161/178), so the two ``line regs`` rows left the
+known misses; the whole ``make coverage`` has not been run again since.
+
+Race counts after the race stimulus and monitor changes, from the ``RACE EVENTS`` lines of the
+race tests alone (seed 1; ``dv/scripts/run_test.sh`` on the test builds, not a full ``make
+test``): ``victim_remiss`` 106 (``races``: Gateway 92, smoke point 14, Controller 0: there the
+memory side takes every victim at once), ``victim_remiss_wb`` 385 (``races``: 235, 107, 43),
+``merge_fill`` 360 (120 in each configuration's ``races``), ``clean_wr_hit`` 2,134 (``races``:
+1,738, 363, 33), ``spm_drain_dirty`` 336 (``race_spm``: 256, 64, 16), ``wb_uncorr`` 40 in each
+configuration's ``race_uncorr`` (120 over the three configurations).
+
 What was not run or not measured
 --------------------------------
 

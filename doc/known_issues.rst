@@ -422,7 +422,7 @@ Weaknesses found by review, probes or measurement
        interval counter (a step is due at ``cnt + 1 >= interval``, so the 16-bit count never
        reaches its maximum) and the saturation of the step's age (a step waiting at S1 at the
        age limit of 255 cycles while fills, fill targets or maintenance answers take S1; phase
-       6 aims at it, whether it reaches it was not measured in a full run).
+       6 reaches it on Gateway, seed 1, not on Controller).
 
    * - Bank ECC unit test
      - Errors are injected only into an idle bank: errors meeting live traffic, several records
@@ -496,13 +496,6 @@ figure below the target, and on a row that is no longer a miss.
 
    * - Figure
      - Measured (``make coverage``) and reason
-   * - ``line regs gateway``
-     - 85.3% (151 of 177). Register fields and paths of the configuration, PMU and injection
-       blocks (``axl_regs_cfg``, ``axl_regs_pmu``, ``axl_regs_inj``) that no top-level test
-       reaches; the register unit test (``unit/tb_axl_regs``) exercises them, but the gate counts
-       each configuration's top-level runs.
-   * - ``line regs controller``
-     - 85.4% (152 of 178), as ``line regs gateway``.
    * - ``line repl gateway``
      - 80.0% (8 of 10): the replacement state split into several arrays of at most 4,096 bits
        (``gen_ram_chunks`` of ``axl_repl``) is built only where the state of a bank exceeds 4,096
@@ -510,10 +503,13 @@ figure below the target, and on a row that is no longer a miss.
        it, so no run reaches those lines.
    * - ``line repl controller``
      - 80.0% (8 of 10), as ``line repl gateway``.
-   * - ``branch ecc gateway``
-     - 85.0% (17 of 20): three branches of the patrol scrubber that no top-level run reaches.
    * - ``branch ecc controller``
-     - 85.0% (17 of 20), as ``branch ecc gateway``.
+     - 85.0% (17 of 20): three branches of the patrol scrubber (``axl_scrub``) that no
+       top-level run reaches on Controller: ``interval_i == 0`` (the register refuses
+       ``SCRUB_INTERVAL`` = 0), the saturation of the interval counter (unreachable: a step is
+       due before the count saturates) and the saturation of a step's age (a step held at S1 at
+       the age limit; ``scrub`` phase 6 reaches it on Gateway, seed 1, where ``ecc`` branches
+       therefore meet the target at 18 of 20, but not on Controller).
    * - ``branch pkg gateway``
      - 50.0% (1 of 2): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
        in one configuration (always true on Gateway, always false on Controller); both

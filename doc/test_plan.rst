@@ -531,8 +531,11 @@ of ``cfg.mk``) and ``qos_share`` (smoke and Gateway).
        partition 0 where ``NumParts`` < 8. Bounded, not exact: replays (each parked read
        replays at least once; a replay squashed by the set hazard of the fill that woke it is
        offered again, a timing the bank document does not fix: K to 3K + 2) and MSHR-full
-       cycles (allocation and release lie pipeline stages inside the bank's ports). Atomics,
-       ECC corrections and the cycle counter are counted by ``pmu``.
+       cycles (allocation and release lie pipeline stages inside the bank's ports). Atomics
+       and the cycle counter are counted by ``pmu`` from its stimulus; its ECC events are
+       compared with the error records read from the queue, which are the design's own reports
+       (the stimulus bounds them from below only), so corrected and uncorrected errors have no
+       count independent of the design yet.
    * - ``maint_range``
      - Range clean, invalidate and clean-and-invalidate of one line, of ``NumLines + 1`` lines
        (larger than the cache) and of ``4 NumLines`` (only where the cache has at most 1,024

@@ -209,7 +209,7 @@ class axl_test_maint_range extends axl_test_feat_base;
     foreach (sizes[s]) begin
       // A walk by line costs a cycle per line of the range: the range of four times the cache
       // runs only where the cache has at most 1,024 lines (Controller, smoke point).
-      if (sizes[s] > 4096) continue;
+      if (s == 2 && n_lines > 1024) continue;
       one_case(MntClean, sizes[s], "range clean");
       one_case(MntInval, sizes[s], "range invalidate");
       one_case(MntCleanInval, sizes[s], "range clean and invalidate");

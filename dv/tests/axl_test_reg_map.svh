@@ -97,7 +97,8 @@ class axl_test_reg_map extends axl_test_feat_base;
         (cfg.num_banks > 2) ? 32'hFFFF_FFFF : 32'h0, 0, "HASH_MASK1");
     add(12'h020, pw, pwm, 0, "PORT_WEIGHT");
     add(12'h024, 0, 0, 0, "SPM_WAYS");  // written under its rules in step 5
-    add(12'h028, spm_base[31:0], 32'hFFFF_FFFF, 0, "SPM_BASE_LO");
+    // Bits below log2(CacheBytes) read 0 (register description of SPM_BASE_LO).
+    add(12'h028, spm_base[31:0], ~(cfg.cache_bytes - 1), 0, "SPM_BASE_LO");
     add(12'h02C, {24'd0, spm_base[39:32]}, 32'hFF, 0, "SPM_BASE_HI");
     add(12'h030,
         (32'(((cfg.num_mshr / 16) > 0) ? cfg.num_mshr / 16 : 1) << 16) |

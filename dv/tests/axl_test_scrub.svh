@@ -41,7 +41,7 @@ class axl_test_scrub extends axl_test_ras_base;
   localparam bit [31:0] CtrlPfScrub = 32'h3;  // CTRL.PF_ENABLE, CTRL.SCRUB_ENABLE
   localparam bit [31:0] CtrlPf = 32'h1;
   localparam bit [2:0] SrcScrub = 3'(axl_pkg::AXL_ESRC_SCRUB);
-  localparam int NSatMiss = 160;  // misses of the saturation phase
+  localparam int NSatMiss = 240;  // misses of the saturation phase, 12 cycles apart
 
   int n_txns;
   int unsigned bank;
@@ -292,7 +292,7 @@ class axl_test_scrub extends axl_test_ras_base;
         q.delete();
         fork
           begin
-            ctrl.wait_cycles(6 * s);
+            ctrl.wait_cycles(12 * s);
             submit(t);
           end
         join_none
