@@ -245,6 +245,13 @@ construction and counts them exactly through the performance counters.
 poison, poison in the DRAM model and the scoreboard); ``race_uncorr`` uses the testbench's
 storage injector, not the register-based error injection (``axl_inj_t``).
 
+Counts of the race tests alone, seed 1, on the coverage builds of the three configurations
+(``dv/scripts/run_test.sh`` on the binaries that ``make BUILD=...
+build/.../test/<cfg>/obj/Vaxl_tb_top`` builds, not a full ``make test``; every run passed):
+``victim_remiss`` 106 (Gateway 92, smoke point 14, Controller 0), ``victim_remiss_wb`` 385,
+``merge_fill`` 360, ``clean_wr_hit`` 2,134, ``spm_drain_dirty`` 336 (256, 64, 16), ``wb_uncorr``
+120 (40 each); ``doc/coverage.rst`` gives the split per configuration.
+
 Performance tests
 -----------------
 
