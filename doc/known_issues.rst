@@ -166,7 +166,10 @@ Verification gaps
    * - A write hit clearing a line's poison
      - Found as a fault class by a probe; no named test is yet shown to catch it.
    * - A one-line maintenance range treated as empty
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - Caught by ``maint_range`` (its one-line clean and clean-and-invalidate leave the DRAM
+       image without the line's data): the fault (``line_hi <= line_lo`` for the empty flag of
+       a range in ``axl_maint``) applied to a copy of the RTL, Controller, seed 1, fails
+       ``maint_range`` and passes ``maint``. Not in ``dv/mutants/test_bugs.tsv``.
    * - Corrected errors by source
      - A corrected single-bit error on a hit, a fill and a write-back is exercised by the random
        register injections of ``inj_random`` (data checked: a corrected error must be

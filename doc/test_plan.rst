@@ -542,7 +542,10 @@ of ``cfg.mk``) and ``qos_share`` (smoke and Gateway).
        and the cycle counter are counted by ``pmu`` from its stimulus; its ECC events are
        compared with the error records read from the queue, which are the design's own reports
        (the stimulus bounds them from below only), so corrected and uncorrected errors have no
-       count independent of the design yet.
+       count independent of the design yet. Shown on copies of the RTL (Controller, seed 1,
+       not in ``dv/mutants/test_bugs.tsv``): with ``evict`` raised on every allocation
+       ``pmu_events`` and ``pmu`` fail; with ``park`` never raised ``pmu_events`` fails and
+       ``pmu`` passes.
    * - ``maint_range``
      - Range clean, invalidate and clean-and-invalidate of one line, of ``NumLines + 1`` lines
        (larger than the cache) and of ``4 NumLines`` (only where the cache has at most 1,024
