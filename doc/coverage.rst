@@ -123,10 +123,15 @@ known misses; the whole ``make coverage`` has not been run again since.
 Race counts after the race stimulus and monitor changes, from the ``RACE EVENTS`` lines of the
 race tests alone (seed 1; ``dv/scripts/run_test.sh`` on the test builds, not a full ``make
 test``): ``victim_remiss`` 106 (``races``: Gateway 92, smoke point 14, Controller 0: there the
-memory side takes every victim at once), ``victim_remiss_wb`` 385 (``races``: 235, 107, 43),
+memory side tracks as many write-backs as the bank has entries), ``victim_remiss_wb`` 385 (``races``: 235, 107, 43),
 ``merge_fill`` 360 (120 in each configuration's ``races``), ``clean_wr_hit`` 2,134 (``races``:
 1,738, 363, 33), ``spm_drain_dirty`` 336 (``race_spm``: 256, 64, 16), ``wb_uncorr`` 40 in each
 configuration's ``race_uncorr`` (120 over the three configurations).
+Over every run of ``tests_gateway.list``, ``tests_controller.list`` and ``tests_smoke.list``
+(145 runs, ``make BUILD=... COVERAGE=1`` on their ``.res`` targets, every one passed; the
+``spm2k`` list and the unit tests were not run, and ``make coverage`` was not run on them):
+``victim_remiss`` 121 (Gateway 104, Controller 1, smoke point 16), ``victim_remiss_wb`` 1,348,
+``merge_fill`` 401, ``clean_wr_hit`` 2,242, ``spm_drain_dirty`` 370, ``wb_uncorr`` 133.
 
 What was not run or not measured
 --------------------------------

@@ -346,9 +346,10 @@ Weaknesses found by review, probes or measurement
        visible from outside; only the matching iterations hit the race. Write-back buffer full
        and target list full have no observation point on the bank's ports and are not counted.
        On Controller the memory side tracks as many write-backs as the bank has entries (two),
-       so a victim is always handed over at once and ``victim_remiss`` (an allocation waiting
-       for the hand-over) cannot occur; ``races`` hits ``victim_remiss_wb`` there instead, and
-       ``victim_remiss`` comes from Gateway and the smoke point.
+       so a victim is nearly always handed over at once: ``races`` does not reach
+       ``victim_remiss`` (an allocation waiting for the hand-over) there and hits
+       ``victim_remiss_wb`` instead; in the three lists ``victim_remiss`` came once on
+       Controller (``random`` seed 2), the rest from Gateway and the smoke point.
 
    * - Verification environment
      - ``wlast_chk`` turns every concurrent assertion off (``$assertoff``; the simulator's

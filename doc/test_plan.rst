@@ -202,8 +202,8 @@ file and counts the exact event; every run prints the counts as ``RACE EVENTS`` 
        ``victim_remiss_wb``: a demand request for line L accepted while a whole-line
        write-back of L that is not a clean's has been handed over and not yet acknowledged
        (its entry still in the buffer). On Controller the memory side tracks as many
-       write-backs as the bank has entries (two), so every victim is handed over at once and
-       only ``victim_remiss_wb`` can occur there
+       write-backs as the bank has entries (two), so a victim is nearly always handed over at
+       once and ``races`` reaches only ``victim_remiss_wb`` there
    * - 2. A write merging into an MSHR whose fill is arriving
      - ``races``, fill merge: a partial write-allocate miss (MSHR without read target), then
        every port writes other bytes of the line back to back from before the refill can

@@ -9,8 +9,8 @@
 //   is not a clean's (a dirty victim) has been handed to the memory side and not yet
 //   acknowledged, so its entry is still in the write-back buffer and the request misses. Where
 //   the memory side tracks as many write-backs as the bank has entries (the Controller: two
-//   and two, memory-side manager document, "Write-back tracking entries"), every victim is
-//   handed over at once and only this form of race 1 can occur;
+//   and two, memory-side manager document, "Write-back tracking entries"), a victim is nearly
+//   always handed over at once, and this is the form of race 1 that occurs;
 // - merge_fill (race 2): a write merged into MSHR e (u_mshr.mrg_wr_i, mrg_idx_i = e) while the
 //   fill of e is arriving: from the cycle in which the fill of e is presented to the bank
 //   (fill_valid_i, fill_i.mshr = e) up to its install (u_mshr.inst_release_i, inst_idx_i = e);

@@ -18,8 +18,9 @@
 //    written (dirty), as many reads of new lines of the set evict every target line, and
 //    another port reads every target line again shortly after: each victim still waiting for
 //    its write acknowledgement in the buffer is a new miss to its line (victim_remiss_wb:
-//    the write-back was handed over; on the Controller the memory side takes every victim at
-//    once, so victim_remiss cannot occur there). iters / 2 iterations.
+//    the write-back was handed over; on the Controller the memory side tracks as many
+//    write-backs as the bank has entries, so this step does not reach victim_remiss there).
+//    iters / 2 iterations.
 // 2. Fill merge (merge_fill): port 0 writes a few bytes of a line that misses (write-allocate:
 //    the MSHR refills the rest and has no read target, so writes merge into it); from shortly
 //    before the refill can return until after it is installed, every port writes other bytes
