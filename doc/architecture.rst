@@ -373,9 +373,9 @@ Memory-side manager ``axl_mem_mgr`` (one per manager port, parameter ``MemIdx``)
   manager ports): ``NumBanks / NumMemPorts`` bank interfaces, each the mirror of the bank's memory
   side. AXI manager side: ``aw_*``, ``w_*``, ``b_*``, ``ar_*``, ``r_*`` as in the front end, with
   ``axl_ax_t`` and ``MemDataW`` data. Downstream read IDs are ``{local bank index, MSHR index}``
-  and write IDs ``{local bank index, write-back index}``: each is unique while outstanding, so
-  fills and acknowledgements route back without a lookup and the DRAM controller may reorder
-  freely. A refill is a WRAP burst of one line starting at the critical beat, with ARQOS and
+  and write IDs ``{local bank index, write-back record index}``: each is unique while
+  outstanding, so fills and acknowledgements route back without a lookup and the DRAM controller
+  may reorder freely. A refill is a WRAP burst of one line starting at the critical beat, with ARQOS and
   ARPROT of the refill request; the line is assembled with its RUSER poison flags and handed to
   the bank whole. A refill that must wait for an earlier write-back of its line waits in a wait
   table of four entries without holding other refills. A write-back is an INCR burst with
@@ -468,7 +468,11 @@ Miss bandwidth (0.9 beats per cycle per manager port, 100-cycle memory)
   27 refills in flight per manager port. Each manager port serves two banks of 16 MSHRs, 32 in
   all, with unique downstream IDs, so 32 refills can be outstanding; the front ends allow 32 reads
   per port, 128 in all. Write-backs of dirty victims use the write channel and do not consume
-  read bandwidth.
+  read bandwidth. With every victim dirty each refill brings one write-back, and a write-back
+  takes about as long as a refill (100 cycles to B, plus the cache's and the manager's cycles),
+  so about as many write-backs must be outstanding: a bank's write-back buffer holds a line's
+  data only until the manager takes it (the eight data entries) and follows the write to its B
+  with an acknowledgement record, ``max(NumMshr, NumWb)`` = 16 per bank, 32 per manager port.
 
 Atomics (64 AtomicLoad-adds to one address, one per four cycles after the first)
   The atomic unit (``axl_amo``) is the bank's sixth stage S6, after S5. A read-modify-write locks

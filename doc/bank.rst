@@ -601,27 +601,55 @@ make the way most recently used.
 Write-back buffer (``axl_wbuf``)
 --------------------------------
 
-``NumWb`` entries of ``{valid, handed, line, data, strb, dep, rsp, acked, tag, op, resp}``. Pushed
-at S5 by a dirty victim (strobes all ones), a non-allocating write (its strobes), a clean (``rsp``
-set, with the clean's tag and operation), or the pending bytes of an MSHR whose fill failed. A FIFO
-of entry indices gives the hand-over order; the head is handed to ``wb_valid_o``/``wb_o`` (``wb`` =
-entry index) once every older entry of the same line (``dep``, captured at the push) has been
-acknowledged, so that two write-backs of one line never overlap downstream. After the handshake the
-entry is ``handed``; ``wb_ack_valid_i`` frees it, except an entry of a clean: that one becomes
-``acked`` and stays taken until S1 issues its MRSP, the lowest acked entry first; the MRSP frees it.
-An acked entry is not a dependency of a later push of its line and does not match a lookup (it has
-been handed over). Keeping the entry until the response is issued bounds the responses owed by the
-bank to ``NumWb`` without a separate queue. An acknowledgement with SLVERR or DECERR raises
-``AXL_ERR_MEM_WRITE`` with the line. Lookup at S2: match vector of valid, not handed entries of the
-line, for the MSHR's ``wb_wait``; and ``lk_busy``, whether a valid entry of the line is not yet
-acknowledged (a clean of an absent line waits for it). ``resp`` keeps the acknowledgement's response
-of a clean's entry for its MRSP. SYNC: one register ``{sync, mask, tag, resp}``; the SYNC's S5 sets
-``mask`` to the valid entries not yet acknowledged, each acknowledgement clears its bit (and keeps
-the first error response), and when ``mask`` is empty the SYNC's response is owed, issued as an MRSP
-after those of acknowledged cleans; its issue frees the register (and counts as a freed entry for
-waiting requests). The S3 check reserves an entry for every push in S4 and S5. A request that needs
-an entry when the buffer is full parks (wake-up: an entry freed); the buffer drains independently of
-the pipeline, so it always makes progress.
+Two kinds of storage. ``NumWb`` data entries ``{valid, handed, line, data, strb, poison}`` (the
+specification's eight dirty victims per bank on Gateway) hold a line from its push until it is
+handed to the memory-side manager. ``NumOut = cfg_wb_out(Cfg) = max(NumMshr, NumWb)``
+acknowledgement records ``{valid, handed, line, dep, rsp, acked, tag, op, resp}`` (16 on Gateway,
+8 at the smoke point, 4 on Controller) follow the write-back from its push to the write's B. The
+record index is ``wb_o.wb``, the downstream AWID below the bank index, and ``wb_ack_i.wb`` names
+it. Only the records, not the data, wait for the write response: with 100 cycles of memory latency
+a write-back takes about 110 cycles from hand-over to its acknowledgement, and with every victim
+dirty a bank evicts one line per refill, so a bank needs about as many write-backs in flight as
+refills (its MSHRs). Holding the data that long would limit each bank to ``NumWb`` write-backs per
+round trip (8 / 110 lines per cycle, 0.29 beats per cycle per bank on Gateway, so 0.58 per manager
+port, below the miss bandwidth target), whereas the data is needed only until the manager has taken
+it into its line buffer.
+
+Push at S5 by a dirty victim (strobes all ones), a non-allocating write (its strobes), a clean
+(``rsp`` set, with the clean's tag and operation), or the pending bytes of an MSHR whose fill
+failed: the lowest free data entry and the lowest free record (two ``axl_prio_enc``).
+``free_cnt_o`` is the smaller of the free data entries and the free records; the S3 check reserves
+one of each for every push in S4 and S5. A FIFO of ``{record, data entry}`` (depth ``NumWb``) gives
+the hand-over order; the head is handed to ``wb_valid_o``/``wb_o`` (payload selected by the data
+entry, from flops) once every older record of the same line (``dep``, captured at the push) has
+been acknowledged, so that two write-backs of one line never overlap downstream. The wb handshake
+marks the record ``handed`` and the data entry ``handed``; the data entry is free one cycle later.
+That cycle matters: the S3 lookup vector of a miss reaches the MSHR's ``wb_wait`` at S4 through
+``pend_o``, and an entry handed over while the miss was in S3 must not hold a new line when the
+miss is in S4, so ``wb_wait`` never names an entry that was taken again. ``wb_ack_valid_i`` frees
+the record, except a clean's record: that one becomes ``acked`` and stays taken until S1 issues
+its MRSP, the lowest acked record first; the MRSP frees it. An acked record is not a dependency of
+a later push of its line. Keeping the record until the response is issued bounds the responses
+owed by the bank to ``NumOut`` without a separate queue. An acknowledgement with SLVERR or DECERR
+raises ``AXL_ERR_MEM_WRITE`` with the record's line.
+
+Lookup at S2, registered for S3: ``lk_match``, the data entries of the line not handed over (and not
+handed in the S2 cycle), for the MSHR's ``wb_wait``; ``pend_o`` (entries not handed) and
+``handover_o`` (entry handed in this cycle) are per data entry too. After its hand-over the line is
+matched by the manager's tracking table, which orders the refill after the write's B. ``lk_busy``:
+whether a record of the line is not yet acknowledged (a clean of an absent line waits for it).
+``resp`` keeps the acknowledgement's response of a clean's record for its MRSP. SYNC: one register
+``{sync, mask, tag, resp}``; the SYNC's S5 sets ``mask`` to the valid records not yet acknowledged,
+each acknowledgement clears its bit (and keeps the first error response), and when ``mask`` is
+empty the SYNC's response is owed, issued as an MRSP after those of acknowledged cleans; its issue
+frees the register. ``free_evt_o`` (wake-up of parked requests) pulses when a data entry, a record
+or the SYNC register is freed. A request that needs an entry when the buffer is full parks; the
+buffer drains independently of the pipeline, so it always makes progress.
+
+Cost on Gateway: the data entries as before (8 x 618 bits); 16 records of 34 line bits, a 16 x 16
+``dep`` matrix, tag, operation, response and state bits (about 1,000 flops, against 8 records
+before); the lookup compares 8 data-entry lines (``lk_match``) and 16 record lines (``lk_busy``, the
+push's ``dep``) in parallel.
 
 Queues and backpressure
 -----------------------
@@ -655,8 +683,8 @@ Queues and backpressure
      - ``NumMshr``
      - S3 squash and wait; ``mshr_free_o``
    * - write-back buffer
-     - ``NumWb``
-     - S3 squash and wait; ``wb_ready_i`` low holds the head; an entry of a clean stays taken
+     - ``NumWb`` data entries, ``cfg_wb_out`` records
+     - S3 squash and wait; ``wb_ready_i`` low holds the head; a record of a clean stays taken
        from its acknowledgement until its MRSP is issued
    * - refill output register
      - 1

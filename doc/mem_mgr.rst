@@ -64,13 +64,17 @@ Served banks
      - 32
      - 4
      - 16
-   * - Write-back tracking entries ``TblDepth = min(16, NumLocal * NumWb)``
+   * - Write-backs outstanding per bank ``cfg_wb_out = max(NumMshr, NumWb)``
      - 16
-     - 2
+     - 4
      - 8
+   * - Write-back tracking entries ``TblDepth = min(32, NumLocal * cfg_wb_out)``
+     - 32
+     - 4
+     - 16
    * - Wait table entries ``WaitDepth = min(4, TblDepth)``
      - 4
-     - 2
+     - 4
      - 4
    * - Line assembly storage (``axl_ram_2p``, one per served bank and beat, data and poison)
      - 8 x (16 x 130)
@@ -151,12 +155,12 @@ acknowledgements route back by ID with no lookup, and the DRAM controller may re
      - MSHR index bits 2:0
    * - AW (write-back)
      - local bank index ``l``
-     - 0
-     - write-back entry index
+     - write-back record index bit 3
+     - write-back record index bits 2:0
 
 A field narrower in a configuration is zero-extended in place. Uniqueness follows from the bank:
-an MSHR issues a new refill only after the fill of the previous one, and a write-back entry is
-reused only after its acknowledgement. Both are checked by assertions.
+an MSHR issues a new refill only after the fill of the previous one, and a write-back record
+(``axl_wbuf``) is reused only after its acknowledgement. Both are checked by assertions.
 
 Refill path
 -----------
@@ -178,11 +182,11 @@ Same-line check and accept register
   when an entry is free, which frees the accept register for the refills behind it.
 
 Wait table
-  ``WaitDepth = min(4, TblDepth)`` entries (4 on Gateway and at the smoke point, 2 on
-  Controller), each the accept register's content: valid, 6-bit ID, 40-bit address, 4-bit QoS,
-  3-bit protection and ``TblDepth`` match bits (69 bits on Gateway; 276 payload bits and 4
-  valid flops per manager). The refill enters the lowest free entry (``axl_prio_enc``) with its
-  match vector, less the bits retired in that cycle; every B clears its bit in every entry. An
+  ``WaitDepth = min(4, TblDepth)`` entries (4 in every shipped configuration), each the accept
+  register's content: valid, 6-bit ID, 40-bit address, 4-bit QoS, 3-bit protection and
+  ``TblDepth`` match bits (85 bits on Gateway; 340 payload bits and 4 valid flops per manager).
+  The refill enters the lowest free entry (``axl_prio_enc``) with its match vector, less the
+  bits retired in that cycle; every B clears its bit in every entry. An
   entry whose match vector is empty is ready; an ``axl_rr_arb`` picks one ready entry per cycle
   for the AR register, ahead of the accept register. So a refill that waits for its line's
   write-back waits alone: refills of other lines accepted after it pass it through the accept
@@ -251,11 +255,14 @@ Acceptance
   ``wb_ready_o[l]`` is the grant of ``l`` and that condition.
 
 Tracking table
-  ``TblDepth`` entries of ``{valid, line, AWID}``. An accepted write-back takes the lowest free
-  entry (``axl_prio_enc``); the B with that AWID frees it (a parallel 6-bit compare on all
-  entries). The table holds exactly the write-backs accepted and not yet answered on B; it is the
-  table the refill's same-line check compares against. With more than 16 write-back entries in the
-  served banks (not in the shipped configurations), acceptance waits for a free tracking entry.
+  ``TblDepth`` entries of ``{valid, line, AWID}``: one per write-back the served banks can have
+  outstanding (``cfg_wb_out`` per bank: a bank's write-back buffer frees a line's data when the
+  manager takes it and keeps only an acknowledgement record until B), at most 32. An accepted
+  write-back takes the lowest free entry (``axl_prio_enc``); the B with that AWID frees it (a
+  parallel 6-bit compare on all entries). The table holds exactly the write-backs accepted and not
+  yet answered on B; it is the table the refill's same-line check compares against. With more
+  than 32 write-backs outstanding in the served banks (four banks on one manager port, not a
+  shipped configuration), acceptance waits for a free tracking entry.
 
 AW register
   ``axl_spill_reg``. AW: ``id`` as above, ``addr`` = line base, ``len`` = beats - 1, ``size`` =
@@ -278,7 +285,19 @@ B and acknowledgement
   B is registered (``b_ready_o`` from a flop, high whenever out of reset: acknowledgements are
   never back-pressured). The registered B retires its tracking entry and sets the
   acknowledgement register of the bank named in BID: ``wb_ack_valid_o[l]`` and ``wb_ack_o[l] =
-  {wb, resp}`` one cycle later, SLVERR and DECERR passed unchanged (EXOKAY counts as OKAY).
+  {wb, resp}`` one cycle later (``wb`` = BID bits 3:0, the bank's record index), SLVERR and
+  DECERR passed unchanged (EXOKAY counts as OKAY).
+
+Write round trip and outstanding write-backs
+  From the wb handshake: AW valid after one cycle, the first W beat after two, the last after
+  five (four beats, 128-bit manager port); the memory answers B after its latency; the manager
+  registers B and acknowledges one cycle later. With the 100-cycle memory of the performance
+  tests (B 100 cycles after the last W beat) that is about 108 cycles from hand-over to the
+  bank's acknowledgement. With every victim dirty each refill brings one write-back, so 0.9 R
+  beats per cycle (0.225 lines per cycle per manager port) needs about 0.225 x 108 = 24
+  write-backs outstanding per manager port, 12 per bank. The table's 32 entries and the banks'
+  16 records each cover it; the write data itself waits only in the bank's data entries until
+  the manager takes it and in the two-line buffer until it is on W.
 
 Ordering
 --------
@@ -379,14 +398,14 @@ outstanding, so the 0.9 beats per cycle of the miss-bandwidth target needs about
 flight with a 100-cycle memory (architecture specification, section "Throughput arguments").
 The manager adds two cycles before AR and three after RLAST. Write-backs: one burst of beats
 back to back per line; the write bandwidth is bounded by the tracking entries (the banks'
-write-back entries) over the write round trip, 16 lines per round trip on Gateway.
+write-back records) over the write round trip, 32 lines per round trip on Gateway.
 
 Timing
 ------
 
 Every AXI output (``aw``, ``w``, ``ar`` payloads and valids, ``r_ready_o``, ``b_ready_o``) and
 every bank-side output except the readies comes from a flop; the readies are an arbiter grant
-ANDed with flops. The widest paths: the refill winner through a 34-bit equality against 16
+ANDed with flops. The widest paths: the refill winner through a 34-bit equality against 32
 table lines into the match register; the table's free-entry encoder through acceptance into the
 table, the AW register and the accept register's match (the longest path of a generic-gate
 synthesis of the Gateway manager: 21 two-input gate levels); the RID decode into a 32-to-1
@@ -396,8 +415,8 @@ its round-robin arbiter and the 4-to-1 entry select into the AR register. The as
 ASAP7 platform has no two-port macro): 16,640 flops per Gateway manager, plus about 4,200 other
 flops.
 
-``make synth-units SYNTH_UNITS=mem_mgr`` on the manager described here (Gateway, ``MemIdx`` 0;
-settings in ``synthesis.rst``): 104,541 cells, 20,815 flops, worst setup slack +767.0 ps
+``make synth-units SYNTH_UNITS=mem_mgr`` on a manager with a 16-entry tracking table (not run
+on the 32-entry table described here; Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 104,541 cells, 20,815 flops, worst setup slack +767.0 ps
 (``refill_valid_i`` through the refill arbiter to ``refill_ready_o``, within the port budgets),
 worst register-to-register slack +1,314.2 ps (the R register's bank index into an assembly RAM
 word), hold +37.1 ps, no failing endpoint. The same target on a manager without the wait table and

@@ -24,7 +24,7 @@
 // counted here. Counts are printed at the end of the run as RACE EVENTS lines.
 module axl_bank_race_mon #(
     parameter int unsigned BankIdx = 0,  // bank index, for the printed counts
-    parameter int unsigned NumWb   = 8   // write-back entries of the bank
+    parameter int unsigned NumWb   = 16  // write-back records of the bank (cfg_wb_out)
 ) (
     input logic                                          clk_i,           // bank clock
     input logic                                          rst_ni,          // bank reset

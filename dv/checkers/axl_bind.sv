@@ -53,7 +53,7 @@ bind axl_bank axl_bank_cov_mon #(
 // Race and resource cover monitor of every bank, on the bank's ports and its MSHR file's ports.
 bind axl_bank axl_bank_race_mon #(
     .BankIdx(BankIdx),
-    .NumWb  (Cfg.NumWb)
+    .NumWb  (axl_pkg::cfg_wb_out(Cfg))
 ) u_race_mon (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

@@ -126,7 +126,8 @@ module axl_l2c_checkers #(
   // Banks served by one manager port, and so its downstream read and write ID spaces.
   localparam int unsigned BanksPerMem = NumBanks / NumMemPorts;
   localparam int unsigned MemMaxRd = BanksPerMem * NumMshr;
-  localparam int unsigned MemMaxWr = BanksPerMem * NumWb;
+  // Write-backs outstanding per bank: axl_pkg::cfg_wb_out, the larger of NumMshr and NumWb.
+  localparam int unsigned MemMaxWr = BanksPerMem * ((NumMshr > NumWb) ? NumMshr : NumWb);
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     axl_axi_checker #(

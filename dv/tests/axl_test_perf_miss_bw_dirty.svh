@@ -32,4 +32,16 @@ class axl_test_perf_miss_bw_dirty extends axl_test_perf_miss_bw;
     env.wait_quiet();
   endtask
 
+  // The measurement of perf_miss_bw, then the write side of each manager port over the same
+  // run: write bursts (write-backs), W beats and W beats per cycle between the first and last W
+  // beat, printed for the analysis of the write-back path (no target).
+  virtual task body();
+    super.body();
+    foreach (env.dram[m]) begin
+      $display("%s: manager port %0d: %0d reads, %0d writes, %0d W beats, %0.3f W beats/cycle",
+               name, m, env.dram[m].n_reads, env.dram[m].n_writes, env.dram[m].n_w_beats,
+               env.dram[m].write_beats_per_cycle());
+    end
+  endtask
+
 endclass

@@ -1409,7 +1409,9 @@ module axl_bank #(
   // line, of its MRSP after the write-back acknowledgement.
   localparam int unsigned MaxOutstanding = WinDepth + wait_depth(
       NumMshr
-  ) + NumMshr * MaxTgt + RspDepth + Cfg.NumWb + 8;
+  ) + NumMshr * MaxTgt + RspDepth + cfg_wb_out(
+      Cfg
+  ) + 8;
   int unsigned outstanding_q;
   logic req_hs;
   logic rsp_hs;
@@ -1427,16 +1429,17 @@ module axl_bank #(
   // A clean that pushed its line is answered only after the memory side acknowledged that
   // write-back (a requester's tags are unique among its outstanding requests): shadow of the
   // write-back entries holding a clean's line, from the push to the acknowledgement.
-  logic [Cfg.NumWb-1:0]              chk_clean_q;
-  logic [Cfg.NumWb-1:0][ReqTagW-1:0] chk_clean_tag_q;
-  logic                              chk_clean_push;
-  logic                              chk_clean_early;
+  localparam int unsigned ChkWbOut = cfg_wb_out(Cfg);  // write-back records
+  logic [ChkWbOut-1:0]              chk_clean_q;
+  logic [ChkWbOut-1:0][ReqTagW-1:0] chk_clean_tag_q;
+  logic                             chk_clean_push;
+  logic                             chk_clean_early;
   assign chk_clean_push = wb_push && s5_req && (s5_dec_q.act == AXL_ACT_MAINT);
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_clean
     if (!rst_ni) begin
       chk_clean_q <= '0;
     end else begin
-      if (wb_ack_valid_i) chk_clean_q[wb_ack_i.wb[idx_w(Cfg.NumWb)-1:0]] <= 1'b0;
+      if (wb_ack_valid_i) chk_clean_q[wb_ack_i.wb[idx_w(ChkWbOut)-1:0]] <= 1'b0;
       if (chk_clean_push) chk_clean_q[u_wbuf.push_idx] <= 1'b1;
     end
   end
@@ -1445,7 +1448,7 @@ module axl_bank #(
   end
   always_comb begin : p_chk_clean_early
     chk_clean_early = chk_clean_push && (rspq_data.tag == s5_op_q.req.tag);
-    for (int unsigned e = 0; e < Cfg.NumWb; e++) begin
+    for (int unsigned e = 0; e < ChkWbOut; e++) begin
       if (chk_clean_q[e] && (chk_clean_tag_q[e] == rspq_data.tag)) chk_clean_early = 1'b1;
     end
   end

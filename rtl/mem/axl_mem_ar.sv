@@ -27,7 +27,7 @@ module axl_mem_ar #(
     localparam int unsigned MshrW = axl_pkg::idx_w(Cfg.NumMshr),  // MSHR index width
     localparam int unsigned BeatW = axl_pkg::idx_w(axl_pkg::cfg_mem_beats(Cfg)),  // beat index
     localparam int unsigned TblDepth = axl_mem_pkg::mem_wb_track(
-        Cfg.NumBanks, Cfg.NumMemPorts, Cfg.NumWb
+        Cfg.NumBanks, Cfg.NumMemPorts, axl_pkg::cfg_wb_out(Cfg)
     ),  // write-back entries
     localparam int unsigned WaitDepth = (TblDepth < 4) ? TblDepth : 4  // wait table entries
 ) (

@@ -78,7 +78,7 @@ module axl_mem_mgr #(
   localparam int unsigned MshrW = idx_w(Cfg.NumMshr);
   localparam int unsigned BeatW = idx_w(cfg_mem_beats(Cfg));
   localparam int unsigned TblDepth = axl_mem_pkg::mem_wb_track(
-      Cfg.NumBanks, Cfg.NumMemPorts, Cfg.NumWb
+      Cfg.NumBanks, Cfg.NumMemPorts, axl_pkg::cfg_wb_out(Cfg)
   );
 
   logic [LineAddrW-1:0] chk_line;  // line of the refill being accepted
@@ -170,7 +170,8 @@ module axl_mem_mgr #(
                   "the banks must divide evenly among the manager ports")
   `AXL_ELAB_CHECK(gen_chk_local, NumLocal <= (1 << BankW), "local bank index exceeds its field")
   `AXL_ELAB_CHECK(gen_chk_mshr, Cfg.NumMshr <= (1 << MshrIdxW), "MSHR index exceeds its field")
-  `AXL_ELAB_CHECK(gen_chk_wb, Cfg.NumWb <= (1 << WbIdxW), "write-back index exceeds its field")
+  `AXL_ELAB_CHECK(gen_chk_wb, cfg_wb_out(Cfg) <= (1 << WbIdxW),
+                  "write-back index exceeds its field")
 
 `ifndef AXL_ASSERT_OFF
   // One refill per line outstanding: a refill is accepted only for a line that has no refill

@@ -3,15 +3,16 @@
 //
 // Downstream IDs (MemIdW = 6 bits), unique while outstanding:
 //   read  ID = {local bank index (2 bits), MSHR index (4 bits)}
-//   write ID = {local bank index (2 bits), 1'b0, write-back index (3 bits)}
+//   write ID = {local bank index (2 bits), write-back record index (4 bits)}
 // The local bank index l names the served bank l * NumMemPorts + MemIdx. Fields narrower in a
 // configuration are zero-extended in place, so the layout is the same in every configuration.
 package axl_mem_pkg;
 
   // Bit position of the local bank index in a downstream ID.
   localparam int unsigned IdBankLsb = axl_pkg::MshrIdxW;
-  // Most outstanding write-backs tracked for the same-line check of refills, per manager port.
-  localparam int unsigned MaxWbTrack = 16;
+  // Most outstanding write-backs tracked for the same-line check of refills, per manager port
+  // (two banks of axl_pkg::MaxWbOut write-backs outstanding each).
+  localparam int unsigned MaxWbTrack = 32;
 
   // Banks served by one manager port.
   function automatic int unsigned mem_local_banks(int unsigned num_banks,
@@ -24,12 +25,12 @@ package axl_mem_pkg;
     return (num_mem_ports > 1) ? 1 : 0;
   endfunction
 
-  // Write-back tracking entries: every write-back the served banks can have outstanding, at
-  // most MaxWbTrack.
+  // Write-back tracking entries: every write-back the served banks can have outstanding
+  // (num_wb_out = axl_pkg::cfg_wb_out per bank), at most MaxWbTrack.
   function automatic int unsigned mem_wb_track(int unsigned num_banks, int unsigned num_mem_ports,
-                                               int unsigned num_wb);
+                                               int unsigned num_wb_out);
     int unsigned n;
-    n = mem_local_banks(num_banks, num_mem_ports) * num_wb;
+    n = mem_local_banks(num_banks, num_mem_ports) * num_wb_out;
     return (n < MaxWbTrack) ? n : MaxWbTrack;
   endfunction
 

@@ -4,7 +4,7 @@
 // An accepted write-back takes a tracking entry (line, AWID), puts its AW into the AW spill
 // register and its line and strobes into a two-line buffer from which the W channel streams
 // MemDataW beats back to back, burst after burst. AW is one INCR burst of one line from the
-// line base; AWID = {local bank index, 1'b0, write-back index}; AWQOS and AWPROT from
+// line base; AWID = {local bank index, write-back record}; AWQOS and AWPROT from
 // wb_qos_i and wb_prot_i. W beats follow AW order; W never waits for AW acceptance, nor AW for
 // W. WUSER of a beat is the write-back's poison flags of the beat's 64-bit words.
 // B: the response is registered, retires the tracking entry with its ID and returns to the
@@ -23,8 +23,8 @@ module axl_mem_wb #(
         Cfg.NumBanks, Cfg.NumMemPorts
     ),  // served banks
     localparam int unsigned TblDepth = axl_mem_pkg::mem_wb_track(
-        Cfg.NumBanks, Cfg.NumMemPorts, Cfg.NumWb
-    )  // write-back entries
+        Cfg.NumBanks, Cfg.NumMemPorts, axl_pkg::cfg_wb_out(Cfg)
+    )  // write-backs tracked
 ) (
     input  logic                                          clk_i,           // clock
     input  logic                                          rst_ni,          // asynchronous reset
@@ -63,6 +63,7 @@ module axl_mem_wb #(
 
   localparam int unsigned LbW = idx_w(NumLocal);  // local bank index width
   localparam int unsigned TblIdxW = idx_w(TblDepth);
+  localparam int unsigned NumWbOut = cfg_wb_out(Cfg);  // write-backs outstanding per bank
   localparam int unsigned Beats = cfg_mem_beats(Cfg);  // manager beats per line
   localparam int unsigned BeatW = idx_w(Beats);
   localparam int unsigned ByteOffW = $clog2(Cfg.MemDataW / 8);  // byte offset within a beat
@@ -122,7 +123,7 @@ module axl_mem_wb #(
   assign winner_line = wb_i[arb_idx].line;
   assign winner_wb = wb_i[arb_idx].wb;
   assign winner_id[MemIdW-1:axl_mem_pkg::IdBankLsb] = BankW'(arb_idx);
-  assign winner_id[axl_mem_pkg::IdBankLsb-1:0] = axl_mem_pkg::IdBankLsb'(winner_wb);
+  assign winner_id[axl_mem_pkg::IdBankLsb-1:0] = winner_wb;
   assign can_accept = tbl_free_valid && buf_ready && aw_in_ready;
   assign accept = arb_valid && can_accept;
   assign wb_ready_o = can_accept ? arb_gnt : '0;
@@ -355,7 +356,8 @@ module axl_mem_wb #(
   `AXL_ELAB_CHECK(gen_chk_cfg, cfg_legal(Cfg), "Cfg is not a legal configuration")
   `AXL_ELAB_CHECK(gen_chk_idx, MemIdx < Cfg.NumMemPorts, "MemIdx must be below NumMemPorts")
   `AXL_ELAB_CHECK(gen_chk_beats, (Beats == 4) || (Beats == 8), "MemDataW must be 64 or 128")
-  `AXL_ELAB_CHECK(gen_chk_id, BankW + 1 + WbIdxW <= MemIdW, "write ID layout exceeds MemIdW")
+  `AXL_ELAB_CHECK(gen_chk_id, (WbIdxW == axl_mem_pkg::IdBankLsb) && (BankW + WbIdxW <= MemIdW),
+                  "write ID layout: {local bank, record} must fill MemIdW")
   `AXL_ELAB_CHECK(gen_chk_tbl_depth, TblDepth >= 1, "at least one tracking entry")
 
 `ifndef AXL_ASSERT_OFF
@@ -372,7 +374,7 @@ module axl_mem_wb #(
   for (genvar l = 0; l < NumLocal; l++) begin : gen_chk_bank
     localparam int unsigned GlobalBank = (unsigned'(l) << PortSelW) | MemIdx;
     `AXL_ASSERT(a_wb_bank, wb_valid_i[l] |-> 32'(wb_i[l].bank) == GlobalBank)
-    `AXL_ASSERT(a_wb_index, wb_valid_i[l] |-> 32'(wb_i[l].wb) < Cfg.NumWb)
+    `AXL_ASSERT(a_wb_index, wb_valid_i[l] |-> 32'(wb_i[l].wb) < NumWbOut)
     `AXL_ASSERT_HANDSHAKE(a_wb_stable, wb_valid_i[l], wb_ready_o[l], wb_i[l])
   end
 
@@ -396,7 +398,7 @@ module axl_mem_wb #(
   `AXL_ASSERT(a_b_matches, b_valid_q |-> $onehot(tbl_retire))
   logic bid_legal;
   assign bid_legal = (32'(b_q.id[MemIdW-1:axl_mem_pkg::IdBankLsb]) < NumLocal)
-      && (b_q.id[axl_mem_pkg::IdBankLsb-1:WbIdxW] == '0);
+      && (32'(b_q.id[axl_mem_pkg::IdBankLsb-1:0]) < NumWbOut);
   `AXL_ASSERT(a_bid_range, b_valid_q |-> bid_legal)
   `AXL_ASSERT_NEVER(a_bresp_exokay, b_valid_q && (b_q.resp == AXL_RESP_EXOKAY))
   // WLAST on the last beat of every line burst and on no other beat.

@@ -34,8 +34,9 @@ package axl_pkg;
   localparam int unsigned ReqTagW = 6;  // requester tag: reorder slot, write slot, prefetch slot
   localparam int unsigned MaxMshr = 16;
   localparam int unsigned MshrIdxW = 4;  // MSHR index width in records
-  localparam int unsigned MaxWb = 8;
-  localparam int unsigned WbIdxW = 3;  // write-back entry index width in records
+  localparam int unsigned MaxWb = 8;  // write-back data entries per bank
+  localparam int unsigned MaxWbOut = 16;  // write-backs outstanding per bank (cfg_wb_out)
+  localparam int unsigned WbIdxW = 4;  // write-back record index width in records (MaxWbOut)
   localparam int unsigned PortRdOutstanding = 32;  // reads outstanding per subordinate port
   localparam int unsigned PortWrOutstanding = 16;  // writes outstanding per subordinate port
   localparam int unsigned ExclReservations = 8;  // exclusive monitor entries per port
@@ -181,6 +182,15 @@ package axl_pkg;
 
   function automatic int unsigned cfg_mem_beats(axl_cfg_t c);
     return LineBits / c.MemDataW;
+  endfunction
+
+  // Write-backs outstanding per bank: acknowledgement records of the write-back buffer, each
+  // held from the push to the write's B. A data entry (NumWb of them) is held only until the
+  // line is handed to the memory-side manager. With every victim dirty there is one write-back
+  // per refill and the write round trip is about the refill's, so a bank needs about as many
+  // write-backs in flight as misses: NumMshr, and never fewer than NumWb.
+  function automatic int unsigned cfg_wb_out(axl_cfg_t c);
+    return (c.NumMshr > c.NumWb) ? c.NumMshr : c.NumWb;
   endfunction
 
   // Check bits of the SECDED code for `data_w` data bits: the smallest r with
@@ -399,14 +409,14 @@ package axl_pkg;
   typedef struct packed {
     logic [LineAddrW-1:0]    line;
     logic [BankW-1:0]        bank;
-    logic [WbIdxW-1:0]       wb;
+    logic [WbIdxW-1:0]       wb;      // acknowledgement record, below cfg_wb_out
     logic [LineBits-1:0]     data;
     logic [LineBytes-1:0]    strb;    // all ones for a victim line
     logic [WordsPerLine-1:0] poison;  // word w is uncorrectable: sent poisoned (manager WUSER)
   } axl_wb_req_t;
 
   typedef struct packed {
-    logic [WbIdxW-1:0] wb;
+    logic [WbIdxW-1:0] wb;    // acknowledgement record of the write-back
     axl_resp_e         resp;
   } axl_wb_ack_t;
 

@@ -1,23 +1,21 @@
-// Eviction and write-back buffer of one bank.
-//
-// Holds NumWb lines on their way to the memory-side manager: dirty victims (strobes all ones),
-// writes that miss without allocation (their strobes), and the pending bytes of an MSHR whose
-// refill failed; push_poison_i marks the words of a line that are uncorrectable (wb_o.poison). A push takes the lowest free entry and records, in `dep`, every valid entry of
-// the same line; entries are handed over in push order (a FIFO of indices), and the head waits
-// until its `dep` entries have been acknowledged, so that two write-backs of one line never
-// overlap downstream. After the wb handshake an entry is "handed"; wb_ack_valid_i frees it.
-// Lookup: lk_line_i at S2 gives, one cycle later, the valid entries of the line not yet handed;
-// handover_o names the entry handed in this cycle (for the MSHR refill hold).
-// Maintenance responses: a clean's push (push_data_i.rsp) keeps its entry after the
-// acknowledgement, with the acknowledgement's response, until the bank issues the clean's
-// response (mrsp_valid_o / mrsp_take_i, lowest such entry first), so that a clean is answered
-// only once its line is written in memory. A SYNC (sync_i, at most one at a time: sync_busy_o)
-// marks every entry not yet acknowledged; once they all are, its response is owed (after those
-// of cleans), with the first error response among them. lk_busy_o: entries of the looked-up line
-// not yet acknowledged.
-// Handshakes: push is a strobe (the caller reserves an entry through free_cnt_o); wb_valid_o /
-// wb_ready_i is valid/ready, wb_ack_valid_i is always accepted. Errors: an acknowledgement with
-// SLVERR or DECERR gives one AXL_ERR_MEM_WRITE record on err_valid_o (registered).
+// Eviction and write-back buffer of one bank: NumWb data entries, NumOut = cfg_wb_out(Cfg)
+// acknowledgement records.
+// A push (dirty victim with all strobes, non-allocating write, pending bytes of a failed refill,
+// or a clean's line) takes the lowest free data entry for {line, data, strb, poison} and the
+// lowest free record for {line, dep, rsp, tag, op}; push_poison_i marks uncorrectable words.
+// `dep` holds every record of the same line not yet acknowledged. Hand-over is in push order (a
+// FIFO of {record, entry}); the head waits until its `dep` records are acknowledged, so that two
+// write-backs of one line never overlap downstream. wb_o.wb is the record (the downstream AWID).
+// The data entry is freed the cycle after the wb handshake; the record by wb_ack_valid_i, except
+// a clean's record, which keeps the acknowledgement's response until the bank issues the clean's
+// response (mrsp_valid_o / mrsp_take_i, lowest record first). A SYNC (sync_i, one at a time)
+// waits for every record not yet acknowledged, then owes its response (after those of cleans).
+// Lookups (lk_line_i at S2, registered for S3): lk_match_o, data entries of the line not handed
+// over (nor handed in the S2 cycle); lk_busy_o, a record of the line not acknowledged. pend_o
+// and handover_o are per data entry (the MSHR's refill hold). free_cnt_o: pushes that would find
+// an entry and a record. Handshakes: push is a strobe (reserved through free_cnt_o); wb_valid_o
+// / wb_ready_i valid/ready; wb_ack_valid_i always accepted. Latency: push to wb_valid_o one
+// cycle. An SLVERR or DECERR acknowledgement gives an AXL_ERR_MEM_WRITE record one cycle later.
 `include "axl_assert.svh"
 
 module axl_wbuf #(
@@ -32,98 +30,134 @@ module axl_wbuf #(
     input logic push_i,  // store push_data_i
     input axl_bank_pkg::axl_bk_wb_push_t push_data_i,  // line, data, strobes
     input logic [axl_pkg::WordsPerLine-1:0] push_poison_i,  // uncorrectable words of the data
-    output logic [CntW-1:0] free_cnt_o,  // free entries
+    output logic [CntW-1:0] free_cnt_o,  // pushes that find a data entry and a record
     // Lookup (bank S2, result at S3)
     input logic [axl_pkg::LineAddrW-1:0] lk_line_i,  // line of the operation in S2
-    output logic [axl_pkg::MaxWb-1:0] lk_match_o,  // entries of the line not handed
-    output logic [axl_pkg::MaxWb-1:0] pend_o,  // valid entries not yet handed
-    output logic [axl_pkg::MaxWb-1:0] handover_o,  // entry handed over this cycle
-    output logic lk_busy_o,  // an entry of the line is not yet acknowledged (S3)
+    output logic [axl_pkg::MaxWb-1:0] lk_match_o,  // data entries of the line not handed
+    output logic [axl_pkg::MaxWb-1:0] pend_o,  // data entries holding a line not yet handed
+    output logic [axl_pkg::MaxWb-1:0] handover_o,  // data entry handed over this cycle
+    output logic lk_busy_o,  // a record of the line is not yet acknowledged (S3)
     // SYNC barrier (bank S5)
-    input logic sync_i,  // a SYNC: answer once every entry valid now is acknowledged
+    input logic sync_i,  // a SYNC: answer once every record valid now is acknowledged
     input logic [axl_pkg::ReqTagW-1:0] sync_tag_i,  // its tag
     output logic sync_busy_o,  // a SYNC is pending
     // Memory side
     output logic wb_valid_o,  // write-back request
     input logic wb_ready_i,  // manager takes it
-    output axl_pkg::axl_wb_req_t wb_o,  // line, entry index, data, strobes
+    output axl_pkg::axl_wb_req_t wb_o,  // line, record index, data, strobes
     input logic wb_ack_valid_i,  // write acknowledged downstream
-    input axl_pkg::axl_wb_ack_t wb_ack_i,  // entry and response
-    // Status and errors
+    input axl_pkg::axl_wb_ack_t wb_ack_i,  // record and response
     // Maintenance responses (bank S1)
     output logic mrsp_valid_o,  // an acknowledged clean waits for its response
     output axl_bank_pkg::axl_bk_mrsp_t mrsp_o,  // its tag and operation
-    input logic mrsp_take_i,  // the response is issued; the entry is freed
-    output logic empty_o,  // no entry valid
-    output logic free_evt_o,  // an entry was freed
+    input logic mrsp_take_i,  // the response is issued; the record is freed
+    // Status and errors
+    output logic empty_o,  // no record valid, no SYNC pending
+    output logic free_evt_o,  // a data entry or a record was freed
     output logic err_valid_o,  // error record
     output axl_pkg::axl_err_rec_t err_o  // AXL_ERR_MEM_WRITE
 );
 
   import axl_pkg::*;
 
-  localparam int unsigned IdxW = idx_w(NumWb);
+  localparam int unsigned NumOut = cfg_wb_out(Cfg);  // acknowledgement records
+  localparam int unsigned SlotW = idx_w(NumWb);  // data entry index width
+  localparam int unsigned RecW = idx_w(NumOut);  // record index width
+  localparam int unsigned RecCntW = $clog2(NumOut + 1);
 
-  logic [NumWb-1:0] valid_q, valid_d;
-  logic [NumWb-1:0] handed_q, handed_d;
-  logic [NumWb-1:0][NumWb-1:0] dep_q, dep_d;  // dep_q[e][j]: e waits for j's acknowledgement
-  logic [NumWb-1:0] rsp_q, rsp_d;  // entry of a clean, answered after its acknowledgement
-  logic [NumWb-1:0] acked_q, acked_d;  // acknowledged, the clean's response not yet issued
-  logic [NumWb-1:0][ReqTagW-1:0] tag_q;  // clean's request tag
-  axl_op_e [NumWb-1:0] op_q;  // clean's operation
-  logic [NumWb-1:0][LineAddrW-1:0] line_q;
+  typedef struct packed {
+    logic [RecW-1:0]  rec;
+    logic [SlotW-1:0] slot;
+  } ord_t;
+
+  // Acknowledgement records
+  logic [NumOut-1:0] valid_q, valid_d;  // pushed, not yet freed
+  logic [NumOut-1:0] handed_q, handed_d;  // handed to the manager
+  logic [NumOut-1:0][NumOut-1:0] dep_q, dep_d;  // dep_q[e][j]: e waits for j's acknowledgement
+  logic [NumOut-1:0] rsp_q, rsp_d;  // record of a clean, answered after its acknowledgement
+  logic [NumOut-1:0] acked_q, acked_d;  // acknowledged, the clean's response not yet issued
+  logic [NumOut-1:0][ReqTagW-1:0] tag_q;  // clean's request tag
+  axl_op_e [NumOut-1:0] op_q;  // clean's operation
+  logic [NumOut-1:0][LineAddrW-1:0] line_q;
+  axl_resp_e [NumOut-1:0] resp_q;  // acknowledgement response of a clean's record
+  // Data entries
+  logic [NumWb-1:0] slot_valid_q, slot_valid_d;  // taken: push to the cycle after hand-over
+  logic [NumWb-1:0] slot_handed_q;  // handed over in the previous cycle, freed now
+  logic [NumWb-1:0][LineAddrW-1:0] slot_line_q;
   logic [NumWb-1:0][LineBits-1:0] data_q;
   logic [NumWb-1:0][LineBytes-1:0] strb_q;
   logic [NumWb-1:0][WordsPerLine-1:0] poison_q;  // words sent poisoned (wb_o.poison)
+  // Lookup results
   logic [MaxWb-1:0] lk_match_q, lk_match_d;
   logic lk_busy_q, lk_busy_d;
-  axl_resp_e [NumWb-1:0] resp_q;  // acknowledgement response of a clean's entry
+  // SYNC
   logic sync_q, sync_d;  // a SYNC is pending
-  logic [NumWb-1:0] sync_mask_q, sync_mask_d;  // entries it waits for
+  logic [NumOut-1:0] sync_mask_q, sync_mask_d;  // records it waits for
   logic [ReqTagW-1:0] sync_tag_q;
-  axl_resp_e sync_resp_q, sync_resp_d;  // first error among its acknowledgements
-  logic                       sync_take;  // its response is issued
+  axl_resp_e sync_resp_q, sync_resp_d;  // first error among their acknowledgements
+  logic sync_take;  // its response is issued
 
-  logic [           IdxW-1:0] push_idx;
-  logic                       push_free;
-  logic [          NumWb-1:0] push_onehot;
-  logic [          NumWb-1:0] push_dep;
-  logic [          NumWb-1:0] ack_onehot;
-  logic [          NumWb-1:0] hand_onehot;
-  logic [          NumWb-1:0] take_onehot;  // clean's response issued
-  logic [          NumWb-1:0] free_onehot;  // entry freed
-  logic [           IdxW-1:0] mrsp_idx;  // lowest acknowledged clean
-  logic                       mrsp_clean;  // an acknowledged clean waits
+  logic [RecW-1:0] push_idx;  // record taken by a push
+  logic rec_free;  // a record is free
+  logic [SlotW-1:0] push_slot;  // data entry taken by a push
+  logic slot_free;  // a data entry is free
+  logic [NumOut-1:0] push_onehot;
+  logic [NumWb-1:0] push_slot_onehot;
+  logic [NumOut-1:0] push_dep;
+  logic [NumOut-1:0] ack_onehot;
+  logic [NumOut-1:0] hand_onehot;  // record handed over
+  logic [NumWb-1:0] hand_slot_onehot;  // data entry handed over
+  logic [NumOut-1:0] take_onehot;  // clean's response issued
+  logic [NumOut-1:0] free_onehot;  // record freed
+  logic [RecW-1:0] mrsp_idx;  // lowest acknowledged clean
+  logic mrsp_clean;  // an acknowledged clean waits
 
-  logic                       ord_valid;  // order FIFO head
-  logic [           IdxW-1:0] ord_head;
-  logic                       ord_in_ready;
-  logic                       send;
-  logic [           IdxW-1:0] ack_idx;  // entry named by the acknowledgement
-  logic [$clog2(NumWb+1)-1:0] ord_count;  // entries waiting for hand-over
+  ord_t ord_in;
+  ord_t ord_head;
+  logic [$bits(ord_t)-1:0] ord_head_bits;
+  logic ord_valid;  // order FIFO head
+  logic ord_in_ready;
+  logic send;
+  logic [RecW-1:0] ack_idx;  // record named by the acknowledgement
+  logic [$clog2(NumWb+1)-1:0] ord_count;  // pushes waiting for hand-over
 
   // ---------------------------------------------------------------------------------------------
-  // Push: lowest free entry
+  // Push: lowest free record and lowest free data entry
   // ---------------------------------------------------------------------------------------------
   axl_prio_enc #(
-      .N(NumWb)
-  ) u_free_enc (
+      .N(NumOut)
+  ) u_rec_enc (
       .in_i   (~valid_q),
       .idx_o  (push_idx),
-      .valid_o(push_free)
+      .valid_o(rec_free)
+  );
+
+  axl_prio_enc #(
+      .N(NumWb)
+  ) u_slot_enc (
+      .in_i   (~slot_valid_q),
+      .idx_o  (push_slot),
+      .valid_o(slot_free)
   );
 
   always_comb begin : p_push_dep
-    for (int unsigned j = 0; j < NumWb; j++) begin
-      push_onehot[j] = push_i && (push_idx == IdxW'(j));
-      // An acknowledged entry that only waits for its clean's response is no dependency.
+    for (int unsigned j = 0; j < NumOut; j++) begin
+      push_onehot[j] = push_i && (push_idx == RecW'(j));
+      // An acknowledged record that only waits for its clean's response is no dependency.
       push_dep[j] = valid_q[j] && !acked_q[j] && !ack_onehot[j] && (line_q[j] == push_data_i.line);
+    end
+    for (int unsigned s = 0; s < NumWb; s++) begin
+      push_slot_onehot[s] = push_i && (push_slot == SlotW'(s));
     end
   end
 
-  // Order of hand-over: indices in push order.
+  // Order of hand-over: {record, data entry} in push order. At most NumWb pushes wait, one per
+  // data entry.
+  assign ord_in.rec  = push_idx;
+  assign ord_in.slot = push_slot;
+
   axl_fifo #(
-      .Width      (IdxW),
+      .Width      ($bits(ord_t)),
       .Depth      (NumWb),
       .FallThrough(1'b0)
   ) u_order (
@@ -132,36 +166,42 @@ module axl_wbuf #(
       .flush_i    (1'b0),
       .in_valid_i (push_i),
       .in_ready_o (ord_in_ready),
-      .in_data_i  (push_idx),
+      .in_data_i  (ord_in),
       .out_valid_o(ord_valid),
       .out_ready_i(send),
-      .out_data_o (ord_head),
+      .out_data_o (ord_head_bits),
       .count_o    (ord_count)
   );
+
+  assign ord_head = ord_t'(ord_head_bits);
 
   // ---------------------------------------------------------------------------------------------
   // Hand-over and acknowledgement
   // ---------------------------------------------------------------------------------------------
-  assign ack_idx = wb_ack_i.wb[IdxW-1:0];
-  assign wb_valid_o = ord_valid && ((dep_q[ord_head] & valid_q) == '0);
+  assign ack_idx = wb_ack_i.wb[RecW-1:0];
+  assign wb_valid_o = ord_valid && ((dep_q[ord_head.rec] & valid_q) == '0);
   assign send = wb_valid_o && wb_ready_i;
 
+  // The payload comes from the data entry named by the FIFO head (flops): one 8-to-1 select.
   always_comb begin : p_wb_out
     wb_o              = '0;
-    wb_o.line         = line_q[ord_head];
+    wb_o.line         = slot_line_q[ord_head.slot];
     wb_o.bank         = BankW'(BankIdx);
     wb_o.wb           = '0;
-    wb_o.wb[IdxW-1:0] = ord_head;
-    wb_o.data         = data_q[ord_head];
-    wb_o.strb         = strb_q[ord_head];
-    wb_o.poison       = poison_q[ord_head];
+    wb_o.wb[RecW-1:0] = ord_head.rec;
+    wb_o.data         = data_q[ord_head.slot];
+    wb_o.strb         = strb_q[ord_head.slot];
+    wb_o.poison       = poison_q[ord_head.slot];
   end
 
   always_comb begin : p_events
-    for (int unsigned j = 0; j < NumWb; j++) begin
-      hand_onehot[j] = send && (ord_head == IdxW'(j));
+    for (int unsigned j = 0; j < NumOut; j++) begin
+      hand_onehot[j] = send && (ord_head.rec == RecW'(j));
       ack_onehot[j]  = wb_ack_valid_i && (wb_ack_i.wb == WbIdxW'(j));
-      take_onehot[j] = mrsp_take_i && mrsp_clean && (mrsp_idx == IdxW'(j));
+      take_onehot[j] = mrsp_take_i && mrsp_clean && (mrsp_idx == RecW'(j));
+    end
+    for (int unsigned s = 0; s < NumWb; s++) begin
+      hand_slot_onehot[s] = send && (ord_head.slot == SlotW'(s));
     end
     free_onehot = (ack_onehot & ~rsp_q) | take_onehot;
   end
@@ -171,7 +211,7 @@ module axl_wbuf #(
     handed_d = (handed_q | hand_onehot) & ~push_onehot;
     acked_d  = (acked_q | (ack_onehot & rsp_q)) & ~take_onehot;
     rsp_d    = rsp_q;
-    for (int unsigned e = 0; e < NumWb; e++) begin
+    for (int unsigned e = 0; e < NumOut; e++) begin
       dep_d[e] = dep_q[e] & ~ack_onehot;
       if (push_onehot[e]) begin
         dep_d[e] = push_dep;
@@ -180,20 +220,28 @@ module axl_wbuf #(
     end
   end
 
-  // Entries of the looked-up line that are not handed over at the end of this cycle, and that
-  // are not acknowledged then.
+  // A data entry stays taken in the cycle after its hand-over, so that it cannot hold a new
+  // line before the bank's S4 has seen the hand-over: an S3 match vector then never names an
+  // entry that was handed over and taken again (the MSHR's wb_wait stays exact).
+  assign slot_valid_d = (slot_valid_q & ~slot_handed_q) | push_slot_onehot;
+
+  // Data entries of the looked-up line not handed over at the end of this cycle; records of the
+  // line not acknowledged at the end of this cycle.
   always_comb begin : p_lookup
     lk_match_d = '0;
     lk_busy_d  = 1'b0;
-    for (int unsigned j = 0; j < NumWb; j++) begin
-      lk_match_d[j] = valid_q[j] && !handed_q[j] && !hand_onehot[j] && (line_q[j] == lk_line_i);
+    for (int unsigned s = 0; s < NumWb; s++) begin
+      lk_match_d[s] = slot_valid_q[s] && !slot_handed_q[s] && !hand_slot_onehot[s] &&
+          (slot_line_q[s] == lk_line_i);
+    end
+    for (int unsigned j = 0; j < NumOut; j++) begin
       if (valid_q[j] && !acked_q[j] && !ack_onehot[j] && (line_q[j] == lk_line_i)) begin
         lk_busy_d = 1'b1;
       end
     end
   end
 
-  // SYNC: the entries valid and not acknowledged when it arrives (an acknowledged clean waiting
+  // SYNC: the records valid and not acknowledged when it arrives (an acknowledged clean waiting
   // for its response is in memory already).
   always_comb begin : p_sync_next
     sync_d      = (sync_q && !sync_take) || sync_i;
@@ -229,39 +277,51 @@ module axl_wbuf #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
     if (!rst_ni) begin
-      valid_q    <= '0;
-      handed_q   <= '0;
-      acked_q    <= '0;
-      rsp_q      <= '0;
-      dep_q      <= '0;
-      lk_match_q <= '0;
-      lk_busy_q  <= 1'b0;
+      valid_q       <= '0;
+      handed_q      <= '0;
+      acked_q       <= '0;
+      rsp_q         <= '0;
+      dep_q         <= '0;
+      slot_valid_q  <= '0;
+      slot_handed_q <= '0;
+      lk_match_q    <= '0;
+      lk_busy_q     <= 1'b0;
     end else begin
-      lk_busy_q <= lk_busy_d;
-      valid_q  <= valid_d;
-      handed_q <= handed_d;
-      acked_q  <= acked_d;
-      rsp_q    <= rsp_d;
-      dep_q    <= dep_d;
-      lk_match_q <= lk_match_d;
+      valid_q       <= valid_d;
+      handed_q      <= handed_d;
+      acked_q       <= acked_d;
+      rsp_q         <= rsp_d;
+      dep_q         <= dep_d;
+      slot_valid_q  <= slot_valid_d;
+      slot_handed_q <= hand_slot_onehot;
+      lk_match_q    <= lk_match_d;
+      lk_busy_q     <= lk_busy_d;
     end
   end
 
   always_ff @(posedge clk_i) begin : p_ack_resp
-    for (int unsigned e = 0; e < NumWb; e++) begin
+    for (int unsigned e = 0; e < NumOut; e++) begin
       if (ack_onehot[e]) resp_q[e] <= wb_ack_i.resp;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_payload
-    for (int unsigned e = 0; e < NumWb; e++) begin
+  always_ff @(posedge clk_i) begin : p_rec_payload
+    for (int unsigned e = 0; e < NumOut; e++) begin
       if (push_onehot[e]) begin
         line_q[e] <= push_data_i.line;
-        data_q[e] <= push_data_i.data;
-        strb_q[e] <= push_data_i.strb;
-        poison_q[e] <= push_poison_i;
-        tag_q[e] <= push_data_i.tag;
-        op_q[e] <= push_data_i.op;
+        tag_q[e]  <= push_data_i.tag;
+        op_q[e]   <= push_data_i.op;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_slot_payload
+    for (int unsigned s = 0; s < NumWb; s++) begin
+      if (push_slot_onehot[s]) begin
+        slot_line_q[s] <= push_data_i.line;
+        data_q[s]      <= push_data_i.data;
+        strb_q[s]      <= push_data_i.strb;
+        poison_q[s]    <= push_poison_i;
       end
     end
   end
@@ -269,16 +329,15 @@ module axl_wbuf #(
   // ---------------------------------------------------------------------------------------------
   // Maintenance responses: the lowest acknowledged clean
   // ---------------------------------------------------------------------------------------------
-
   axl_prio_enc #(
-      .N(NumWb)
+      .N(NumOut)
   ) u_mrsp_enc (
       .in_i   (acked_q),
       .idx_o  (mrsp_idx),
       .valid_o(mrsp_clean)
   );
 
-  // A SYNC whose entries are all acknowledged is answered after the cleans.
+  // A SYNC whose records are all acknowledged is answered after the cleans.
   assign mrsp_valid_o = mrsp_clean || (sync_q && (sync_mask_q == '0));
   assign sync_take = mrsp_take_i && !mrsp_clean;
 
@@ -297,24 +356,33 @@ module axl_wbuf #(
   // ---------------------------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------------------------
+  logic [CntW-1:0] slot_free_cnt;
+  logic [RecCntW-1:0] rec_free_cnt;
+
   always_comb begin : p_free_cnt
-    free_cnt_o = '0;
-    for (int unsigned j = 0; j < NumWb; j++) begin
-      free_cnt_o = free_cnt_o + CntW'(!valid_q[j]);
+    slot_free_cnt = '0;
+    rec_free_cnt  = '0;
+    for (int unsigned s = 0; s < NumWb; s++) begin
+      slot_free_cnt = slot_free_cnt + CntW'(!slot_valid_q[s]);
     end
+    for (int unsigned j = 0; j < NumOut; j++) begin
+      rec_free_cnt = rec_free_cnt + RecCntW'(!valid_q[j]);
+    end
+    // NumOut >= NumWb, so the smaller count fits in CntW bits.
+    free_cnt_o = (32'(rec_free_cnt) < 32'(slot_free_cnt)) ? CntW'(rec_free_cnt) : slot_free_cnt;
   end
 
   always_comb begin : p_vec_out
     pend_o                = '0;
     handover_o            = '0;
-    pend_o[NumWb-1:0]     = valid_q & ~handed_q;
-    handover_o[NumWb-1:0] = hand_onehot;
+    pend_o[NumWb-1:0]     = slot_valid_q & ~slot_handed_q;
+    handover_o[NumWb-1:0] = hand_slot_onehot;
   end
 
   assign lk_match_o = lk_match_q;
   assign lk_busy_o = lk_busy_q;
   assign empty_o = (valid_q == '0) && !sync_q;
-  assign free_evt_o = (|free_onehot) || sync_take;
+  assign free_evt_o = (|free_onehot) || (|slot_handed_q) || sync_take;
 
   // ---------------------------------------------------------------------------------------------
   // Error record of a failed write-back (registered)
@@ -353,23 +421,33 @@ module axl_wbuf #(
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_cfg, axl_pkg::cfg_legal(Cfg), "illegal configuration")
   `AXL_ELAB_CHECK(gen_chk_numwb, (NumWb >= 2) && (NumWb <= MaxWb), "NumWb: 2 to 8")
-  `AXL_ASSERT_NEVER(a_push_full, push_i && !push_free)
+  `AXL_ELAB_CHECK(gen_chk_numout, (NumOut >= NumWb) && (NumOut <= MaxWbOut),
+                  "write-backs outstanding: NumWb to MaxWbOut")
+  `AXL_ELAB_CHECK(gen_chk_idx, RecW <= WbIdxW, "record index exceeds its field")
+  `AXL_ASSERT_NEVER(a_push_full, push_i && !(rec_free && slot_free))
   `AXL_ASSERT_NEVER(a_order_full, push_i && !ord_in_ready)
-  // An acknowledgement names a handed entry that has not been acknowledged yet.
+  // An acknowledgement names a handed record that has not been acknowledged yet.
 `ifndef AXL_ASSERT_OFF
   logic ack_ok;
-  assign ack_ok = (32'(wb_ack_i.wb) < NumWb) && valid_q[ack_idx] && handed_q[ack_idx] &&
+  assign ack_ok = (32'(wb_ack_i.wb) < NumOut) && valid_q[ack_idx] && handed_q[ack_idx] &&
       !acked_q[ack_idx];
 `endif
   `AXL_ASSERT(a_ack_handed, wb_ack_valid_i |-> ack_ok)
-  // A clean's response waits only in an entry that holds a clean and was acknowledged.
+  // A clean's response waits only in a record that holds a clean and was acknowledged.
   `AXL_ASSERT(a_acked_entry, (acked_q & ~(valid_q & handed_q & rsp_q)) == '0)
   `AXL_ASSERT(a_take_acked, mrsp_take_i |-> mrsp_valid_o)
   `AXL_ASSERT_NEVER(a_sync_two, sync_i && sync_q)
-  // A SYNC waits only for entries that are still valid and not acknowledged.
+  // A SYNC waits only for records that are still valid and not acknowledged.
   `AXL_ASSERT(a_sync_mask, (sync_mask_q & ~(valid_q & ~acked_q)) == '0)
+  // Every record not handed over has its data entry, and only those hold one.
   `AXL_ASSERT(a_order_count, $countones(valid_q & ~handed_q) == int'(ord_count))
-  `AXL_ASSERT(a_head_valid, ord_valid |-> valid_q[ord_head] && !handed_q[ord_head])
+  `AXL_ASSERT(a_slot_count, $countones(slot_valid_q & ~slot_handed_q) == int'(ord_count))
+`ifndef AXL_ASSERT_OFF
+  logic head_ok;
+  assign head_ok = valid_q[ord_head.rec] && !handed_q[ord_head.rec] &&
+      slot_valid_q[ord_head.slot] && !slot_handed_q[ord_head.slot];
+`endif
+  `AXL_ASSERT(a_head_valid, ord_valid |-> head_ok)
   `AXL_ASSERT_HANDSHAKE(a_wb_stable, wb_valid_o, wb_ready_i, wb_o)
   // Poison travels only with whole lines (victims and cleaned lines).
   `AXL_ASSERT(a_poison_whole_line, wb_valid_o && (wb_o.poison != '0) |-> (wb_o.strb == '1))

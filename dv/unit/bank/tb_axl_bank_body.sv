@@ -43,7 +43,7 @@ module tb_axl_bank_body #(
   localparam int unsigned SetW = cfg_set_w(Cfg);
   localparam int unsigned SelW = cfg_bank_sel_w(Cfg);
   localparam int unsigned NumMshr = Cfg.NumMshr;
-  localparam int unsigned NumWb = Cfg.NumWb;
+  localparam int unsigned NumWbOut = cfg_wb_out(Cfg);  // write-backs outstanding (records)
   localparam int unsigned NumTags = 2 ** ReqTagW;
   localparam int unsigned NumSrcKeys = 8;  // axl_src_e values
   localparam time HalfPeriod = 5;
@@ -606,7 +606,9 @@ module tb_axl_bank_body #(
     wb_log.push_back(l);
     if (wb.strb != '1) wb_partial_log++;
     if (32'(wb.bank) != BankIdx) fail($sformatf("wb_o.bank %0d, bank is %0d", wb.bank, BankIdx));
-    if (32'(wb.wb) >= NumWb) fail($sformatf("wb_o.wb %0d beyond %0d entries", wb.wb, NumWb));
+    if (32'(wb.wb) >= NumWbOut) begin
+      fail($sformatf("wb_o.wb %0d beyond %0d records", wb.wb, NumWbOut));
+    end
     if (wb_out.exists(int'(wb.wb))) begin
       fail($sformatf("write-back entry %0d handed over again before its acknowledgement", wb.wb));
     end
@@ -1073,7 +1075,7 @@ module tb_axl_bank_body #(
     if (rsp_valid && rsp_ready) on_rsp();
     on_side_outputs();
     if (unsigned'(refill_out.num()) > NumMshr) fail("more refills outstanding than MSHRs");
-    if (unsigned'(wb_out.num()) > NumWb) fail("more write-backs outstanding than entries");
+    if (unsigned'(wb_out.num()) > NumWbOut) fail("more write-backs outstanding than records");
   endfunction
 
   // The cycle process: drive on the falling edge, probe that no valid depends on a ready and
@@ -1775,7 +1777,7 @@ module tb_axl_bank_body #(
           fill_lat_hi = 8;
           ack_lat_lo = 400;
           ack_lat_hi = 400;
-          for (int i = 0; i <= int'(NumWb); i++) begin
+          for (int i = 0; i <= int'(NumWbOut); i++) begin
             r = mk(AXL_OP_WRITE, fresh_line(sy + 1 + i, 40 + c), '0);
             r.alloc = 1'b0;
             dir_q.push_back(r);
