@@ -375,10 +375,10 @@ Memory-side manager ``axl_mem_mgr`` (one per manager port, parameter ``MemIdx``)
   ``axl_ax_t`` and ``MemDataW`` data. Downstream read IDs are ``{local bank index, MSHR index}``
   and write IDs ``{local bank index, write-back record index}``: each is unique while
   outstanding, so fills and acknowledgements route back without a lookup and the DRAM controller
-  may reorder freely. A refill is a WRAP burst of one line starting at the critical beat, with ARQOS and
-  ARPROT of the refill request; the line is assembled with its RUSER poison flags and handed to
-  the bank whole. A refill that must wait for an earlier write-back of its line waits in a wait
-  table of four entries without holding other refills. A write-back is an INCR burst with
+  may reorder freely. A refill is a WRAP burst of one line starting at the critical beat, with
+  ARQOS and ARPROT of the refill request; the line is assembled with its RUSER poison flags and
+  handed to the bank whole. A refill that must wait for an earlier write-back of its line waits in
+  a wait table of four entries without holding other refills. A write-back is an INCR burst with
   ``wb.poison`` on WUSER and AWQOS/AWPROT from ``csr_i.wb_qos``/``csr_i.wb_prot``
   (configuration input ``csr_i``).
 

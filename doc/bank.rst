@@ -613,7 +613,8 @@ dirty a bank evicts one line per refill, so a bank needs about as many write-bac
 refills (its MSHRs). Holding the data that long would limit each bank to ``NumWb`` write-backs per
 round trip (8 / 110 lines per cycle, 0.29 beats per cycle per bank on Gateway, so 0.58 per manager
 port, below the miss bandwidth target), whereas the data is needed only until the manager has taken
-it into its line buffer.
+it into its line buffer. Test ``gateway/perf_miss_bw_dirty`` measures the result (figures in
+``mem_mgr.rst``, "Throughput").
 
 Push at S5 by a dirty victim (strobes all ones), a non-allocating write (its strobes), a clean
 (``rsp`` set, with the clean's tag and operation), or the pending bytes of an MSHR whose fill
@@ -646,10 +647,10 @@ frees the register. ``free_evt_o`` (wake-up of parked requests) pulses when a da
 or the SYNC register is freed. A request that needs an entry when the buffer is full parks; the
 buffer drains independently of the pipeline, so it always makes progress.
 
-Cost on Gateway: the data entries as before (8 x 618 bits); 16 records of 34 line bits, a 16 x 16
-``dep`` matrix, tag, operation, response and state bits (about 1,000 flops, against 8 records
-before); the lookup compares 8 data-entry lines (``lk_match``) and 16 record lines (``lk_busy``, the
-push's ``dep``) in parallel.
+Cost on Gateway, counted from the RTL: 8 data entries of 618 bits (line, data, strobes, poison);
+16 records of about 67 bits (line, a row of the 16 x 16 ``dep`` matrix, tag, operation, response,
+state and SYNC mask bits), about 1,100 flops; the lookup compares 8 data-entry lines
+(``lk_match``) and 16 record lines (``lk_busy``, the push's ``dep``) in parallel.
 
 Queues and backpressure
 -----------------------

@@ -400,6 +400,16 @@ The manager adds two cycles before AR and three after RLAST. Write-backs: one bu
 back to back per line; the write bandwidth is bounded by the tracking entries (the banks'
 write-back records) over the write round trip, 32 lines per round trip on Gateway.
 
+Measured by test ``gateway/perf_miss_bw_dirty`` seed 1 (part of ``make test``; run alone as
+``make COVERAGE=0 <build>/test/gateway/perf_miss_bw_dirty.1.res``): every victim dirty,
+100-cycle memory, 0.932 and 0.901 R beats per cycle on manager ports 0 and 1 (the figure is the
+smaller, 0.901, against the specification's 0.9), with as many W beats as R beats on each port
+(618 and 582 write-backs). The same binary with seeds 2 and 3 (not in the test list) gave 0.944 and
+0.917. The margin is small: a bank's 16 records cover the 12 write-backs a bank has in flight on
+average, not every burst of misses to one bank. ``gateway/perf_miss_bw`` (clean victims) gives
+0.951. Controller 0.264 and smoke point 0.534 with every victim dirty (no target there; the
+Controller's four MSHRs bound its refills).
+
 Timing
 ------
 
@@ -412,15 +422,16 @@ synthesis of the Gateway manager: 21 two-input gate levels); the RID decode into
 multiplexer of slot positions and the RAM write enables; the wait table's ready vector through
 its round-robin arbiter and the 4-to-1 entry select into the AR register. The assembly RAMs are
 ``axl_ram_2p`` arrays of at most 2,080 bits (Gateway, data and poison), built from flops (the
-ASAP7 platform has no two-port macro): 16,640 flops per Gateway manager, plus about 4,200 other
-flops.
+ASAP7 platform has no two-port macro): 16,640 flops per Gateway manager, plus about 4,900 other
+flops (counted from the RTL: the 32-entry tracking table of 41 bits per entry is about 1,300 of
+them).
 
-``make synth-units SYNTH_UNITS=mem_mgr`` on a manager with a 16-entry tracking table (not run
-on the 32-entry table described here; Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 104,541 cells, 20,815 flops, worst setup slack +767.0 ps
-(``refill_valid_i`` through the refill arbiter to ``refill_ready_o``, within the port budgets),
-worst register-to-register slack +1,314.2 ps (the R register's bank index into an assembly RAM
-word), hold +37.1 ps, no failing endpoint. The same target on a manager without the wait table and
-poison gave 101,180 cells and +764.9 ps.
+``make synth-units SYNTH_UNITS=mem_mgr`` on a manager with a 16-entry tracking table (not run on the
+32-entry table described here; Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 104,541 cells,
+20,815 flops, worst setup slack +767.0 ps (``refill_valid_i`` through the refill arbiter to
+``refill_ready_o``, within the port budgets), worst register-to-register slack +1,314.2 ps (the R
+register's bank index into an assembly RAM word), hold +37.1 ps, no failing endpoint. The same
+target on a manager without the wait table and poison gave 101,180 cells and +764.9 ps.
 
 Placement, routing and the fast-corner setup have not been run for this unit.
 
