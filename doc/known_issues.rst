@@ -119,10 +119,12 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
        beat goes back. Smoke point 122, Controller 126 (no target there).
    * - Miss bandwidth with every victim dirty
      - at least 0.9 beats per cycle
-     - 0.501
-     - **Missed.** ``gateway/perf_miss_bw_dirty`` (100-cycle memory; the write-backs share the
-       manager ports with the refills). Not analysed. Smoke point 0.323, Controller 0.209 (no
-       target there).
+     - 0.901
+     - ``gateway/perf_miss_bw_dirty`` (100-cycle memory; the write-backs share the manager ports
+       with the refills). Met with no margin on seed 1 (ports 0.932 and 0.901; seeds 2 and 3,
+       not in the list, 0.944 and 0.917): a bank's 16 write-back records cover its average of
+       about 12 write-backs in flight, not every burst of misses to one bank (``mem_mgr.rst``,
+       "Throughput"). Smoke point 0.534, Controller 0.264 (no target there).
 
 Failing tests
 -------------
@@ -146,6 +148,15 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        (log: 24 records, 0 dropped, 0 with ``ovf``). The drop and ``ovf`` checks therefore do
        not run there and the test fails by its stimulus check. A stimulus limitation; no RTL
        fault is indicated (the Controller and smoke-point variants overflow and pass).
+   * - ``smoke/random_amo`` (seed 1)
+     - An exclusive write is answered OKAY (failed) where the exclusive model requires EXOKAY:
+       no write to its line was observed after its reservation (scoreboard mismatch "exclusive
+       write failed (OKAY), expected to pass"). Seeds 1 to 12 were run on the smoke point: with
+       the write-back buffer as built, seeds 1 and 7 fail; on the design whose write-back
+       entries held their data until B, seed 4 fails the same way and seeds 1 and 7 pass. The
+       failure therefore follows the traffic's timing; no input of the bank's reservation table
+       comes from the write-back path. The cause (front-end exclusive slots, the bank's
+       reservation table, or the exclusive model) is not analysed.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
