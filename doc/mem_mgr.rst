@@ -64,13 +64,17 @@ Served banks
      - 32
      - 4
      - 16
-   * - Write-back tracking entries ``TblDepth = min(16, NumLocal * NumWb)``
+   * - Write-backs outstanding per bank ``cfg_wb_out = max(NumMshr, NumWb)``
      - 16
-     - 2
+     - 4
      - 8
+   * - Write-back tracking entries ``TblDepth = min(32, NumLocal * cfg_wb_out)``
+     - 32
+     - 4
+     - 16
    * - Wait table entries ``WaitDepth = min(4, TblDepth)``
      - 4
-     - 2
+     - 4
      - 4
    * - Beat slots (position and response per read ID)
      - 32 x 4 bits
@@ -151,12 +155,12 @@ acknowledgements route back by ID with no lookup, and the DRAM controller may re
      - MSHR index bits 2:0
    * - AW (write-back)
      - local bank index ``l``
-     - 0
-     - write-back entry index
+     - write-back record index bit 3
+     - write-back record index bits 2:0
 
 A field narrower in a configuration is zero-extended in place. Uniqueness follows from the bank:
-an MSHR issues a new refill only after the fill of the previous one, and a write-back entry is
-reused only after its acknowledgement. Both are checked by assertions.
+an MSHR issues a new refill only after the fill of the previous one, and a write-back record
+(``axl_wbuf``) is reused only after its acknowledgement. Both are checked by assertions.
 
 Refill path
 -----------
@@ -178,11 +182,11 @@ Same-line check and accept register
   when an entry is free, which frees the accept register for the refills behind it.
 
 Wait table
-  ``WaitDepth = min(4, TblDepth)`` entries (4 on Gateway and at the smoke point, 2 on
-  Controller), each the accept register's content: valid, 6-bit ID, 40-bit address, 4-bit QoS,
-  3-bit protection and ``TblDepth`` match bits (69 bits on Gateway; 276 payload bits and 4
-  valid flops per manager). The refill enters the lowest free entry (``axl_prio_enc``) with its
-  match vector, less the bits retired in that cycle; every B clears its bit in every entry. An
+  ``WaitDepth = min(4, TblDepth)`` entries (4 in every shipped configuration), each the accept
+  register's content: valid, 6-bit ID, 40-bit address, 4-bit QoS, 3-bit protection and
+  ``TblDepth`` match bits (85 bits on Gateway; 340 payload bits and 4 valid flops per manager).
+  The refill enters the lowest free entry (``axl_prio_enc``) with its match vector, less the
+  bits retired in that cycle; every B clears its bit in every entry. An
   entry whose match vector is empty is ready; an ``axl_rr_arb`` picks one ready entry per cycle
   for the AR register, ahead of the accept register. So a refill that waits for its line's
   write-back waits alone: refills of other lines accepted after it pass it through the accept
@@ -287,11 +291,14 @@ Acceptance
   ``wb_ready_o[l]`` is the grant of ``l`` and that condition.
 
 Tracking table
-  ``TblDepth`` entries of ``{valid, line, AWID}``. An accepted write-back takes the lowest free
-  entry (``axl_prio_enc``); the B with that AWID frees it (a parallel 6-bit compare on all
-  entries). The table holds exactly the write-backs accepted and not yet answered on B; it is the
-  table the refill's same-line check compares against. With more than 16 write-back entries in the
-  served banks (not in the shipped configurations), acceptance waits for a free tracking entry.
+  ``TblDepth`` entries of ``{valid, line, AWID}``: one per write-back the served banks can have
+  outstanding (``cfg_wb_out`` per bank: a bank's write-back buffer frees a line's data when the
+  manager takes it and keeps only an acknowledgement record until B), at most 32. An accepted
+  write-back takes the lowest free entry (``axl_prio_enc``); the B with that AWID frees it (a
+  parallel 6-bit compare on all entries). The table holds exactly the write-backs accepted and not
+  yet answered on B; it is the table the refill's same-line check compares against. With more
+  than 32 write-backs outstanding in the served banks (four banks on one manager port, not a
+  shipped configuration), acceptance waits for a free tracking entry.
 
 AW register
   ``axl_spill_reg``. AW: ``id`` as above, ``addr`` = line base, ``len`` = beats - 1, ``size`` =
@@ -314,7 +321,19 @@ B and acknowledgement
   B is registered (``b_ready_o`` from a flop, high whenever out of reset: acknowledgements are
   never back-pressured). The registered B retires its tracking entry and sets the
   acknowledgement register of the bank named in BID: ``wb_ack_valid_o[l]`` and ``wb_ack_o[l] =
-  {wb, resp}`` one cycle later, SLVERR and DECERR passed unchanged (EXOKAY counts as OKAY).
+  {wb, resp}`` one cycle later (``wb`` = BID bits 3:0, the bank's record index), SLVERR and
+  DECERR passed unchanged (EXOKAY counts as OKAY).
+
+Write round trip and outstanding write-backs
+  From the wb handshake: AW valid after one cycle, the first W beat after two, the last after
+  five (four beats, 128-bit manager port); the memory answers B after its latency; the manager
+  registers B and acknowledges one cycle later. With the 100-cycle memory of the performance
+  tests (B 100 cycles after the last W beat) that is about 108 cycles from hand-over to the
+  bank's acknowledgement. With every victim dirty each refill brings one write-back, so 0.9 R
+  beats per cycle (0.225 lines per cycle per manager port) needs about 0.225 x 108 = 24
+  write-backs outstanding per manager port, 12 per bank. The table's 32 entries and the banks'
+  16 records each cover it; the write data itself waits only in the bank's data entries until
+  the manager takes it and in the two-line buffer until it is on W.
 
 Ordering
 --------
@@ -410,14 +429,24 @@ outstanding, so the 0.9 beats per cycle of the miss-bandwidth target needs about
 flight with a 100-cycle memory (architecture specification, section "Throughput arguments").
 The manager adds two cycles before AR and one after each R beat. Write-backs: one burst of beats
 back to back per line; the write bandwidth is bounded by the tracking entries (the banks'
-write-back entries) over the write round trip, 16 lines per round trip on Gateway.
+write-back records) over the write round trip, 32 lines per round trip on Gateway.
+
+Measured by test ``gateway/perf_miss_bw_dirty`` seed 1 (part of ``make test``; run alone as
+``make COVERAGE=0 <build>/test/gateway/perf_miss_bw_dirty.1.res``): every victim dirty,
+100-cycle memory, 0.932 and 0.901 R beats per cycle on manager ports 0 and 1 (the figure is the
+smaller, 0.901, against the specification's 0.9), with as many W beats as R beats on each port
+(618 and 582 write-backs). The same binary with seeds 2 and 3 (not in the test list) gave 0.944 and
+0.917. The margin is small: a bank's 16 records cover the 12 write-backs a bank has in flight on
+average, not every burst of misses to one bank. ``gateway/perf_miss_bw`` (clean victims) gives
+0.951. Controller 0.264 and smoke point 0.534 with every victim dirty (no target there; the
+Controller's four MSHRs bound its refills).
 
 Timing
 ------
 
 Every AXI output (``aw``, ``w``, ``ar`` payloads and valids, ``r_ready_o``, ``b_ready_o``) and
 every bank-side output except the readies comes from a flop; the readies are an arbiter grant
-ANDed with flops. The widest paths: the refill winner through a 34-bit equality against 16
+ANDed with flops. The widest paths: the refill winner through a 34-bit equality against 32
 table lines into the match register; the table's free-entry encoder through acceptance into the
 table, the AW register and the accept register's match (the longest path of a generic-gate
 synthesis of the Gateway manager: 21 two-input gate levels); the RID input through the decode of
@@ -427,7 +456,8 @@ the wait table's ready vector through its round-robin arbiter and the 4-to-1 ent
 the AR register. The manager has no RAM.
 
 ``make synth-units SYNTH_UNITS=mem_mgr SYNTH_JOBS=1 NUM_CORES=1`` on the manager described here
-(Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729 cells, 2,905 flops, 2,320 um2 of
+with a 16-entry tracking table (the 32-entry table of the write-back records has not been
+synthesized; Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729 cells, 2,905 flops, 2,320 um2 of
 standard cells, worst setup slack +788.1 ps (``wb_valid_i[1]`` through the write-back arbiter to
 ``wb_ready_o[0]``, within the port budgets), worst register-to-register slack +1,377.1 ps (the
 refill arbiter's mask into the accept register's match bits), hold +39.2 ps, no failing
