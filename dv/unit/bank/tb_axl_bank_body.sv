@@ -119,82 +119,7 @@ module tb_axl_bank_body #(
   // -------------------------------------------------------------------------------------------
   // DUT
   // -------------------------------------------------------------------------------------------
-  logic                            clk;
-  logic                            rst_n;
-  logic                            req_valid;
-  logic                            req_ready;
-  axl_req_t                        req;
-  logic                            rsp_valid;
-  logic                            rsp_ready;
-  axl_rsp_t                        rsp;
-  logic                            refill_valid;
-  logic                            refill_ready;
-  axl_refill_req_t                 refill;
-  logic                            fill_valid;
-  logic                            fill_ready;
-  axl_fill_t                       fill;
-  logic                            wb_valid;
-  logic                            wb_ready;
-  axl_wb_req_t                     wb;
-  logic                            wb_ack_valid;
-  axl_wb_ack_t                     wb_ack;
-  logic                            pf_evt_valid;
-  // Only the kind and line of a prefetch event and the kind, bank and line of an error record
-  // are checked.
-  /* verilator lint_off UNUSEDSIGNAL */
-  axl_pf_event_t                   pf_evt;
-  axl_err_rec_t                    err;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   MshrIdxW:0] mshr_free;
-  logic                            wr_obs_valid;
-  logic            [LineAddrW-1:0] wr_obs_line;
-  logic                            err_valid;
-  axl_csr_t                        csr;
-  logic                            idle;
-
-  // Writes ordered by the bank: observation point (the bank has no write observation output).
-  assign wr_obs_valid = u_dut.obs_wr_valid;
-  assign wr_obs_line  = u_dut.obs_wr_line;
-
-  axl_bank #(
-      .Cfg    (Cfg),
-      .BankIdx(BankIdx)
-  ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .req_valid_i   (req_valid),
-      .req_ready_o   (req_ready),
-      .req_i         (req),
-      .rsp_valid_o   (rsp_valid),
-      .rsp_ready_i   (rsp_ready),
-      .rsp_o         (rsp),
-      .refill_valid_o(refill_valid),
-      .refill_ready_i(refill_ready),
-      .refill_o      (refill),
-      .fill_valid_i  (fill_valid),
-      .fill_ready_o  (fill_ready),
-      .fill_i        (fill),
-      .wb_valid_o    (wb_valid),
-      .wb_ready_i    (wb_ready),
-      .wb_o          (wb),
-      .wb_ack_valid_i(wb_ack_valid),
-      .wb_ack_i      (wb_ack),
-      .pf_evt_valid_o(pf_evt_valid),
-      .pf_evt_o      (pf_evt),
-      .mshr_free_o   (mshr_free),
-      .pmu_evt_o     (),
-      .err_valid_o   (err_valid),
-      .err_o         (err),
-      .inj_i         ('0),
-      .inj_done_o    (),
-      .csr_i         (csr),
-      .idle_o        (idle)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #(HalfPeriod) clk = ~clk;
-  end
+  `include "dv/unit/bank/tb_axl_bank_dut.svh"
 
   // -------------------------------------------------------------------------------------------
   // Testbench state
@@ -319,17 +244,9 @@ module tb_axl_bank_body #(
     end
   endfunction
 
-  function automatic int unsigned key_of(axl_src_e src, logic [ReqTagW-1:0] tag);
-    return 32'(src) * NumTags + 32'(tag);
-  endfunction
-
   /* verilator lint_off UNUSEDSIGNAL */  // the byte offset is not part of the line address
   function automatic int unsigned spm_key(axl_req_t r);
     return (32'(r.addr[OffW+SelW+:SetW]) << WayW) | 32'(r.way);
-  endfunction
-
-  function automatic line_t line_of(logic [AddrW-1:0] addr);
-    return addr[AddrW-1:OffW];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1954,6 +1871,7 @@ module tb_axl_bank_body #(
     // Configuration: partition 0 may use every way; the others a random non-empty subset,
     // sometimes a single way; on some seeds the top quarter of the ways is scratchpad.
     csr = '0;
+    inj = '0;  // no error injection in this testbench
     csr.hash_mask[0] = 32'h5555_5555;
     csr.hash_mask[1] = 32'haaaa_aaaa;
     csr.pf_enable = 1'b1;
