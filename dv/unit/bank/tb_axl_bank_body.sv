@@ -1,31 +1,43 @@
 // Body of the bank unit testbench, shared by the per-configuration tops tb_axl_bank_gw,
 // tb_axl_bank_ctl and tb_axl_bank_smoke (doc/bank.rst is the specification it checks).
 //
-// Stimulus: random reads, partial and full-line allocating writes, non-allocating writes,
-// prefetches, atomics, scratchpad accesses and cleans (by address, set and way, partition) over
-// hot lines, conflict sets and a wide pool (tb_axl_bank_req_gen), with random backpressure on
-// rsp, refill, fill and wb in profiles that change every few hundred cycles; an asynchronous
-// reset in the middle (+no_reset turns it off; the reference restarts from the memory); a phase
-// with refill and write-back errors injected, without atomics (+no_errors turns it off); a
-// drain, a flush by evictions, and directed checks: read-hit latency and throughput, clean /
-// invalidate / clean-and-invalidate semantics, back-to-back atomics, an atomic miss.
-// Memory side: a DRAM model that snapshots a line at the refill handshake, returns fills after a
-// random latency in any order, applies write-backs with their strobes at the wb handshake and
+// Stimulus: random reads (need_words the whole line or a run of words from the read's offset),
+// partial and full-line allocating writes, non-allocating writes, prefetches, atomics,
+// scratchpad accesses and cleans (by address, set and way, partition) over hot lines, conflict
+// sets and a wide pool (tb_axl_bank_req_gen), with random backpressure on rsp, refill and wb and
+// random beat timing in profiles that change every few hundred cycles; an asynchronous reset in
+// the middle (+no_reset turns it off; the reference restarts from the memory); a phase with
+// refill and write-back errors injected, without atomics (+no_errors turns it off); a drain, a
+// flush by evictions, and directed checks: read-hit latency and throughput, clean / invalidate /
+// clean-and-invalidate semantics, back-to-back atomics, an atomic miss, early restart
+// (tb_axl_bank_t_restart), merged writes against arriving beats (tb_axl_bank_t_fill_merge),
+// failed refills (tb_axl_bank_t_fill_err).
+// Memory side (tb_axl_bank_mem.svh): a DRAM model that snapshots a line at the refill handshake
+// and returns it on the fill beat interface in WRAP order from the critical beat, after a random
+// latency, with random gaps between beats, idle cycles, beats of different refills interleaved
+// or refills returned whole in order, and in the error phase SLVERR or DECERR on one to all
+// beats of a refill; it applies write-backs with their strobes at the wb handshake and
 // acknowledges them after a random latency in any order. Applying a write-back at its handshake
 // and reading a refill at its handshake is the order the memory-side manager guarantees (a
-// refill waits for the B of every earlier write-back of its line).
-// Checks: every read, atomic and scratchpad response against byte-accurate reference memories
-// updated at the acceptance of each write or atomic (requests to one line are performed in
-// arrival order, so a read returns exactly the writes accepted before it; tb_axl_bank_amo_ref
-// computes atomics); one response per request with its source, tag and op; writes and cleans
-// answered OKAY, DECERR for a scratchpad way that is not one; error responses only for lines
-// whose refill was answered with that error; memory-side rules (bank index, MSHR and write-back
-// index ranges and reuse, no two outstanding refills or write-backs of one line, critical
-// offset, partial strobes only for writes around the cache and failed fills); handshake
-// stability and valids independent of readies; error records, write observations, idle_o,
-// mshr_free_o, the reset sweep length; the DRAM equal to the reference after the flush; no
-// deadlock (no request unanswered for StallLimit cycles); the stimulus reached every
-// observation point of the bank except the scrubber and ECC ones.
+// refill waits for the B of every earlier write-back of its line). No beat carries poison here
+// (tb_axl_bank_ecc_body has the poison checks).
+// Checks: every read (its need_words), atomic and scratchpad response against byte-accurate
+// reference memories updated at the acceptance of each write or atomic (requests to one line are
+// performed in arrival order, so a read returns exactly the writes accepted before it;
+// tb_axl_bank_amo_ref computes atomics); one response per request with its source, tag and op;
+// writes and cleans answered OKAY, DECERR for a scratchpad way that is not one; error responses
+// only for lines whose refill was answered with that error; a read answered before the last
+// beat of its line's refill is the only one of that refill, has the refill's critical offset,
+// was accepted before the refill, comes after the beats of its need_words and carries the
+// response merged over the beats before it (secondary targets are answered after the FILL);
+// memory-side rules (bank index, MSHR and write-back index ranges and reuse, no two outstanding
+// refills or write-backs of one line, critical offset, partial strobes only for writes around
+// the cache and failed fills); handshake stability and valids independent of readies; error
+// records, write observations, idle_o, mshr_free_o, the reset sweep length; the DRAM equal to
+// the reference after the flush; no deadlock (no request unanswered for StallLimit cycles) and
+// no lost target (each request answered within ReqLimit cycles of its acceptance); the stimulus
+// reached every observation point of the bank except the scrubber and ECC ones, and interleaved
+// beats.
 `include "dv/unit/bank/tb_axl_bank_line_mem.svh"
 `include "dv/unit/bank/tb_axl_bank_req_gen.svh"
 `include "dv/unit/bank/tb_axl_bank_amo_ref.svh"
@@ -55,6 +67,11 @@ module tb_axl_bank_body #(
   localparam longint AmoPeriodMax = 2 * (longint'(AmoBurst) - 1);  // one atomic per two cycles
   localparam int unsigned MaxErrors = 20;  // failed checks before the run stops
   localparam int unsigned WaitBound = 20;  // cycles: a hit behind a waiting request
+  // Early restart: a read miss is answered no sooner than CritLatMin cycles after the beat of its
+  // last needed word and, on a quiet bank, no later than CritLatMax cycles after it.
+  localparam int unsigned CritLatMin = 1;
+  localparam int unsigned CritLatMax = 6;
+  localparam longint ReqLimit = StallLimit;  // cycles any one request may wait for its answer
   // Reset sweep: one {set, way} per cycle, req_ready_o in the cycle after the last write.
   localparam int unsigned SweepCycles = Sets * Ways + 1;
   localparam int unsigned SweepSlack = 1;  // how this testbench counts the cycles
@@ -76,7 +93,21 @@ module tb_axl_bank_body #(
     bit chk_drop;  // directed prefetch: rsp.pf_drop must equal drop_exp
     bit drop_exp;
     int unsigned bound;  // directed wait-table check: answered within this many cycles (0: none)
+    logic [WordsPerLine-1:0] need;  // READ: need_words, the words whose data is checked
+    logic [OffW-1:0] off;  // byte offset of the request
+    bit late;  // the per-request watchdog reported it
+    longint rf_t;  // handshake of the refill of its line outstanding at acceptance, or -1
   } pend_t;
+
+  // A response, logged for the directed checks.
+  typedef struct {
+    axl_op_e         op;
+    line_t           line;
+    logic [OffW-1:0] off;
+    axl_resp_e       resp;
+    longint          t_acc;
+    longint          t_rsp;
+  } rsp_log_t;
 
   // A write-back acknowledged with an error: the responses it allows to the clean that pushed it.
   typedef struct {
@@ -85,23 +116,6 @@ module tb_axl_bank_body #(
     longint    t_wb;   // wb_o handshake
     longint    t_ack;  // acknowledgement
   } ack_err_t;
-
-  // A refill accepted by the DRAM model.
-  typedef struct {
-    logic [MshrIdxW-1:0] mshr;
-    line_t               line;
-    axl_resp_e           resp;
-    data_t               data;
-    longint              due;
-  } fill_rec_t;
-
-  // A write-back accepted by the DRAM model, waiting for its acknowledgement.
-  typedef struct {
-    logic [WbIdxW-1:0] wb;
-    line_t             line;
-    axl_resp_e         resp;
-    longint            due;
-  } ack_rec_t;
 
   // An outstanding refill or write-back, for index reuse and the idle check.
   typedef struct {
@@ -120,6 +134,7 @@ module tb_axl_bank_body #(
   // DUT
   // -------------------------------------------------------------------------------------------
   `include "dv/unit/bank/tb_axl_bank_dut.svh"
+  `include "dv/unit/bank/tb_axl_bank_mem.svh"
 
   // -------------------------------------------------------------------------------------------
   // Testbench state
@@ -150,6 +165,9 @@ module tb_axl_bank_body #(
   data_t spm_mem[int unsigned];
   line_t wb_log[$];  // write-back and refill lines, for the directed maintenance checks
   int unsigned wb_partial_log;
+  logic [LineBytes-1:0] wb_strb_log[$];  // strobes and data of the write-backs of wb_log
+  data_t wb_data_log[$];
+  longint last_acc_t;  // acceptance of the last request
   line_t refill_log[$];  // scratchpad lines by {set, way}; never written: zero
   logic [LineBytes-1:0] offs[line_t];  // byte offsets of the requests accepted per line
   bit partial_ok[line_t];  // lines that may be written back with partial strobes
@@ -157,13 +175,19 @@ module tb_axl_bank_body #(
   // Memory side
   out_rec_t refill_out[int];  // by MSHR index
   int unsigned refill_lines[line_t];
-  fill_rec_t fill_q[$];
-  bit fill_busy;
-  fill_rec_t fill_cur;
+  int unsigned rf_mshr_of[line_t];  // MSHR of the outstanding refill of a line
+  int unsigned rf_early[int unsigned];  // reads answered before the last beat, by MSHR
+  longint n_early;  // reads answered before the last beat of their line's refill
+  // Directed checks on a quiet bank without response backpressure: a read answered before the
+  // last beat of its line's refill and accepted before that refill is the primary target,
+  // checked by check_early. (In random traffic such a read may also be a hit whose response the
+  // backpressure on rsp held until the line had been evicted and missed again.)
+  bit strict_early;
+  bit log_rsp;  // directed checks: responses are logged in rsp_log
+  rsp_log_t rsp_log[$];
+  bm_rf_t rf_last[line_t];  // the last completed refill of a line
   out_rec_t wb_out[int];  // by write-back index
   int unsigned wb_lines[line_t];
-  ack_rec_t ack_q[$];
-  ack_rec_t ack_cur;
   err_fill_t err_fills[$];
   int unsigned exp_err[line_t];  // write-back errors not yet reported
   ack_err_t ack_errs[$];  // write-backs acknowledged with an error
@@ -187,10 +211,6 @@ module tb_axl_bank_body #(
   int unsigned rsp_pct;
   int unsigned refill_pct;
   int unsigned wb_pct;
-  int unsigned fill_pct;
-  int unsigned ack_pct;
-  int unsigned fill_lat_lo;
-  int unsigned fill_lat_hi;
   int unsigned ack_lat_lo;
   int unsigned ack_lat_hi;
   int unsigned fill_err_pct;
@@ -344,14 +364,37 @@ module tb_axl_bank_body #(
     endcase
   endfunction
 
+  // Cycles between two beats of one refill.
+  function automatic void pick_gap(output int unsigned lo, output int unsigned hi);
+    case ($urandom_range(
+        3
+    ))
+      0, 1: begin
+        lo = 0;
+        hi = 0;
+      end
+      2: begin
+        lo = 0;
+        hi = 3;
+      end
+      default: begin
+        lo = 2;
+        hi = 30;
+      end
+    endcase
+  endfunction
+
   function automatic void new_profile();
     req_pct = ($urandom_range(3) == 0) ? 30 : 100;
     rsp_pct = pick_pct();
     refill_pct = pick_pct();
     wb_pct = pick_pct();
-    fill_pct = pick_pct();
     ack_pct = pick_pct();
-    pick_lat(fill_lat_lo, fill_lat_hi);
+    pick_lat(bm_first_lo, bm_first_hi);
+    pick_gap(bm_gap_lo, bm_gap_hi);
+    bm_idle_pct = ($urandom_range(2) == 0) ? $urandom_range(60) : 0;
+    bm_interleave = ($urandom_range(3) != 0);
+    bm_hold = 1'b0;
     pick_lat(ack_lat_lo, ack_lat_hi);
     out_limit = ($urandom_range(3) == 0) ? 4 : 24;
     case ($urandom_range(
@@ -371,10 +414,14 @@ module tb_axl_bank_body #(
     rsp_pct = 100;
     refill_pct = 100;
     wb_pct = 100;
-    fill_pct = 100;
     ack_pct = 100;
-    fill_lat_lo = 1;
-    fill_lat_hi = 8;
+    bm_first_lo = 1;
+    bm_first_hi = 8;
+    bm_gap_lo = 0;
+    bm_gap_hi = 0;
+    bm_idle_pct = 0;
+    bm_interleave = 1'b1;
+    bm_hold = 1'b0;
     ack_lat_lo = 1;
     ack_lat_hi = 8;
     out_limit = 60;
@@ -451,43 +498,11 @@ module tb_axl_bank_body #(
         gen_issued++;
       end
     end
+    // need_words names the words a READ's burst reads (the whole line from the prefetcher and the
+    // maintenance engine); a request built without it asks for the whole line.
+    if (cur_req.op != AXL_OP_READ || cur_req.need_words == '0) cur_req.need_words = '1;
     req_valid = holding;
     req = cur_req;
-  endfunction
-
-  function automatic void drive_fill();
-    if (!fill_busy && fill_q.size() > 0 && $urandom_range(99) < fill_pct) begin
-      int unsigned due[$];
-      foreach (fill_q[i]) if (fill_q[i].due <= cycle) due.push_back(unsigned'(i));
-      if (due.size() > 0) begin
-        int unsigned i;
-        i = due[$urandom_range(unsigned'(due.size())-1)];
-        fill_cur = fill_q[i];
-        fill_q.delete(i);
-        fill_busy = 1'b1;
-      end
-    end
-    fill_valid = fill_busy;
-    fill.mshr  = fill_cur.mshr;
-    fill.resp  = fill_cur.resp;
-    fill.data  = fill_cur.data;
-  endfunction
-
-  function automatic void drive_ack();
-    wb_ack_valid = 1'b0;
-    if (ack_q.size() > 0 && $urandom_range(99) < ack_pct) begin
-      int unsigned due[$];
-      foreach (ack_q[i]) if (ack_q[i].due <= cycle) due.push_back(unsigned'(i));
-      if (due.size() > 0) begin
-        int unsigned i;
-        i = due[$urandom_range(unsigned'(due.size())-1)];
-        ack_cur = ack_q[i];
-        ack_q.delete(i);
-        wb_ack_valid = 1'b1;
-      end
-    end
-    wb_ack.wb   = ack_cur.wb;
-    wb_ack.resp = ack_cur.resp;
   endfunction
 
   // -------------------------------------------------------------------------------------------
@@ -521,6 +536,8 @@ module tb_axl_bank_body #(
     line_t l;
     l = wb.line;
     wb_log.push_back(l);
+    wb_strb_log.push_back(wb.strb);
+    wb_data_log.push_back(wb.data);
     if (wb.strb != '1) wb_partial_log++;
     if (32'(wb.bank) != BankIdx) fail($sformatf("wb_o.bank %0d, bank is %0d", wb.bank, BankIdx));
     if (32'(wb.wb) >= NumWb) fail($sformatf("wb_o.wb %0d beyond %0d entries", wb.wb, NumWb));
@@ -553,7 +570,6 @@ module tb_axl_bank_body #(
   endfunction
 
   function automatic void on_refill();
-    fill_rec_t f;
     line_t l;
     l = line_of(refill.addr);
     if (32'(refill.bank) != BankIdx) begin
@@ -575,16 +591,10 @@ module tb_axl_bank_body #(
            refill.addr[OffW-1:0]
            ));
     end
-    f.mshr = refill.mshr;
-    f.line = l;
-    f.resp = ($urandom_range(99) < fill_err_pct) ? pick_err_resp() : AXL_RESP_OKAY;
-    if (f.resp == AXL_RESP_OKAY) begin
-      f.data = dram.read(l);
-    end else begin
-      for (int unsigned w = 0; w < LineBits / 32; w++) f.data[32*w+:32] = $urandom();
-    end
-    f.due = cycle + longint'($urandom_range(fill_lat_hi, fill_lat_lo));
-    fill_q.push_back(f);
+    bm_start(refill.mshr, l, refill.addr[OffW-1:0], dram.read(l), '0, $urandom_range(99
+             ) < fill_err_pct);
+    rf_early[32'(refill.mshr)] = 0;
+    rf_mshr_of[l] = 32'(refill.mshr);
     refill_out[int'(refill.mshr)] = '{line: l, t: cycle};
     if (!refill_lines.exists(l)) refill_lines[l] = 0;
     refill_lines[l]++;
@@ -592,16 +602,135 @@ module tb_axl_bank_body #(
     refill_log.push_back(l);
   endfunction
 
-  function automatic void on_fill();
-    refill_lines[fill_cur.line]--;
-    refill_out.delete(int'(fill_cur.mshr));
-    if (fill_cur.resp != AXL_RESP_OKAY) begin
-      err_fills.push_back('{line: fill_cur.line, resp: fill_cur.resp, t: cycle});
-      partial_ok[fill_cur.line] = 1'b1;
+  // The last beat of a refill was sent in this cycle.
+  function automatic void on_fill(bm_rf_t r);
+    refill_lines[r.line]--;
+    refill_out.delete(int'(r.mshr));
+    rf_mshr_of.delete(r.line);
+    rf_last[r.line] = r;
+    if (r.merged != AXL_RESP_OKAY) begin
+      err_fills.push_back('{line: r.line, resp: r.merged, t: cycle});
+      partial_ok[r.line] = 1'b1;
       n_fill_err++;
     end
-    fill_busy = 1'b0;
     n_fill++;
+  endfunction
+
+  // The refill of MSHR `m` whose beats are outstanding or whose last beat was sent in this cycle.
+  function automatic bit rf_find(int unsigned m, output bm_rf_t r);
+    if (bm_act.exists(m)) begin
+      r = bm_act[m];
+      return 1'b1;
+    end
+    foreach (bm_done[i]) begin
+      if (32'(bm_done[i].mshr) == m) begin
+        r = bm_done[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A read of a line whose refill is outstanding, answered before (or in the cycle of) that
+  // refill's last beat: only the primary read target may be answered so (early restart; the
+  // secondary targets are answered after the FILL), with its offset at the critical byte of the
+  // refill, once every beat holding a needed word has arrived, and with the response merged over
+  // the beats up to the answer. Returns 1 when its data is to be checked.
+  function automatic bit check_early(pend_t p);
+    bm_rf_t r;
+    int unsigned m;
+    logic [MemBeats-1:0] nb;
+    int unsigned k_need;
+    bit ok;
+    m = rf_mshr_of[p.line];
+    if (!rf_find(m, r)) begin
+      fail($sformatf("testbench: no beat record of MSHR %0d (line %h)", m, p.line));
+      return 1'b0;
+    end
+    if (rf_early[m] != 0) begin
+      fail($sformatf(
+           "second read of line %h answered before the last beat of its refill (MSHR %0d): %s",
+           p.line,
+           m,
+           "secondary targets are answered after the FILL"
+           ));
+    end
+    rf_early[m]++;
+    if (p.off != r.off || p.t_acc >= r.t_ref) begin
+      fail($sformatf(
+           "read of line %h (offset %0d, accepted at %0d) answered before the last beat of a %s",
+           p.line,
+           p.off,
+           p.t_acc,
+           $sformatf(
+               "refill at offset %0d handed over at %0d: it is not the primary target",
+               r.off,
+               r.t_ref
+           )
+           ));
+    end
+    nb = bm_beats_of(p.need);
+    k_need = 0;
+    for (int unsigned i = 0; i < MemBeats; i++) begin
+      int unsigned pos;
+      pos = (r.crit + i) % MemBeats;
+      if (nb[pos]) begin
+        k_need = i;
+        if (r.t_pos[pos] < 0 || cycle - r.t_pos[pos] < longint'(CritLatMin)) begin
+          fail($sformatf(
+               "read of line %h (needed words %b) answered at cycle %0d, beat %0d arrived at %0d",
+               p.line,
+               p.need,
+               cycle,
+               pos,
+               r.t_pos[pos]
+               ));
+        end
+      end
+    end
+    // The response: merged over the beats up to the last needed one, or over more beats that
+    // had arrived before the answer.
+    ok = 1'b0;
+    begin
+      axl_resp_e mr;
+      mr = AXL_RESP_OKAY;
+      for (int unsigned i = 0; i < MemBeats; i++) begin
+        if (r.t_pos[(r.crit+i)%MemBeats] < 0 || r.t_pos[(r.crit+i)%MemBeats] >= cycle) break;
+        mr = bm_merge(mr, r.rresp[i]);
+        if (i >= k_need && mr == rsp.resp) ok = 1'b1;
+      end
+    end
+    if (!ok) begin
+      fail($sformatf(
+           "read of line %h answered %s before the last beat; the beats up to it answered %s",
+           p.line,
+           rsp.resp.name(),
+           rf_resp_str(
+               r
+           )
+           ));
+    end
+    return ok && rsp.resp == AXL_RESP_OKAY;
+  endfunction
+
+  // `resp` is the response merged over the first beats of refill `r` that arrived before this
+  // cycle (an early answer of its primary read).
+  function automatic bit prefix_resp_ok(bm_rf_t r, axl_resp_e resp);
+    axl_resp_e mr;
+    mr = AXL_RESP_OKAY;
+    for (int unsigned i = 0; i < MemBeats; i++) begin
+      if (r.t_pos[(r.crit+i)%MemBeats] < 0 || r.t_pos[(r.crit+i)%MemBeats] >= cycle) break;
+      mr = bm_merge(mr, r.rresp[i]);
+      if (mr == resp) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string rf_resp_str(bm_rf_t r);
+    string t;
+    t = "";
+    for (int unsigned i = 0; i < r.sent; i++) t = {t, " ", r.rresp[i].name()};
+    return t;
   endfunction
 
   function automatic void on_req();
@@ -624,6 +753,14 @@ module tb_axl_bank_body #(
     p.chk_drop = cur_drop_chk && req.op == AXL_OP_PREFETCH;
     p.drop_exp = cur_drop_exp;
     p.bound = cur_bound;
+    p.need = req.need_words;
+    p.off = req.addr[OffW-1:0];
+    p.late = 1'b0;
+    p.rf_t = -1;
+    if (rf_mshr_of.exists(l)) begin
+      bm_rf_t r;
+      if (rf_find(rf_mshr_of[l], r)) p.rf_t = r.t_ref;
+    end
     if (req.excl && (req.op == AXL_OP_READ || req.op == AXL_OP_WRITE)) begin
       int unsigned rk;
       rk = 32'(req.src) * 8 + 32'(req.excl_slot);
@@ -687,6 +824,7 @@ module tb_axl_bank_body #(
     offs[l][req.addr[OffW-1:0]] = 1'b1;
     pend[k] = p;
     holding = 1'b0;
+    last_acc_t = cycle;
     n_req++;
     if (cur_timed) begin
       if (n_timed_acc == 0) timed_first_acc = cycle;
@@ -726,6 +864,14 @@ module tb_axl_bank_body #(
     return d[8*by+:8];
   endfunction
 
+  // Lines equal in the 64-bit words of `need`.
+  function automatic bit need_eq(data_t a, data_t b, logic [WordsPerLine-1:0] need);
+    for (int unsigned w = 0; w < WordsPerLine; w++) begin
+      if (need[w] && a[64*w+:64] !== b[64*w+:64]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void report_data(pend_t p, data_t got);
     int unsigned shown;
     data_t mem_now;
@@ -739,7 +885,7 @@ module tb_axl_bank_body #(
          p.t_acc
          ));
     for (int unsigned by = 0; by < LineBytes && shown < 8; by++) begin
-      if (got[8*by+:8] !== p.exp[8*by+:8]) begin
+      if ((p.op != AXL_OP_READ || p.need[by/8]) && got[8*by+:8] !== p.exp[8*by+:8]) begin
         $display("  byte %2d: got %h expected %h (memory now %h, initial %h)", by, got[8*by+:8],
                  p.exp[8*by+:8], mem_now[8*by+:8], init_byte(p.line, by));
         shown++;
@@ -800,11 +946,42 @@ module tb_axl_bank_body #(
       fail($sformatf("response op %s to a %s request (line %h)", rsp.op.name(), p.op.name(), p.line
            ));
     end
+    if (log_rsp) begin
+      rsp_log.push_back('{op: p.op, line: p.line, off: p.off, resp: rsp.resp, t_acc: p.t_acc,
+                        t_rsp: cycle});
+    end
     if (p.op == AXL_OP_READ) begin
-      if (rsp.resp == AXL_RESP_OKAY) begin
-        if (rsp.rdata !== p.exp) report_data(p, rsp.rdata);
+      bm_rf_t r;
+      bit out;
+      out = rf_mshr_of.exists(p.line) && rf_find(rf_mshr_of[p.line], r);
+      if (out && p.rf_t >= 0 && r.t_ref == p.rf_t) begin
+        // Accepted after the refill was handed over: a target after the primary (or a request
+        // waiting for the install), answered only after the FILL.
+        fail($sformatf(
+             "read of line %h accepted at cycle %0d, after its refill (MSHR %0d, cycle %0d), %s",
+             p.line,
+             p.t_acc,
+             r.mshr,
+             r.t_ref,
+             "answered before the last beat of that refill"
+             ));
+      end
+      if (out && p.t_acc < r.t_ref) n_early++;
+      if (out && strict_early) begin
+        if (check_early(p)) begin
+          if (!need_eq(rsp.rdata, p.exp, p.need)) report_data(p, rsp.rdata);
+          n_rd_checked++;
+        end else if (rsp.resp != AXL_RESP_OKAY) begin
+          n_rd_err++;
+        end
+      end else if (rsp.resp == AXL_RESP_OKAY) begin
+        if (!need_eq(rsp.rdata, p.exp, p.need)) report_data(p, rsp.rdata);
         n_rd_checked++;
-      end else if (err_allowed(p.line, p.t_acc, rsp.resp)) begin
+      end else if (err_allowed(
+              p.line, p.t_acc, rsp.resp
+          ) || (out && prefix_resp_ok(
+              r, rsp.resp
+          ))) begin
         n_rd_err++;
       end else begin
         fail($sformatf("read of line %h answered %s without a failed fill", p.line, rsp.resp.name()
@@ -960,7 +1137,6 @@ module tb_axl_bank_body #(
               req_ready,
               rsp_valid,
               refill_valid,
-              fill_ready,
               wb_valid,
               pf_evt_valid,
               wr_obs_valid,
@@ -978,19 +1154,44 @@ module tb_axl_bank_body #(
     if (32'(mshr_free) > NumMshr) fail($sformatf("mshr_free_o %0d", mshr_free));
     if (req_ready && !swept) swept = 1'b1;
     if (!swept && idle) fail("idle_o during the reset sweep");
-    if (!swept && fill_ready) fail("fill_ready_o during the reset sweep");
     check_stability();
     for (int unsigned i = 0; i < NumObs; i++) if (obs_vec[i] === 1'b1) obs_cnt[i]++;
     if (swept) check_idle();
     if (wb_ack_valid) on_wb_ack();
     if (wb_valid && wb_ready) on_wb();
     if (refill_valid && refill_ready) on_refill();
-    if (fill_valid && fill_ready) on_fill();
     if (req_valid && req_ready) on_req();
     if (rsp_valid && rsp_ready) on_rsp();
+    // A refill whose last beat arrived in this cycle completes after the responses of the cycle,
+    // which are therefore answered before its last beat was taken.
+    while (bm_done.size() > 0) begin
+      bm_rf_t r;
+      r = bm_done.pop_front();
+      on_fill(r);
+    end
+    if (cycle % 64 == 0) check_waiting();
     on_side_outputs();
     if (unsigned'(refill_out.num()) > NumMshr) fail("more refills outstanding than MSHRs");
     if (unsigned'(wb_out.num()) > NumWb) fail("more write-backs outstanding than entries");
+  endfunction
+
+  // Watchdog per request: every request is answered within ReqLimit cycles of its acceptance, so
+  // that a lost target is found even while other requests keep the bank busy.
+  function automatic void check_waiting();
+    foreach (pend[k]) begin
+      if (!pend[k].late && cycle - pend[k].t_acc > ReqLimit) begin
+        fail($sformatf(
+             "%s of line %h (src %0d tag %0d) accepted at cycle %0d unanswered after %0d cycles",
+             pend[k].op.name(),
+             pend[k].line,
+             k / NumTags,
+             k % NumTags,
+             pend[k].t_acc,
+             ReqLimit
+             ));
+        pend[k].late = 1'b1;
+      end
+    end
   endfunction
 
   // The cycle process: drive on the falling edge, probe that no valid depends on a ready and
@@ -1002,8 +1203,8 @@ module tb_axl_bank_body #(
     req = '0;
     rsp_ready = 1'b0;
     refill_ready = 1'b0;
-    fill_valid = 1'b0;
-    fill = '0;
+    fill_beat_valid = 1'b0;
+    fill_beat = '0;
     wb_ready = 1'b0;
     wb_ack_valid = 1'b0;
     wb_ack = '0;
@@ -1012,20 +1213,20 @@ module tb_axl_bank_body #(
       cycle++;
       if (!rst_n) continue;
       drive_req();
-      drive_fill();
-      drive_ack();
+      bm_drive();
+      ack_drive();
       begin
         automatic logic rv = req_valid;
-        automatic logic fv = fill_valid;
+        automatic logic fv = fill_beat_valid;
         req_valid = 1'b0;
-        fill_valid = 1'b0;
+        fill_beat_valid = 1'b0;
         rsp_ready = 1'b0;
         refill_ready = 1'b0;
         wb_ready = 1'b0;
         #1;
         probe = {req_ready, rsp_valid, refill_valid, wb_valid};
         req_valid = rv;
-        fill_valid = fv;
+        fill_beat_valid = fv;
         rsp_ready = ($urandom_range(99) < rsp_pct);
         refill_ready = ($urandom_range(99) < refill_pct);
         wb_ready = ($urandom_range(99) < wb_pct);
@@ -1066,7 +1267,7 @@ module tb_axl_bank_body #(
     longint t0;
     t0 = cycle;
     while (!(idle === 1'b1 && pend.num() == 0 && !holding && refill_out.num() == 0 &&
-             wb_out.num() == 0 && fill_q.size() == 0 && !fill_busy && ack_q.size() == 0)) begin
+             wb_out.num() == 0 && bm_order.size() == 0 && ack_q.size() == 0)) begin
       @(posedge clk);
       if (cycle - t0 > StallLimit) begin
         fail($sformatf("%s: the bank did not become idle in %0d cycles", what, StallLimit));
@@ -1077,12 +1278,12 @@ module tb_axl_bank_body #(
   endtask
 
   function automatic void dump_state();
-    $display("state: %0d requests pending, holding %0d, %0d refills, %0d fills queued (busy %0d)",
-             pend.num(), holding, refill_out.num(), fill_q.size(), fill_busy);
+    $display("state: %0d requests pending, holding %0d, %0d refills, %0d with beats to send",
+             pend.num(), holding, refill_out.num(), bm_order.size());
     $display("state: %0d write-backs outstanding, %0d acks queued, idle_o %b, req_ready %b",
              wb_out.num(), ack_q.size(), idle, req_ready);
-    $display("state: rsp_valid %b refill_valid %b wb_valid %b fill_ready %b mshr_free %0d",
-             rsp_valid, refill_valid, wb_valid, fill_ready, mshr_free);
+    $display("state: rsp_valid %b refill_valid %b wb_valid %b mshr_free %0d", rsp_valid,
+             refill_valid, wb_valid, mshr_free);
     foreach (pend[k]) begin
       $display("  pending: src %0d tag %0d op %s line %h accepted at %0d", k / NumTags,
                k % NumTags, pend[k].op.name(), pend[k].line, pend[k].t_acc);
@@ -1120,7 +1321,6 @@ module tb_axl_bank_body #(
     #3;
     rst_n = 1'b0;
     req_valid = 1'b0;
-    fill_valid = 1'b0;
     wb_ack_valid = 1'b0;
     $display("cycle %0d: reset with %0d requests, %0d refills, %0d write-backs in flight", cycle,
              pend.num(), refill_out.num(), wb_out.num());
@@ -1131,11 +1331,11 @@ module tb_axl_bank_body #(
     dir_q.delete();
     refill_out.delete();
     refill_lines.delete();
-    fill_q.delete();
-    fill_busy = 1'b0;
+    bm_clear();
+    rf_mshr_of.delete();
+    rf_last.delete();
     wb_out.delete();
     wb_lines.delete();
-    ack_q.delete();
     exp_err.delete();
     wr_acc.delete();
     wr_obs_cnt.delete();
@@ -1170,7 +1370,7 @@ module tb_axl_bank_body #(
           0: rsp_pct = 0;
           1: refill_pct = 0;
           2: wb_pct = 0;
-          default: fill_pct = 0;
+          default: bm_hold = 1'b1;
         endcase
       end
       for (int unsigned c = 0; c < len && gen_issued < gen_target; c++) begin
@@ -1307,6 +1507,8 @@ module tb_axl_bank_body #(
 
   function automatic void clear_logs();
     wb_log.delete();
+    wb_strb_log.delete();
+    wb_data_log.delete();
     refill_log.delete();
     wb_partial_log = 0;
   endfunction
@@ -1546,8 +1748,8 @@ module tb_axl_bank_body #(
       clear_logs();
       if (k == 2) begin
         // A demand miss holds one MSHR (slow fill) while the prefetch arrives.
-        fill_lat_lo  = 300;
-        fill_lat_hi  = 300;
+        bm_first_lo  = 300;
+        bm_first_hi  = 300;
         dir_drop_chk = 1'b0;
         dir_q.push_back(mk(AXL_OP_READ, fresh_line(gen.set_of(gen.conflict[2][0]) + 7, k), '0));
         while (dir_q.size() > 0 || holding) @(posedge clk);
@@ -1655,8 +1857,8 @@ module tb_axl_bank_body #(
       string what;
       line_t y;
       quiet_profile();
-      fill_lat_lo = 400;
-      fill_lat_hi = 400;
+      bm_first_lo = 400;
+      bm_first_hi = 400;
       y = fresh_line(sy, 1 + c);
       case (c)
         0: begin
@@ -1688,8 +1890,8 @@ module tb_axl_bank_body #(
         end
         default: begin
           what = "write-back buffer full, slow acknowledgements";
-          fill_lat_lo = 1;
-          fill_lat_hi = 8;
+          bm_first_lo = 1;
+          bm_first_hi = 8;
           ack_lat_lo = 400;
           ack_lat_hi = 400;
           for (int i = 0; i <= int'(NumWb); i++) begin
@@ -1830,6 +2032,12 @@ module tb_axl_bank_body #(
     end
   endtask
 
+  `include "dv/unit/bank/tb_axl_bank_t_restart.svh"
+
+  `include "dv/unit/bank/tb_axl_bank_t_fill_merge.svh"
+
+  `include "dv/unit/bank/tb_axl_bank_t_fill_err.svh"
+
   task automatic finish();
     $display("bank %s: %0d requests: %0d writes, %0d prefetches", CfgName, n_req, n_wr, n_pf);
     $display("  %0d read responses checked, %0d answered with a fill error", n_rd_checked,
@@ -1838,6 +2046,8 @@ module tb_axl_bank_body #(
         "  %0d atomics (%0d answers checked), %0d scratchpad accesses (%0d DECERR), %0d cleans",
         n_amo, n_amo_checked, n_spm, n_spm_decerr, n_maint);
     $display("  %0d refills, %0d fills, %0d of them with an error", n_refill, n_fill, n_fill_err);
+    $display("  %0d fill beats, %0d of them interleaved into another refill, %0d reads %s",
+             bm_n_beats, bm_n_switch, n_early, "answered before the last beat of their refill");
     $display("  %0d write-backs, %0d acknowledged with an error, %0d error records", n_wb,
              n_wb_err, n_err_rec);
     $display("  %0d write observations, %0d resets under traffic", n_wr_obs, n_resets);
@@ -1892,23 +2102,17 @@ module tb_axl_bank_body #(
     gen.spm_ways = csr.spm_ways;
     $display("bank %s, bank index %0d, seed %0d, %0d random requests, spm_ways %h", CfgName,
              BankIdx, seed, n_main, csr.spm_ways);
+    bm_init();
     quiet_profile();
     holding = 1'b0;
-    fill_busy = 1'b0;
+    n_early = 0;
+    strict_early = 1'b0;
+    log_rsp = 1'b0;
     gen_on = 1'b0;
     gen_issued = 0;
     dir_timed = 1'b0;
     swept = 1'b0;
     cur_req = '0;
-    fill_cur.mshr = '0;
-    fill_cur.line = '0;
-    fill_cur.resp = AXL_RESP_OKAY;
-    fill_cur.data = '0;
-    fill_cur.due = 0;
-    ack_cur.wb = '0;
-    ack_cur.line = '0;
-    ack_cur.resp = AXL_RESP_OKAY;
-    ack_cur.due = 0;
     // A falling edge on rst_ni, so that flops with any initial value see the reset.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -1947,6 +2151,9 @@ module tb_axl_bank_body #(
     excl_checks();
     wait_checks();
     amo_checks();
+    t_restart();
+    t_fill_merge();
+    t_fill_err();
     wait_quiet("end");
     // Every accepted write observed once; every write-back error reported.
     foreach (wr_acc[l]) begin
@@ -1980,6 +2187,7 @@ module tb_axl_bank_body #(
       end
     end
     if (n_rd_checked < n_main / 10) fail($sformatf("only %0d reads checked", n_rd_checked));
+    if (bm_n_switch == 0) fail("stimulus never interleaved the beats of two refills");
     finish();
   end
 

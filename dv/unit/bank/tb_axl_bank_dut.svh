@@ -17,9 +17,8 @@ axl_rsp_t                        rsp;
 logic                            refill_valid;
 logic                            refill_ready;
 axl_refill_req_t                 refill;
-logic                            fill_valid;
-logic                            fill_ready;
-axl_fill_t                       fill;
+logic                            fill_beat_valid;
+axl_fill_beat_t                  fill_beat;
 logic                            wb_valid;
 logic                            wb_ready;
 axl_wb_req_t                     wb;
@@ -48,35 +47,34 @@ axl_bank #(
     .Cfg    (Cfg),
     .BankIdx(BankIdx)
 ) u_dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .req_valid_i   (req_valid),
-    .req_ready_o   (req_ready),
-    .req_i         (req),
-    .rsp_valid_o   (rsp_valid),
-    .rsp_ready_i   (rsp_ready),
-    .rsp_o         (rsp),
-    .refill_valid_o(refill_valid),
-    .refill_ready_i(refill_ready),
-    .refill_o      (refill),
-    .fill_valid_i  (fill_valid),
-    .fill_ready_o  (fill_ready),
-    .fill_i        (fill),
-    .wb_valid_o    (wb_valid),
-    .wb_ready_i    (wb_ready),
-    .wb_o          (wb),
-    .wb_ack_valid_i(wb_ack_valid),
-    .wb_ack_i      (wb_ack),
-    .pf_evt_valid_o(pf_evt_valid),
-    .pf_evt_o      (pf_evt),
-    .mshr_free_o   (mshr_free),
-    .pmu_evt_o     (),
-    .err_valid_o   (err_valid),
-    .err_o         (err),
-    .inj_i         (inj),
-    .inj_done_o    (inj_done),
-    .csr_i         (csr),
-    .idle_o        (idle)
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .req_valid_i      (req_valid),
+    .req_ready_o      (req_ready),
+    .req_i            (req),
+    .rsp_valid_o      (rsp_valid),
+    .rsp_ready_i      (rsp_ready),
+    .rsp_o            (rsp),
+    .refill_valid_o   (refill_valid),
+    .refill_ready_i   (refill_ready),
+    .refill_o         (refill),
+    .fill_beat_valid_i(fill_beat_valid),
+    .fill_beat_i      (fill_beat),
+    .wb_valid_o       (wb_valid),
+    .wb_ready_i       (wb_ready),
+    .wb_o             (wb),
+    .wb_ack_valid_i   (wb_ack_valid),
+    .wb_ack_i         (wb_ack),
+    .pf_evt_valid_o   (pf_evt_valid),
+    .pf_evt_o         (pf_evt),
+    .mshr_free_o      (mshr_free),
+    .pmu_evt_o        (),
+    .err_valid_o      (err_valid),
+    .err_o            (err),
+    .inj_i            (inj),
+    .inj_done_o       (inj_done),
+    .csr_i            (csr),
+    .idle_o           (idle)
 );
 
 initial begin

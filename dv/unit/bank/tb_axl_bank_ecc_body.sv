@@ -33,10 +33,16 @@
 //   spm_move       ways moved to the scratchpad at run time while they hold dirty lines and an
 //                  MSHR reservation, then SPM accesses, scrubbing of a scratchpad line, and the
 //                  ways returned to the cache
+//   fill_poison    words poisoned on the refill beats: rsp.poison, AXL_ERR_MEM_READ, the poison
+//                  mark, a write covering a word clears it, pending write bytes cover one
 //   final_compare  a clean of every way of every set leaves memory equal to the reference
 // Each test is a task in its own file, tb_axl_bank_ecc_t_<test>.svh, included in this module.
-// Memory side: a DRAM model (refill data at the refill handshake, fills after a short random
-// latency in any order, write-backs applied with their strobes at the handshake).
+// Memory side (tb_axl_bank_mem.svh): a DRAM model that takes the line at the refill handshake
+// and returns it on the fill beat interface in WRAP order from the critical beat, 2 to 12 cycles
+// later, 0 to 2 cycles between beats, beats of different refills interleaved; write-backs
+// applied with their strobes at the handshake and acknowledged in order. The memory returns
+// poison only for words that fill_poison plants (a write-back's poison is not stored, as with a
+// memory that ties RUSER low).
 // +seed=N picks the random choices (sets, ways, bits, data).
 `include "dv/unit/bank/tb_axl_bank_line_mem.svh"
 `include "dv/unit/bank/tb_axl_bank_amo_ref.svh"
@@ -97,13 +103,6 @@ module tb_axl_bank_ecc_body #(
   } pend_t;
 
   typedef struct {
-    logic [MshrIdxW-1:0] mshr;
-    line_t               line;
-    data_t               data;
-    longint              due;
-  } fill_rec_t;
-
-  typedef struct {
     line_t line;
     data_t data;
     strb_t strb;
@@ -111,16 +110,11 @@ module tb_axl_bank_ecc_body #(
     longint t;
   } wb_rec_t;
 
-  typedef struct {
-    logic [WbIdxW-1:0] wb;
-    axl_resp_e         resp;
-    longint            due;
-  } ack_rec_t;
-
   // -------------------------------------------------------------------------------------------
   // DUT
   // -------------------------------------------------------------------------------------------
   `include "dv/unit/bank/tb_axl_bank_dut.svh"
+  `include "dv/unit/bank/tb_axl_bank_mem.svh"
 
   // -------------------------------------------------------------------------------------------
   // Testbench state
@@ -152,19 +146,13 @@ module tb_axl_bank_ecc_body #(
   logic [WordsPerLine-1:0] spm_poison[int unsigned];
   axl_rsp_t last_rsp;  // the last response, for the directed checks
   int unsigned n_inj_done;  // inj_done_o pulses since the last command
-  bit ack_hold;  // write-back acknowledgements held while set
   axl_resp_e ack_resp;  // response of the acknowledgements of new write-backs
   axl_resp_e clean_resp;  // expected response of a clean
   data_t spm_mem[int unsigned];  // scratchpad lines by {set, way}
   bit spm_known[int unsigned];  // every byte of the slot was written since it became scratchpad
 
   // Memory side
-  fill_rec_t fill_q[$];
-  bit fill_busy;
-  fill_rec_t fill_cur;
-  bit fill_hold;  // fills are not returned while set
-  ack_rec_t ack_q[$];
-  ack_rec_t ack_cur;
+  logic [WordsPerLine-1:0] dram_poison[line_t];  // poisoned words of the memory's lines
   int unsigned wb_out;
   wb_rec_t wb_log[$];
   line_t refill_log[$];
@@ -427,6 +415,8 @@ module tb_axl_bank_ecc_body #(
     if (r.op == AXL_OP_CLEAN || r.op == AXL_OP_INVAL || r.op == AXL_OP_CLEAN_INVAL) begin
       r.src = AXL_SRC_MAINT;
     end
+    // need_words: a request built without it reads the whole line.
+    if (r.op != AXL_OP_READ || r.need_words == '0) r.need_words = '1;
     next_id++;
     if (pend.num() == 0 && send_q.size() == 0 && !holding) last_progress = cycle;
     send_q.push_back(r);
@@ -518,34 +508,6 @@ module tb_axl_bank_ecc_body #(
     end
     req_valid = holding;
     req = cur_req;
-  endfunction
-
-  function automatic void drive_fill();
-    if (!fill_busy && !fill_hold && fill_q.size() > 0) begin
-      int unsigned due[$];
-      foreach (fill_q[i]) if (fill_q[i].due <= cycle) due.push_back(unsigned'(i));
-      if (due.size() > 0) begin
-        int unsigned i;
-        i = due[$urandom_range(unsigned'(due.size())-1)];
-        fill_cur = fill_q[i];
-        fill_q.delete(i);
-        fill_busy = 1'b1;
-      end
-    end
-    fill_valid = fill_busy;
-    fill.mshr  = fill_cur.mshr;
-    fill.resp  = AXL_RESP_OKAY;
-    fill.data  = fill_cur.data;
-  endfunction
-
-  function automatic void drive_ack();
-    wb_ack_valid = 1'b0;
-    if (!ack_hold && ack_q.size() > 0 && ack_q[0].due <= cycle) begin
-      ack_cur = ack_q.pop_front();
-      wb_ack_valid = 1'b1;
-    end
-    wb_ack.wb   = ack_cur.wb;
-    wb_ack.resp = ack_cur.resp;
   endfunction
 
   // -------------------------------------------------------------------------------------------
@@ -689,23 +651,29 @@ module tb_axl_bank_ecc_body #(
   endfunction
 
   function automatic void on_refill();
-    fill_rec_t f;
+    line_t l;
     if (32'(refill.bank) != BankIdx) fail($sformatf("refill_o.bank %0d", refill.bank));
-    f.mshr = refill.mshr;
-    f.line = line_of(refill.addr);
-    f.data = dram.read(f.line);
-    f.due  = cycle + longint'($urandom_range(12, 2));
-    fill_q.push_back(f);
-    refill_log.push_back(f.line);
+    l = line_of(refill.addr);
+    bm_start(refill.mshr, l, refill.addr[OffW-1:0], dram.read(l), dram_poison.exists(l
+             ) ? dram_poison[l] : '0, 1'b0);
+    refill_log.push_back(l);
   endfunction
 
   function automatic void on_wb();
     ack_rec_t a;
     if (32'(wb.bank) != BankIdx) fail($sformatf("wb_o.bank %0d", wb.bank));
     dram.write(wb.line, wb.data, wb.strb);
+    // The memory keeps poison only of the lines a test planted it in; a word written whole takes
+    // the write-back's poison flag, one written in part keeps its own.
+    if (dram_poison.exists(wb.line)) begin
+      for (int unsigned w = 0; w < WordsPerLine; w++) begin
+        if (&wb.strb[8*w+:8]) dram_poison[wb.line][w] = wb.poison[w];
+      end
+    end
     wb_log.push_back('{line: wb.line, data: wb.data, strb: wb.strb, poison: wb.poison, t: cycle
                      });
     a.wb   = wb.wb;
+    a.line = wb.line;
     a.resp = ack_resp;
     a.due  = cycle + longint'($urandom_range(8, 1));
     ack_q.push_back(a);
@@ -713,9 +681,7 @@ module tb_axl_bank_ecc_body #(
   endfunction
 
   function automatic void observe();
-    if ($isunknown(
-            {req_ready, rsp_valid, refill_valid, fill_ready, wb_valid, err_valid, idle}
-        )) begin
+    if ($isunknown({req_ready, rsp_valid, refill_valid, wb_valid, err_valid, idle})) begin
       fail("a valid, ready or idle_o output is X");
     end
     if (err_valid && $isunknown(err)) fail("err_o has X bits");
@@ -731,7 +697,7 @@ module tb_axl_bank_ecc_body #(
     if (inj_done === 1'b1) n_inj_done++;
     if (wb_valid && wb_ready) on_wb();
     if (refill_valid && refill_ready) on_refill();
-    if (fill_valid && fill_ready) fill_busy = 1'b0;
+    bm_done.delete();
     if (req_valid && req_ready) on_req();
     if (rsp_valid && rsp_ready) on_rsp();
     if (err_valid) begin
@@ -749,8 +715,8 @@ module tb_axl_bank_ecc_body #(
     req = '0;
     rsp_ready = 1'b0;
     refill_ready = 1'b0;
-    fill_valid = 1'b0;
-    fill = '0;
+    fill_beat_valid = 1'b0;
+    fill_beat = '0;
     wb_ready = 1'b0;
     wb_ack_valid = 1'b0;
     wb_ack = '0;
@@ -759,8 +725,8 @@ module tb_axl_bank_ecc_body #(
       cycle++;
       if (!rst_n) continue;
       drive_req();
-      drive_fill();
-      drive_ack();
+      bm_drive();
+      ack_drive();
       rsp_ready = 1'b1;
       refill_ready = 1'b1;
       wb_ready = 1'b1;
@@ -786,8 +752,7 @@ module tb_axl_bank_ecc_body #(
     longint t0;
     t0 = cycle;
     wait_answered();
-    while (!(idle === 1'b1 && fill_q.size() == 0 && !fill_busy && ack_q.size() == 0 &&
-             wb_out == 0)) begin
+    while (!(idle === 1'b1 && bm_order.size() == 0 && ack_q.size() == 0 && wb_out == 0)) begin
       @(posedge clk);
       if (cycle - t0 > StallLimit) begin
         fail($sformatf("the bank did not become idle in %0d cycles", StallLimit));
@@ -1011,6 +976,8 @@ module tb_axl_bank_ecc_body #(
 
   `include "dv/unit/bank/tb_axl_bank_ecc_t_spm_move.svh"
 
+  `include "dv/unit/bank/tb_axl_bank_ecc_t_fill_poison.svh"
+
   // -------------------------------------------------------------------------------------------
   // Run
   // -------------------------------------------------------------------------------------------
@@ -1072,7 +1039,14 @@ module tb_axl_bank_ecc_body #(
     csr = '0;
     inj = '0;
     n_inj_done = 0;
-    ack_hold = 1'b0;
+    // Memory side: refill beats 2 to 12 cycles after the handshake, 0 to 2 cycles apart,
+    // interleaved; acknowledgements in order.
+    bm_init();
+    bm_first_lo = 2;
+    bm_first_hi = 12;
+    bm_gap_lo = 0;
+    bm_gap_hi = 2;
+    ack_in_order = 1'b1;
     ack_resp = AXL_RESP_OKAY;
     clean_resp = AXL_RESP_OKAY;
     csr.hash_mask[0] = 32'h5555_5555;
@@ -1082,8 +1056,6 @@ module tb_axl_bank_ecc_body #(
       for (int unsigned w = 0; w < Ways; w++) csr.part_ways[p][w] = 1'b1;
     end
     holding = 1'b0;
-    fill_busy = 1'b0;
-    fill_hold = 1'b0;
     wb_out = 0;
     next_id = 0;
     n_err_rec = 0;
@@ -1093,13 +1065,6 @@ module tb_axl_bank_ecc_body #(
     swept = 1'b0;
     cur_req = '0;
     cur_id = 0;
-    fill_cur.mshr = '0;
-    fill_cur.line = '0;
-    fill_cur.data = '0;
-    fill_cur.due = 0;
-    ack_cur.wb = '0;
-    ack_cur.due = 0;
-    ack_cur.resp = AXL_RESP_OKAY;
     $display("bank ECC %s, bank index %0d, seed %0d", CfgName, BankIdx, seed);
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -1124,6 +1089,7 @@ module tb_axl_bank_ecc_body #(
     t_scrub();
     t_scrub_traffic();
     t_spm_move();
+    t_fill_poison();
     final_compare();
     if (n_data_fix_obs == 0) fail("obs_data_fix never seen");
     if (n_tag_fix_obs == 0) fail("obs_tag_fix never seen");

@@ -43,7 +43,7 @@ task automatic t_spm_move();
   // A miss of partition 1 reserves way w0 of W and waits for its fill, which is held.
   w0 = wlist[$urandom_range(unsigned'(wlist.size())-1)];
   set_part_ways(1, WayOne << w0);
-  fill_hold = 1'b1;
+  bm_hold = 1'b1;
   x = new_line(tsets[0]);
   void'(wr(x, part_strb(), 3'd1));
   wait_answered();
@@ -77,7 +77,7 @@ task automatic t_spm_move();
   if (res_resp.exists(id_ci)) begin
     fail("clean and invalidate of a way reserved by an MSHR answered before its install");
   end
-  fill_hold = 1'b0;
+  bm_hold = 1'b0;
   wait_quiet();
   begin
     line_t wl[$];
