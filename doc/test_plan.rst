@@ -653,8 +653,19 @@ The runs are the lines of ``dv/unit/unit_tests.list`` (``make test``; one run is
 own models written from the unit documents, never from the design.
 
 Bank (``tb_axl_bank_*``, ``dv/unit/bank/tb_axl_bank_body.sv``)
-  Random traffic against byte-accurate reference memories (``bank.rst``), with backpressure
-  profiles, a reset under traffic and a phase with refill and write-back errors. A clean or
+  Both bank benches share the instance (``tb_axl_bank_dut.svh``) and the memory side
+  (``tb_axl_bank_mem.svh``): a DRAM model on the fill beat interface (``mem_mgr.rst``, "Fill
+  beat interface") that returns each refill as beats in WRAP order from the critical beat, after
+  a random latency, with random gaps between beats and idle cycles, beats of different MSHRs
+  interleaved at random or refills returned whole in order, each beat with its own RRESP (merged
+  over the refill's beats so far) and poison flags. Random traffic against byte-accurate
+  reference memories (``bank.rst``), with backpressure profiles, a reset under traffic and a
+  phase with refill errors (SLVERR or DECERR on one to all beats of a refill) and write-back
+  errors; reads carry ``need_words`` (the whole line, or a run of words from the read's offset)
+  and are checked in those words. A read accepted after its line's refill was handed over is
+  answered only after that refill's last beat (a target after the primary is answered after the
+  FILL); every request is answered within 20,000 cycles of its acceptance (no lost target); the
+  stimulus interleaves beats of two refills. A clean or
   clean-and-invalidate may answer SLVERR or DECERR only when a write-back of its line (of its
   set, by set and way) handed over after its acceptance was acknowledged with that response
   (S3 action MRSP); INVAL always answers OKAY. Directed checks on a quiet bank:
@@ -678,7 +689,26 @@ Bank (``tb_axl_bank_*``, ``dv/unit/bank/tb_axl_bank_body.sv``)
     flight, an atomic miss, the fifth secondary read target, a full MSHR file, a full
     write-back buffer with slow acknowledgements) a read hit of another resident line is
     answered within 20 cycles of its acceptance while the waiting request is still unanswered;
-  - read-hit latency and throughput, back-to-back atomics, an atomic miss.
+  - read-hit latency and throughput, back-to-back atomics, an atomic miss;
+  - early restart (``tb_axl_bank_t_restart.svh``), beats 24 cycles apart: a read miss is
+    answered 1 to 6 cycles after the beat of its last needed word (``CritLatMin``,
+    ``CritLatMax``) and before the line's last beat when that beat holds none of its words;
+    needed words: the critical beat's, one word, the critical beat and the next, the whole line,
+    a word of the beat before the critical one (last to arrive), back-to-back beats; a primary
+    with two secondary read targets and a third read accepted after the primary's answer, all
+    three answered after the last beat; a read answered before the last beat of its refill is
+    the only one, at the refill's critical offset, accepted before the refill, after the beats
+    of its words, with the response merged over the beats before it;
+  - merged write bytes win over refill beats (``tb_axl_bank_t_fill_merge.svh``): a partial
+    write allocates, a second one is accepted and the beats start 0 to 11 cycles after it (a
+    third write between beats in half the cases); the read after the install returns every
+    written byte, one refill;
+  - failed refills (``tb_axl_bank_t_fill_err.svh``): SLVERR on the critical beat, DECERR on
+    the last, SLVERR then DECERR, with a primary and two secondary reads: the secondary targets
+    get the merged response, the primary too unless its beat came before the error; no
+    write-back; the next read refills and answers OKAY. A partial write's MSHR with a read
+    target and every beat DECERR: the read gets DECERR, one write-back of exactly the write's
+    bytes and strobes.
 
 Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   Errors are planted in the tag and data RAM models or injected through ``inj_i``; the model
@@ -698,7 +728,13 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   drop); ``inj`` (single and double data-bit injection at a set and way with one
   ``inj_done_o`` pulse each, the corrected or poisoned word and its record; a tag-bit
   injection; a command for another bank ignored); ``scrub``; ``scrub_traffic``; ``spm_move``;
-  the final comparison with memory.
+  ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
+  ``rsp.poison`` naming them, one ``AXL_ERR_MEM_READ`` record from the fill naming the first, each
+  word stored with the poison mark; a second read reports ``AXL_ERR_DATA_UNCORR``; a write
+  covering a word clears it; a partial write allocating the line covers one poisoned word whole
+  and one in part: only the second stays poisoned; the clean-and-invalidate of each dirty line
+  reports ``AXL_ERR_WB_UNCORR`` while a poisoned word is left); the final comparison with
+  memory. The memory returns poison only for the words ``fill_poison`` plants.
 
 Prefetcher (``tb_axl_pf_*``, ``dv/unit/pf/tb_axl_pf_body.sv``)
   Written from ``pf.rst``: the bench drives the banks' events and free counts and answers the

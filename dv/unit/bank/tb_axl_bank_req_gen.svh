@@ -236,17 +236,17 @@ class tb_axl_bank_req_gen;
     r.part_match = ($urandom_range(3) == 0);
   endfunction
 
-  // need_words of a read at byte offset `off`, as a front end sets it for the part of a burst in
-  // one line: the whole line for two reads in five, else a run of one to eight words from the
-  // word of `off`, upward and wrapping at the line end (an INCR burst ends at the line end, a
-  // WRAP burst wraps within its aligned block; both are such runs).
-  function logic [axl_pkg::WordsPerLine-1:0] need_of(logic [5:0] off);
+  // need_words of a read at 64-bit word `word` of the line, as a front end sets it for the part
+  // of a burst in one line: the whole line for two reads in five, else a run of one to eight
+  // words from `word`, upward and wrapping at the line end (an INCR burst ends at the line end,
+  // a WRAP burst wraps within its aligned block; both are such runs).
+  function logic [axl_pkg::WordsPerLine-1:0] need_of(logic [2:0] word);
     logic [axl_pkg::WordsPerLine-1:0] m;
     int unsigned n;
     if ($urandom_range(4) < 2) return '1;
     m = '0;
     n = $urandom_range(axl_pkg::WordsPerLine, 1);
-    for (int unsigned i = 0; i < n; i++) m[(32'(off[5:3])+i)%axl_pkg::WordsPerLine] = 1'b1;
+    for (int unsigned i = 0; i < n; i++) m[(32'(word)+i)%axl_pkg::WordsPerLine] = 1'b1;
     return m;
   endfunction
 
@@ -266,7 +266,7 @@ class tb_axl_bank_req_gen;
     r.need_words = '1;
     if (kind == GEN_READ) begin
       r.op = axl_pkg::AXL_OP_READ;
-      r.need_words = need_of(r.addr[5:0]);
+      r.need_words = need_of(r.addr[5:3]);
     end else if (kind == GEN_WRITE_PART) begin
       r.op = axl_pkg::AXL_OP_WRITE;
       r.wstrb = partial_strb();

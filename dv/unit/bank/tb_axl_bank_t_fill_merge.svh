@@ -14,7 +14,6 @@ task automatic t_fill_merge();
   quiet_profile();
   for (int unsigned d = 0; d < MergeSweep; d++) begin
     line_t l;
-    axl_req_t r;
     int unsigned m;
     longint t2;
     quiet_profile();
