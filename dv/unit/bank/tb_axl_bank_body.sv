@@ -14,9 +14,9 @@
 // failed refills (tb_axl_bank_t_fill_err).
 // Memory side (tb_axl_bank_mem.svh): a DRAM model that snapshots a line at the refill handshake
 // and returns it on the fill beat interface in WRAP order from the critical beat, after a random
-// latency, with random gaps between beats, idle cycles, beats of different refills interleaved
-// or refills returned whole in order, and in the error phase SLVERR or DECERR on one to all
-// beats of a refill; it applies write-backs with their strobes at the wb handshake and
+// latency, with random gaps between the beats of a refill and between refills, idle cycles,
+// beats of different refills interleaved or refills returned whole in order, and in the error
+// phase SLVERR or DECERR on one to all beats of a refill; it applies write-backs with their strobes at the wb handshake and
 // acknowledges them after a random latency in any order. Applying a write-back at its handshake
 // and reading a refill at its handshake is the order the memory-side manager guarantees (a
 // refill waits for the B of every earlier write-back of its line). No beat carries poison here
@@ -392,6 +392,7 @@ module tb_axl_bank_body #(
     ack_pct = pick_pct();
     pick_lat(bm_first_lo, bm_first_hi);
     pick_gap(bm_gap_lo, bm_gap_hi);
+    pick_gap(bm_between_lo, bm_between_hi);
     bm_idle_pct = ($urandom_range(2) == 0) ? $urandom_range(60) : 0;
     bm_interleave = ($urandom_range(3) != 0);
     bm_hold = 1'b0;
@@ -419,6 +420,8 @@ module tb_axl_bank_body #(
     bm_first_hi = 8;
     bm_gap_lo = 0;
     bm_gap_hi = 0;
+    bm_between_lo = 0;
+    bm_between_hi = 0;
     bm_idle_pct = 0;
     bm_interleave = 1'b1;
     bm_hold = 1'b0;

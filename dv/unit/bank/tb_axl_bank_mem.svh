@@ -7,7 +7,9 @@
 // Beats: a refill accepted at its handshake returns its line as MemBeats beats in WRAP order
 // from the critical beat (the beat of refill_o.addr's byte offset), the first one bm_first_lo to
 // bm_first_hi cycles after the handshake, each further one bm_gap_lo to bm_gap_hi cycles after
-// the previous beat of the same refill (0: the next cycle). At most one beat per cycle, always
+// the previous beat of the same refill (0: the next cycle), and a refill's first beat no sooner
+// than bm_between_lo to bm_between_hi cycles after the last beat of the refill before it (0:
+// back to back). At most one beat per cycle, always
 // taken (no ready). With bm_interleave set, one of the refills that have a beat due is taken at
 // random in every cycle, so that beats of different MSHRs interleave and refills complete out
 // of order, as AXI4 read data of different IDs may; otherwise the oldest refill sends every
@@ -62,6 +64,9 @@ int unsigned bm_first_lo;
 int unsigned bm_first_hi;
 int unsigned bm_gap_lo;
 int unsigned bm_gap_hi;
+int unsigned bm_between_lo;
+int unsigned bm_between_hi;
+longint bm_start_ok;  // earliest cycle of a refill's first beat
 longint bm_n_beats;
 longint bm_n_switch;  // beats of another refill than the previous beat's, mid-line
 int unsigned bm_prev_mshr;
@@ -143,8 +148,13 @@ function automatic void bm_drive();
   fill_beat = '0;
   if (bm_hold || bm_order.size() == 0) return;
   if (bm_interleave) begin
-    foreach (bm_order[i]) if (bm_act[bm_order[i]].due <= cycle) due.push_back(bm_order[i]);
-  end else if (bm_act[bm_order[0]].due <= cycle) begin
+    foreach (bm_order[i]) begin
+      int unsigned k;
+      k = bm_order[i];
+      if (bm_act[k].due <= cycle && (bm_act[k].sent > 0 || bm_start_ok <= cycle)) due.push_back(k);
+    end
+  end else if (bm_act[bm_order[0]].due <= cycle &&
+               (bm_act[bm_order[0]].sent > 0 || bm_start_ok <= cycle)) begin
     due.push_back(bm_order[0]);
   end
   if (due.size() == 0 || $urandom_range(99) < bm_idle_pct) return;
@@ -168,6 +178,7 @@ function automatic void bm_drive();
   if (fill_beat.last) begin
     int unsigned k[$];
     bm_act[m].t_last = cycle;
+    bm_start_ok = cycle + 1 + longint'($urandom_range(bm_between_hi, bm_between_lo));
     bm_done.push_back(bm_act[m]);
     bm_act.delete(m);
     k = bm_order.find_first_index(x) with (x == m);
@@ -195,6 +206,9 @@ function automatic void bm_init();
   bm_first_hi = 8;
   bm_gap_lo = 0;
   bm_gap_hi = 0;
+  bm_between_lo = 0;
+  bm_between_hi = 0;
+  bm_start_ok = 0;
   bm_n_beats = 0;
   bm_n_switch = 0;
   bm_prev_mshr = 0;
