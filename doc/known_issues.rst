@@ -456,12 +456,10 @@ Weaknesses found by review, probes or measurement
        write of the word by the design overwrites the flip, and a line still in the write merge
        buffer is served from there.
    * - Code duplication
-     - The two bank unit-test bodies (``tb_axl_bank_body.sv``, ``tb_axl_bank_ecc_body.sv``)
-       share about 80 lines of set-up and driver code, and the synthesis wrappers in
-       ``syn/wrap/`` repeat the same configuration parameter block; both should move into one
-       shared include each. The manager-port interface ``axl_axi_dram_if`` repeats most of
-       ``axl_axi_if`` because slang rejects a signal that is both a clocking-block output and
-       continuously assigned.
+     - The synthesis wrappers in ``syn/wrap/`` repeat the same configuration parameter block,
+       which should move into one shared include. The manager-port interface
+       ``axl_axi_dram_if`` repeats most of ``axl_axi_if`` because slang rejects a signal that is
+       both a clocking-block output and continuously assigned.
    * - Code duplication, arbiters
      - ``axl_qos_wrr_arb`` (the crossbar's arbiter) repeats most of ``axl_wrr_arb``, which no
        unit instantiates any more, and its proof and proof bench repeat those of
