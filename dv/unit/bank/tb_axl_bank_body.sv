@@ -67,8 +67,12 @@ module tb_axl_bank_body #(
   localparam longint AmoPeriodMax = 2 * (longint'(AmoBurst) - 1);  // one atomic per two cycles
   localparam int unsigned MaxErrors = 20;  // failed checks before the run stops
   localparam int unsigned WaitBound = 20;  // cycles: a hit behind a waiting request
-  // Early restart: a read miss is answered no sooner than CritLatMin cycles after the beat of its
-  // last needed word and, on a quiet bank, no later than CritLatMax cycles after it.
+  // Early restart: a read miss is answered no sooner than CritLatMin cycles after the cycle in
+  // which the beat of its last needed word is on fill_beat_i (it cannot use a beat before taking
+  // it) and, on a quiet bank, no later than CritLatMax cycles after it: the beat is written into
+  // the line buffer at the end of that cycle, the CRIT is requested from flops and issued at S1 in
+  // the next cycle and answers at S5, on rsp_valid_o five cycles after its S1 as a read hit is
+  // (doc/bank.rst, MSHR file "Critical beat first"; architecture, "Read-miss latency").
   localparam int unsigned CritLatMin = 1;
   localparam int unsigned CritLatMax = 6;
   localparam longint ReqLimit = StallLimit;  // cycles any one request may wait for its answer

@@ -5,9 +5,10 @@
 // beats: DECERR over SLVERR), and a write-back entry is taken only when the MSHR holds pending
 // write bytes, whose write-back then carries exactly those bytes and strobes.
 // Cases with a primary read (its words in the critical beat) and two secondary reads, beats
-// FailGap cycles apart: the critical beat SLVERR; the last beat DECERR (the primary, answered
-// from the critical beat before the error arrives, may be OKAY; the others DECERR); the first
-// beat SLVERR and the last DECERR (DECERR for the secondary targets). No write-back follows,
+// FailGap cycles apart: the critical beat SLVERR (every target SLVERR); the last beat DECERR
+// (the primary, answered from the critical beat before the error arrives, OKAY; the others
+// DECERR); the first beat SLVERR and the last DECERR (the primary SLVERR, the secondary targets
+// DECERR). No write-back follows,
 // and the next read of the line refills it and is answered OKAY.
 // Case with pending bytes: a partial write allocates the line, a read joins as a secondary
 // target, every beat answers DECERR: the read gets DECERR, the write's bytes are written back
@@ -24,6 +25,7 @@ task automatic t_fill_err();
     int unsigned m;
     logic [OffW-1:0] off;
     axl_resp_e fin;
+    axl_resp_e prim_exp;  // the primary read: the response merged over the beats up to its own
     int unsigned n_sec;
     string what;
     quiet_profile();
@@ -65,22 +67,26 @@ task automatic t_fill_err();
         what = "critical beat SLVERR";
         bm_act[m].rresp[0] = AXL_RESP_SLVERR;
         fin = AXL_RESP_SLVERR;
+        prim_exp = AXL_RESP_SLVERR;
       end
       1: begin
         what = "last beat DECERR";
         bm_act[m].rresp[MemBeats-1] = AXL_RESP_DECERR;
         fin = AXL_RESP_DECERR;
+        prim_exp = AXL_RESP_OKAY;
       end
       2: begin
         what = "first beat SLVERR, last beat DECERR";
         bm_act[m].rresp[0] = AXL_RESP_SLVERR;
         bm_act[m].rresp[MemBeats-1] = AXL_RESP_DECERR;
         fin = AXL_RESP_DECERR;
+        prim_exp = AXL_RESP_SLVERR;
       end
       default: begin
         what = "every beat DECERR, pending write bytes";
         for (int unsigned i = 0; i < MemBeats; i++) bm_act[m].rresp[i] = AXL_RESP_DECERR;
         fin = AXL_RESP_DECERR;
+        prim_exp = AXL_RESP_DECERR;
       end
     endcase
     bm_act[m].due = cycle + 1;
@@ -88,18 +94,19 @@ task automatic t_fill_err();
     wait_answered({"failed refill: ", what});
     wait_quiet({"failed refill: ", what});
     log_rsp = 1'b0;
-    // Responses: every read target answered with the refill's response, except the primary of
-    // the cases whose error comes after its critical beat (checked by check_early).
+    // Responses: every secondary read target answered with the refill's response; the primary,
+    // answered from its critical beat, with the response merged over the beats up to it (OKAY
+    // when the error comes on a later beat: doc/bank.rst, MSHR file).
     n_sec   = 0;
     foreach (rsp_log[i]) begin
       if (rsp_log[i].line != l || rsp_log[i].op != AXL_OP_READ) continue;
       if (c < 3 && rsp_log[i].off == off) begin
-        if (c != 1 && rsp_log[i].resp != fin) begin
+        if (rsp_log[i].resp != prim_exp) begin
           fail($sformatf(
                "failed refill, %s: primary read answered %s, expected %s",
                what,
                rsp_log[i].resp.name(),
-               fin.name()
+               prim_exp.name()
                ));
         end
       end else begin

@@ -3,8 +3,8 @@
 // Early restart (doc/mem_mgr.rst, "Early restart"; doc/bank.rst, MSHR file): on a quiet bank a
 // read miss is answered from the beats of its refill once every beat holding one of its
 // need_words has arrived, CritLatMin to CritLatMax cycles after the last of those beats, and so
-// before the line's last beat when that beat holds none of them; the beats come GapSlow cycles
-// apart, so that the difference shows. Cases: the critical beat's words; one word; the
+// before the line's last beat when that beat holds none of them and comes more than CritLatMax
+// cycles after them; the beats come GapSlow cycles apart, so that the difference shows. Cases: the critical beat's words; one word; the
 // critical beat and the next; the whole line; a needed word in the beat before the critical
 // one (it arrives last); back-to-back beats; a primary with two secondary read targets and a
 // third read accepted after the primary's answer, which must all be answered after the last
@@ -179,7 +179,8 @@ task automatic t_restart();
            CritLatMin,
            CritLatMax
            ));
-    end else if (!need_last && prim.t_rsp >= rf.t_last) begin
+    end else if (!need_last && rf.t_last - t_need > longint'(CritLatMax) &&
+                 prim.t_rsp >= rf.t_last) begin
       fail($sformatf(
            "early restart, %s: read answered at cycle %0d, not before the last beat at %0d",
            what,
