@@ -180,6 +180,8 @@ module tb_axl_bank_body #(
   out_rec_t refill_out[int];  // by MSHR index
   int unsigned refill_lines[line_t];
   int unsigned rf_mshr_of[line_t];  // MSHR of the outstanding refill of a line
+  bit trace_on;  // +trace_line=<hex>: refills and answers of that line are printed
+  line_t trace_l;
   int unsigned rf_early[int unsigned];  // reads answered before the last beat, by MSHR
   longint n_early;  // reads answered before the last beat of their line's refill
   // Directed checks on a quiet bank without response backpressure: a read answered before the
@@ -578,6 +580,7 @@ module tb_axl_bank_body #(
 
   function automatic void on_refill();
     line_t l;
+    bit bad;
     l = line_of(refill.addr);
     if (32'(refill.bank) != BankIdx) begin
       fail($sformatf("refill_o.bank %0d, bank is %0d", refill.bank, BankIdx));
@@ -598,8 +601,12 @@ module tb_axl_bank_body #(
            refill.addr[OffW-1:0]
            ));
     end
-    bm_start(refill.mshr, l, refill.addr[OffW-1:0], dram.read(l), '0, $urandom_range(99
-             ) < fill_err_pct);
+    bad = $urandom_range(99) < fill_err_pct;
+    bm_start(refill.mshr, l, refill.addr[OffW-1:0], dram.read(l), '0, bad);
+    if (trace_on && l == trace_l) begin
+      $display("trace: cycle %0d: refill of line %h offset %0d MSHR %0d, beat responses%s", cycle,
+               l, refill.addr[OffW-1:0], refill.mshr, rf_resp_str_all(bm_act[32'(refill.mshr)]));
+    end
     rf_early[32'(refill.mshr)] = 0;
     rf_mshr_of[l] = 32'(refill.mshr);
     refill_out[int'(refill.mshr)] = '{line: l, t: cycle};
@@ -609,8 +616,19 @@ module tb_axl_bank_body #(
     refill_log.push_back(l);
   endfunction
 
+  function automatic string rf_resp_str_all(bm_rf_t r);
+    string t;
+    t = "";
+    for (int unsigned i = 0; i < MemBeats; i++) t = {t, " ", r.rresp[i].name()};
+    return t;
+  endfunction
+
   // The last beat of a refill was sent in this cycle.
   function automatic void on_fill(bm_rf_t r);
+    if (trace_on && r.line == trace_l) begin
+      $display("trace: cycle %0d: last beat of the refill of line %h (MSHR %0d), response %s",
+               cycle, r.line, r.mshr, r.merged.name());
+    end
     refill_lines[r.line]--;
     refill_out.delete(int'(r.mshr));
     rf_mshr_of.delete(r.line);
@@ -731,6 +749,19 @@ module tb_axl_bank_body #(
       if (mr == resp) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // An error answer of a read that may be the primary of its line's refill, answered from its
+  // needed beats with the response merged up to them: the refill `r` is outstanding, or it is the
+  // line's last completed refill and was handed over after the read's acceptance (the CRIT's
+  // answer may follow the last beat).
+  function automatic bit early_err_ok(pend_t p, bit out, bm_rf_t r);
+    if (out) return prefix_resp_ok(r, rsp.resp);
+    return rf_last.exists(
+        p.line
+    ) && p.t_acc < rf_last[p.line].t_ref && prefix_resp_ok(
+        rf_last[p.line], rsp.resp
+    );
   endfunction
 
   function automatic string rf_resp_str(bm_rf_t r);
@@ -914,7 +945,11 @@ module tb_axl_bank_body #(
       return;
     end
     p = pend[k];
-    last_rsp = rsp;
+    if (trace_on && p.line == trace_l) begin
+      $display("trace: cycle %0d: %s of line %h offset %0d accepted at %0d answered %s", cycle,
+               p.op.name(), p.line, p.off, p.t_acc, rsp.resp.name());
+    end
+    last_rsp   = rsp;
     last_rsp_t = cycle;
     if (p.chk_ex && rsp.exokay !== p.ex_exp) begin
       fail($sformatf(
@@ -984,11 +1019,7 @@ module tb_axl_bank_body #(
       end else if (rsp.resp == AXL_RESP_OKAY) begin
         if (!need_eq(rsp.rdata, p.exp, p.need)) report_data(p, rsp.rdata);
         n_rd_checked++;
-      end else if (err_allowed(
-              p.line, p.t_acc, rsp.resp
-          ) || (out && prefix_resp_ok(
-              r, rsp.resp
-          ))) begin
+      end else if (early_err_ok(p, out, r) || err_allowed(p.line, p.t_acc, rsp.resp)) begin
         n_rd_err++;
       end else begin
         fail($sformatf("read of line %h answered %s without a failed fill", p.line, rsp.resp.name()
@@ -2076,6 +2107,7 @@ module tb_axl_bank_body #(
     if (!$value$plusargs("reqs=%d", n_main)) n_main = 20000;
     no_errors = $test$plusargs("no_errors");
     no_reset  = $test$plusargs("no_reset");
+    trace_on  = $value$plusargs("trace_line=%h", trace_l);
     void'($urandom(int'(seed)));
     errors = 0;
     gen = new(Ways, Sets, SetW, SelW, Cfg.NumParts);
