@@ -331,7 +331,10 @@ Port front end ``axl_port_fe`` (one per subordinate port, parameter ``PortIdx``)
   before it issues a read line request and a write slot before a write line request, so it
   always accepts responses; it still drives ``rsp_ready_o`` and may lower it for one cycle at a
   time when two internal writers of the reorder buffer collide. Every request carries
-  ``prot`` (AxPROT) and ``amo_be``.
+  ``prot`` (AxPROT) and ``amo_be``; a read line request carries ``need_words``, the 64-bit words
+  of the line that its burst segment reads (a WRAP burst inside the line: its whole container),
+  by which the bank answers a miss from the refill's critical beats. Requesters that leave
+  ``need_words`` zero (prefetcher, maintenance engine) are treated as needing the whole line.
 
 Request crossbar ``axl_xbar``
   ``NumReq = NumPorts + 2`` requesters: ports ``0 .. NumPorts-1``, the prefetcher at index
@@ -497,7 +500,10 @@ Measured: 119 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0
 build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is missed by
 three cycles. A read of one 128-bit beat (``need_words`` of one beat) is answered from that
 beat, which is the refill's first (critical) beat, so by the same count three cycles earlier
-(116); no test measures that case. A whole-line read needs its last beat. The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
+(116); no test measures that case. A whole-line read needs its last beat. The same test on
+the smoke point (one 128-bit manager port) measures 119 cycles and on Controller (a 64-bit
+manager port, eight beats per line) 123 cycles (``smoke/perf_miss_latency``,
+``controller/perf_miss_latency``, seed 1; no target there). The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
 to S4 before the refill, S1 to S5 for the CRIT) and the manager's two cycles before AR.
 
 Throughput arguments
