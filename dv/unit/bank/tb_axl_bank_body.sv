@@ -507,9 +507,6 @@ module tb_axl_bank_body #(
         gen_issued++;
       end
     end
-    // need_words names the words a READ's burst reads (the whole line from the prefetcher and the
-    // maintenance engine); a request built without it asks for the whole line.
-    if (cur_req.op != AXL_OP_READ || cur_req.need_words == '0) cur_req.need_words = '1;
     req_valid = holding;
     req = cur_req;
   endfunction
@@ -791,7 +788,8 @@ module tb_axl_bank_body #(
     p.chk_drop = cur_drop_chk && req.op == AXL_OP_PREFETCH;
     p.drop_exp = cur_drop_exp;
     p.bound = cur_bound;
-    p.need = req.need_words;
+    // need_words zero counts as the whole line (architecture, "Unit boundaries").
+    p.need = (req.need_words == '0) ? '1 : req.need_words;
     p.off = req.addr[OffW-1:0];
     p.late = 1'b0;
     p.rf_t = -1;

@@ -415,8 +415,8 @@ module tb_axl_bank_ecc_body #(
     if (r.op == AXL_OP_CLEAN || r.op == AXL_OP_INVAL || r.op == AXL_OP_CLEAN_INVAL) begin
       r.src = AXL_SRC_MAINT;
     end
-    // need_words: a request built without it reads the whole line.
-    if (r.op != AXL_OP_READ || r.need_words == '0) r.need_words = '1;
+    // need_words: the whole line, as all ones or as zero (which counts as all ones).
+    r.need_words = $urandom_range(1) ? '1 : '0;
     next_id++;
     if (pend.num() == 0 && send_q.size() == 0 && !holding) last_progress = cycle;
     send_q.push_back(r);

@@ -237,13 +237,14 @@ class tb_axl_bank_req_gen;
   endfunction
 
   // need_words of a read at 64-bit word `word` of the line, as a front end sets it for the part
-  // of a burst in one line: the whole line for two reads in five, else a run of one to eight
+  // of a burst in one line: the whole line (all ones, or zero as the prefetcher and the
+  // maintenance engine send it) for two reads in five, else a run of one to eight
   // words from `word`, upward and wrapping at the line end (an INCR burst ends at the line end,
   // a WRAP burst wraps within its aligned block; both are such runs).
   function logic [axl_pkg::WordsPerLine-1:0] need_of(logic [2:0] word);
     logic [axl_pkg::WordsPerLine-1:0] m;
     int unsigned n;
-    if ($urandom_range(4) < 2) return '1;
+    if ($urandom_range(4) < 2) return $urandom_range(1) ? '1 : '0;  // zero counts as all ones
     m = '0;
     n = $urandom_range(axl_pkg::WordsPerLine, 1);
     for (int unsigned i = 0; i < n; i++) m[(32'(word)+i)%axl_pkg::WordsPerLine] = 1'b1;
