@@ -3,6 +3,10 @@
 // Scratchpad move at run time (doc/registers.rst "Scratchpad split with drain", as it
 // reaches the bank): partition masks lose the ways W, the lines in W are cleaned and
 // invalidated by set and way, then W becomes scratchpad.
+// Syndrome of a word stored with the poison mark (doc/bank.rst, "Errors": Hamming syndrome 73 with
+// odd overall parity).
+localparam logic [7:0] StaleMarkSyn = 8'hc9;
+
 task automatic t_spm_move();
   logic [MaxWays-1:0] wmask;
   logic [MaxWays-1:0] all;
@@ -201,6 +205,13 @@ task automatic t_spm_move();
     begin
       axl_err_rec_t keep[$];
       foreach (errq[i]) begin
+        // A slot of a moved way that no scratchpad write covered since the move still holds the
+        // stored bits of the cache line invalidated there, poison marks included (invalidation
+        // drops the line, not the array bits), and the scrubber reports such a word.
+        if (errq[i].kind == AXL_ERR_DATA_UNCORR && wmask[errq[i].way] &&
+            errq[i].syndrome == StaleMarkSyn) begin
+          continue;
+        end
         if (errq[i].kind == AXL_ERR_DATA_CORR && 32'(errq[i].way) == w0) begin
           if (errq[i].syndrome != data_code.syndrome(bits)) begin
             fail($sformatf(
