@@ -756,11 +756,16 @@ Prefetcher (``tb_axl_pf_*``, ``dv/unit/pf/tb_axl_pf_body.sv``)
   ``pf_streams`` and ``pf_max_depth`` below the configuration's maximum.
 
 Runs (``make BUILD=... build/.../test/unit/<tb>.<seed>.res``, Verilator 5.052,
-on a loaded shared machine): ``tb_axl_bank_gw``, ``_ctl``, ``_smoke`` seeds 1 and 2 pass;
-``tb_axl_pf_gw``, ``_ctl``, ``_smoke`` seeds 1 and 2 pass; ``tb_axl_bank_ecc_ctl`` seeds 1 to 3
-and ``_smoke`` seeds 1 and 2 pass; ``tb_axl_bank_ecc_gw`` seeds 1 and 2 pass every test but
-``err_queue``, whose stimulus does not overflow the record queue on Gateway (``known_issues.rst``,
-"Failing tests").
+on a loaded shared machine): ``tb_axl_pf_gw``, ``_ctl``, ``_smoke`` seeds 1 and 2 pass. The bank
+benches on the bank with the fill beat interface and early restart: ``tb_axl_bank_gw``,
+``_ctl``, ``_smoke`` seeds 1 and 2 pass (Gateway also seeds 3 to 6, its binary run by hand
+outside the list);
+every early restart case answers 6 cycles after the beat of the last needed word, before the
+last beat where that beat comes later (Gateway and the smoke point 69 cycles before it with the
+critical beat's words, Controller 169); ``tb_axl_bank_ecc_ctl`` seeds 1 to 3 and ``_smoke``
+seeds 1 and 2 pass; ``tb_axl_bank_ecc_gw`` seeds 1 and 2 pass every test but ``err_queue``,
+whose stimulus does not overflow the record queue on Gateway (``known_issues.rst``, "Failing
+tests").
 Top-level tests updated with these rules (``exclusives``: a 128-byte exclusive read answers
 OKAY and its exclusive write fails; ``selftest``: only the beat overlapping the poisoned word
 answers SLVERR; ``atomics``: big-endian Store and Load of every operation and size, with the
