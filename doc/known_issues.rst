@@ -160,13 +160,27 @@ Verification gaps
    * - Fault
      - State
    * - B responses swapped within one ID
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``id_order`` catches the dropped same-ID dependency of the write response tracking
+       (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
+       scoreboard and the test see the SLVERR of the younger illegal write on the older miss.
+       Shown on the smoke point only; a swap between two writes that get the same response is
+       not visible to any check (the monitor pairs each B with the oldest AW of its ID).
    * - A stale MSHR match
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``mshr_reuse`` catches a lookup that ignores the entry's valid bit
+       (``mshr_match_stale``) and one that compares the set index only (``mshr_match_alias``),
+       smoke point, seed 1. Both are reported by design assertions (``a_hit_not_in_mshr``; for
+       the aliasing fault ``a_wait_bounded``, after the merged miss has waited its bound), not by
+       a data mismatch: with those assertions compiled out the aliasing fault would be found by
+       the cycle watchdog only. A match that ignores a single tag bit is exercised by the test
+       (every tag bit, one line apart) but no deliberate test bug of that form was run.
    * - A write hit clearing a line's poison
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``poison_partial`` catches a write hit that clears the poison of the word it writes in
+       part (``poison_partial_clear``) and one that clears the line's poison
+       (``poison_wr_hit_clear``), smoke point, seed 1, through its SLVERR checks and the
+       scoreboard. Poison is set by register injection only (no storage injector run).
    * - A one-line maintenance range treated as empty
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``maint_line`` catches it (``maint_one_line_empty``, smoke point, seed 1): after the
+       one-line clean the DRAM image does not hold the model's content of the line.
    * - Corrected errors by source
      - A corrected single-bit error on a hit, a fill and a write-back is exercised by the random
        register injections of ``inj_random`` (data checked: a corrected error must be
@@ -353,6 +367,7 @@ Weaknesses found by review, probes or measurement
        the testbench; ``make lint`` covers the RTL only.
    * - Deliberate test bugs
      - ``make test-bugs`` runs the table on the smoke configuration, seed 1, only.
+       ``mshr_match_alias`` is caught by a design assertion after a hang, not by a data check.
        ``reorder_same_id`` is stopped first by the front end's own assertion; the port checkers
        and agent see it too when run with a raised error limit.
    * - Register block unit test

@@ -77,6 +77,36 @@ Bugs
      - a reordered response within an ID: a younger read of an ID may return before an older
        one
      - random, smoke point, seed 1
+   * - ``b_order_same_id``
+     - ``rtl/fe/axl_fe_wr_resp.sv``, same-ID dependency of a new write entry:
+       ``alloc_oh[e] ? same_id : ...`` becomes ``alloc_oh[e] ? '0 : ...``
+     - B responses swapped within one ID: a write's B may leave before the B of an older write
+       of the same ID
+     - id_order, smoke point, seed 1
+   * - ``mshr_match_alias``
+     - ``rtl/mshr/axl_mshr.sv``, MSHR lookup: ``line_q[e] == lk_line_i`` becomes a compare of
+       the set-index bits only
+     - an MSHR match against an entry that holds another line of the same set
+     - mshr_reuse, smoke point, seed 1
+   * - ``mshr_match_stale``
+     - ``rtl/mshr/axl_mshr.sv``, MSHR lookup: ``valid_q[e] &&`` is dropped
+     - a stale MSHR match: a miss matches a free entry that still holds its line
+     - mshr_reuse, smoke point, seed 1
+   * - ``poison_partial_clear``
+     - ``rtl/bank/axl_bank.sv``, whole-word test of the write-hit poison merge:
+       ``&s5_op_q.req.wstrb[8*w+:8]`` becomes ``|s5_op_q.req.wstrb[8*w+:8]``
+     - a partial write hit clears the poison of the word it writes
+     - poison_partial, smoke point, seed 1
+   * - ``poison_wr_hit_clear``
+     - ``rtl/bank/axl_bank.sv``, poison of a write hit's line:
+       ``s5_merged_poison = d_base_poison & ~s5_word_full`` becomes ``s5_merged_poison = '0``
+     - every write hit clears the poison of its whole line
+     - poison_partial, smoke point, seed 1
+   * - ``maint_one_line_empty``
+     - ``rtl/maint/axl_maint.sv``, range decode: ``cmd_i.line_hi < cmd_i.line_lo`` becomes
+       ``cmd_i.line_hi <= cmd_i.line_lo``
+     - a one-line maintenance range is treated as empty and issues no line request
+     - maint_line, smoke point, seed 1
 
 What was run
 ------------
@@ -113,6 +143,39 @@ On the current RTL the old line of ``hit_data_bit`` does not occur in ``rtl/bank
 (the statement is formatted ``rspq_data.rdata  = d_base;``, with two spaces), so the script
 reports that row as not run until its old line in ``dv/mutants/test_bugs.tsv`` matches the
 source again; the other five old lines each occur exactly once as a whole line.
+
+The six rows from ``b_order_same_id`` on were run on the current RTL with
+``JOBS=3 dv/scripts/test_bugs.sh build/dvprobe/test_bugs b_order_same_id mshr_match_alias
+mshr_match_stale poison_partial_clear poison_wr_hit_clear maint_one_line_empty``: the unmodified
+copy passed ``id_order``, ``mshr_reuse``, ``poison_partial`` and ``maint_line`` (smoke point,
+seed 1), and every bug was caught ("6 deliberate test bugs, 6 caught"):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bug
+     - Result
+   * - ``b_order_same_id``
+     - caught: scoreboard mismatch ``BRESP 2, expected 0`` on the write-allocate miss of each
+       port and ID (its B is paired with the SLVERR of the younger illegal write), then the
+       test's own checks
+   * - ``mshr_match_alias``
+     - caught by the design's assertion ``a_wait_bounded`` (``axl_bank_wait``): a miss merged
+       into the entry of another line of its set waits without end; no scoreboard mismatch comes
+       before it, and the run's cycle watchdog (2,000,000 cycles) would end it otherwise
+   * - ``mshr_match_stale``
+     - caught by the design's assertion ``a_hit_not_in_mshr`` (``axl_bank_ctl``) at the first
+       read of a line whose free entry still holds it
+   * - ``poison_partial_clear``
+     - caught: the test's own check (``word 1 after a 1-byte write: SLVERR on words 00000000,
+       expected 00000010``) and scoreboard mismatches on the read of the poisoned word
+   * - ``poison_wr_hit_clear``
+     - caught: as ``poison_partial_clear``, at the first write hit to the poisoned line
+   * - ``maint_one_line_empty``
+     - caught: the test's DRAM check after the first one-line clean (``64 DRAM bytes differ from
+       the model``), then scoreboard mismatches on reads after the one-line clean and
+       invalidate (the line stayed in the cache while its DRAM content changed)
 
 Not run: the Gateway and Controller configurations (each row names the smoke point, whose
 testbench builds in a few minutes and has every line changed); other seeds.

@@ -28,6 +28,9 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_repl repl;
   axl_test_pmu_reset pmu_reset;
   axl_test_reg_features reg_features;
+  axl_test_maint_line maint_line;
+  axl_test_mshr_reuse mshr_reuse;
+  axl_test_poison_partial poison_partial;
   case (name)
     "races": begin
       races = new(cfg);
@@ -64,6 +67,18 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "id_order": begin
       id_order = new(cfg);
       return id_order;
+    end
+    "maint_line": begin
+      maint_line = new(cfg);
+      return maint_line;
+    end
+    "mshr_reuse": begin
+      mshr_reuse = new(cfg);
+      return mshr_reuse;
+    end
+    "poison_partial": begin
+      poison_partial = new(cfg);
+      return poison_partial;
     end
     "reg_features": begin
       reg_features = new(cfg);

@@ -32,3 +32,6 @@
 `include "axl_test_reg_features.svh"
 `include "axl_test_repl.svh"
 `include "axl_test_pmu_reset.svh"
+`include "axl_test_maint_line.svh"
+`include "axl_test_mshr_reuse.svh"
+`include "axl_test_poison_partial.svh"
