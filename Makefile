@@ -362,14 +362,17 @@ coverage: design tools $(if $(filter test,$(MAKECMDGOALS)),test)
 # ------------------------------------------------------------------------------------------
 # mutants: the one-line RTL faults of dv/mutants/mutants.tsv, each applied to a copy of rtl/,
 # built in the smallest configuration holding its line and run with its test; a kill counts
-# only when the row's checker reports it (dv/scripts/mutants.sh, doc/test_plan.rst).
+# only when the row's checker reports it, and a row marked eqy: is proved equivalent by its eqy
+# template of dv/formal (dv/scripts/mutants.sh, doc/test_plan.rst).
 # mutants-draw draws the table's lines once (dv/scripts/mutants_draw.sh).
 # ------------------------------------------------------------------------------------------
 MUTANT_JOBS ?= 3
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
+# Jobs of an eqy proof of a row marked eqy: in the table (dv/scripts/mutant_eqy.sh).
+EQY_JOBS ?= 2
 mutants: design tools
-	@JOBS=$(MUTANT_JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/scripts/mutants.sh $(MUTANT_TABLE) \
-	    $(BUILD)/mutants
+	@JOBS=$(MUTANT_JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) EQY_JOBS=$(EQY_JOBS) \
+	    dv/scripts/mutants.sh $(MUTANT_TABLE) $(BUILD)/mutants
 
 mutants-draw:
 	@dv/scripts/mutants_draw.sh $(MUTANT_TABLE)

@@ -44,17 +44,29 @@ Features not built
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
-     - Not met: 30 rows drawn once (``test_plan.rst``, "Mutants"; seed
+     - Not confirmed on the current RTL (the table's rule holds on its recorded results): 30
+       rows drawn once (``test_plan.rst``, "Mutants"; seed
        ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``), 15 control and 15 data: 27 killed by their
-       named checker, two waived with their reasons (``m05``, the reset value of ``axl_wbuf``'s
-       ``lk_busy_q``, read only while S3 holds an operation; ``m26``, ARCACHE into the read
-       request, a field no logic reads), and one survivor, ``m25`` (the address of
-       ``axl_regs_apb``'s one read after an APB-domain reset, whose response is always
-       dropped): unobservable by argument, not proved equivalent, since no ``eqy`` or ``mcy``
-       proof was run for it or for the two waivers. ``m25`` is marked a known survivor in the
-       table, so ``make mutants`` reports it and does not fail on it. One whole run of the first
-       table took 1183 s with four mutants at a time on the loaded 8-core machine; a complete
-       run of the final table has not been timed outside CI.
+       named checker in the last whole run, ``m26`` (ARCACHE into the read request, a field no
+       logic reads) proved equivalent by eqy, and two waived with their reasons (``m05``, the
+       reset value of ``axl_wbuf``'s ``lk_busy_q``, read only while S3 holds an operation;
+       ``m25``, the address of ``axl_regs_apb``'s one read after an APB-domain reset, whose
+       response is always dropped). The two waivers are unobservable by argument only: no
+       ``eqy`` or ``mcy`` proof was run for them (``m05`` differs from the design in the first
+       cycle after reset, ``m25`` after an APB-domain reset: sequential equivalence from reset,
+       not the combinational proof of ``m26``). The ``m26`` proof
+       (``dv/formal/mutant_m26.eqy``, run by ``make mutants`` through
+       ``dv/scripts/mutant_eqy.sh``) covers the Controller top with every unit but the port
+       front ends' read path as a black box; it took 25 minutes with three eqy jobs on the
+       loaded 8-core machine (16,231 partitions). The same template with ARQOS instead of
+       ARCACHE zeroed (a field that reaches the crossbar and the refill) was run by hand as a
+       control on two of its partitions: the read split's queue output bit of the field is not
+       equivalent, the queue entry bit is undecided at depth 2. This session ran ``make
+       mutants``'s script for ``m26`` only
+       (``dv/scripts/mutants.sh dv/mutants/mutants.tsv build/dvprobe/mutants m26``); the
+       other 29 rows were not run again on the current RTL. One whole run of the first table
+       took 1183 s with four mutants at a time; a complete run of the final table has not been
+       timed outside CI.
    * - Formal proofs
      - ``axl_wrr_arb``'s starvation bound is proved at six requesters with 1-bit weights and only
        simulated at the Gateway widths (4-bit weights and QoS; ``abc pdr`` did not finish in ten

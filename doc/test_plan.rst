@@ -304,7 +304,21 @@ must report the fault, waiver reason (empty, at most two rows), note.
   ``protocol`` (an ``%Error`` of ``dv/checkers/``), ``watchdog`` (the test's cycle watchdog),
   ``test`` (the test's own ``CHECK FAILED``). A build error, a wall-clock time-out, a crash or
   a report by another checker is no kill. A survivor gets a new test, or is shown equivalent
-  (``eqy`` or ``mcy``) and waived with its reason; more than two waivers fail the target.
+  (``eqy`` or ``mcy``), or is waived with its reason; more than two waivers fail the target.
+- A row whose waiver field reads ``eqy:<template> <reason>`` names an equivalence proof: when
+  the mutant survives its test, ``dv/scripts/mutant_eqy.sh`` checks that the copy differs from
+  ``rtl/`` in the mutated file only, fills the template (``dv/formal/mutant_<id>.eqy``) with
+  flat file lists of both trees and the row's configuration parameters from ``cfg.mk``, and
+  runs ``eqy`` (``EQY_JOBS``, default 2; ``EQY_TIMEOUT``, default 3600 s). The row is
+  ``PROVED EQUIVALENT`` only when eqy reports the designs equivalent; a failed or unknown
+  partition, an error or a time-out fails the target. Such a row is not a waiver. ``m26``
+  (ARCACHE into the read request) is such a row: ``dv/formal/mutant_m26.eqy`` proves the
+  Controller top with the mutant equivalent to the design (the request path through the port
+  front ends and their read split flattened and mapped to single-bit cells, every other unit
+  a black box whose inputs are proved equal; Yosys asserts first that no output port and no
+  black box is in the fan-out of ARCACHE). It was run by ``dv/scripts/mutants.sh
+  dv/mutants/mutants.tsv build/dvprobe/mutants m26`` (results in ``known_issues.rst``,
+  "Mutation sign-off").
 - The configuration is the smallest that holds the line (Controller, then the smoke point,
   then Gateway), from the coverage data of ``make coverage``: the smallest configuration whose
   runs reached a coverage point on the line. A configuration ``unit:<unit>/<tb>`` names a unit
@@ -516,6 +530,31 @@ of ``cfg.mk``) and ``qos_share`` (smoke and Gateway).
      - ``PMU_CTRL.ENABLE`` reads 0 after reset; with ``PMU0_EVTSEL`` set to the cycle event and
        no ``PMU_CTRL`` write, counter 0 stays zero for 200 cycles; after ``PMU_CTRL`` = 0x3 it
        advances.
+   * - ``mshr_reuse``
+     - MSHR match against reused and free entries (``architecture.rst``, "Misses"), slow memory
+       (200 to 300 cycles), every bank: batches of ``min(NumMshr, NumWays)`` misses to distinct
+       lines of one set, all in flight at once, each with a 4-byte write merge and a second read
+       (secondary target), three batches reusing the same entries; the last batch's lines evicted
+       by reads of the set one at a time (one entry in use, the others free and still holding
+       their old line) and read again one at a time and then together; per bank, a base line read
+       together with, for every tag bit, a line one bit apart (bank-select bits adjusted where the
+       bit enters the bank hash). Data checked by the scoreboard.
+   * - ``poison_partial``
+     - A write hit never clears poison it does not replace (``architecture.rst``, "Poison and
+       error containment"): a register-armed double-bit error in one word of a resident line
+       (lines in every bank, different words), then writes of 1, 2 and 4 bytes into the word, an
+       8-byte write with one strobe low, two 4-byte writes of its halves, a whole write of another
+       word and a whole-line write without one byte of the word: after each, a whole-line read
+       answers SLVERR on that word's beats only (data of the others checked by the scoreboard);
+       then an 8-byte write of the word: OKAY on every beat with the written data.
+   * - ``maint_line``
+     - Range maintenance of exactly one line (``MNT_ADDR_END`` inclusive; ``maint.rst``: empty
+       only when the end is below the start), at the first and last line of 4 KiB pages and on
+       lines of every bank: clean of a dirty line (the DRAM image must differ from the model
+       before the command and hold the model's content of the line after its completion),
+       clean and invalidate (DRAM holds the data; a later DRAM change behind the cache is read
+       back), invalidate of a clean line whose DRAM content changed (the new content is read
+       back); each command waited for through ``MNT_STATUS`` (``BUSY``, ``DONE_COUNT``).
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

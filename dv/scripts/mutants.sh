@@ -18,10 +18,14 @@
 # reason is WAIVED; more than two waivers fail. A survivor whose waiver field starts with
 # "known:" is a KNOWN SURVIVOR: it is reported and not counted when doc/known_issues.rst names
 # its id (a sign-off miss written down, as a failing test in dv/tests/known_failures.list is),
-# and fails otherwise. Exits non-zero unless every row is killed, waived or a listed known
-# survivor. Environment: JOBS (mutants built and run side by side, default 3; each build runs
-# Verilator with -j 2), TEST_TIMEOUT (seconds per run), CCACHE_DIR (default
-# OUT_DIR/../ccache, shared by every copy).
+# and fails otherwise. A survivor whose waiver field is "eqy:<template> <reason>" is proved
+# equivalent: dv/scripts/mutant_eqy.sh runs the eqy template (dv/formal/) on the unmodified
+# design against the mutant's copy in the row's configuration; the row is PROVED EQUIVALENT
+# only when eqy proves it (not a waiver), and fails otherwise. Exits non-zero unless every row
+# is killed, proved equivalent, waived or a listed known survivor. Environment: JOBS (mutants
+# built and run side by side, default 3; each build runs Verilator with -j 2), TEST_TIMEOUT
+# (seconds per run), CCACHE_DIR (default OUT_DIR/../ccache, shared by every copy), EQY_JOBS and
+# EQY_TIMEOUT (dv/scripts/mutant_eqy.sh).
 set -u -o pipefail
 table=${1:?usage: mutants.sh TABLE OUT_DIR [ID...]}
 out=${2:?usage: mutants.sh TABLE OUT_DIR [ID...]}
@@ -157,7 +161,17 @@ one() {
   how=$(reporters "$log")
   if [[ $verdict == PASS* ]]; then
     r="SURVIVED: $cfg/$test.$seed passed"
-    if [[ $waiver == known:* ]]; then
+    if [[ $waiver == eqy:* ]]; then
+      local tmpl proof
+      tmpl=${waiver#eqy:}
+      tmpl=${tmpl%% *}
+      proof=$(dv/scripts/mutant_eqy.sh "$root/$tmpl" "$cfg" "$root" "$dir" "$dir/eqy" | tail -n 1)
+      if [[ $proof == PASS* ]]; then
+        r="PROVED EQUIVALENT: ${proof#PASS }"
+      else
+        r="SURVIVED: $cfg/$test.$seed passed; not proved equivalent: ${proof#FAIL }"
+      fi
+    elif [[ $waiver == known:* ]]; then
       r="KNOWN SURVIVOR: ${waiver#known:}"
     elif [ -n "$waiver" ]; then
       r="WAIVED: $waiver"
@@ -201,12 +215,14 @@ bad=0
 waived=0
 killed=0
 known=0
+proved=0
 while IFS=$'\t' read -r id file line class rest; do
   r=$(awk -F'\t' -v i="$id" '$1 == i { sub(/^[^\t]*\t/, ""); print; exit }' "$out/results.tsv")
   [ -n "$r" ] || r="NOT RUN: no result"
   printf '%-6s %-36s %-8s %s\n' "$id" "$file:$line" "$class" "$r"
   case $r in
     KILLED*) killed=$((killed + 1)) ;;
+    PROVED*) proved=$((proved + 1)) ;;
     WAIVED*) waived=$((waived + 1)) ;;
     KNOWN*)
       # A survivor that the known-issues list names by its id is reported, not counted, as a
@@ -222,7 +238,8 @@ while IFS=$'\t' read -r id file line class rest; do
   esac
 done < "$selected"
 total=$(grep -c . "$selected")
-echo "mutants: $total rows, $killed killed, $waived waived, $known known survivors" \
+echo "mutants: $total rows, $killed killed, $proved proved equivalent, $waived waived," \
+  "$known known survivors" \
   "(doc/known_issues.rst), $bad survived or not run ($(($(date +%s) - start)) s)"
 [ "$waived" -le 2 ] || { echo "ERROR: $waived waivers, at most two allowed" >&2; exit 1; }
 [ "$bad" -eq 0 ]

@@ -1,0 +1,67 @@
+# Equivalence of mutant m26 of dv/mutants/mutants.tsv (ARCACHE replaced by zero in the read
+# request of every port, rtl/top/axl_l2c.sv) with the unmodified design, on the top level in the
+# configuration of the row (the smallest design that holds the line). dv/scripts/mutant_eqy.sh
+# fills @GOLD_F@ and @GATE_F@ (flat file lists of the unmodified design and of the mutant's
+# copy, which differ in the mutated file only; the script checks it) and @PARAMS@ (the
+# configuration's parameters from cfg.mk), and runs eqy; doc/test_plan.rst, "Mutants".
+#
+# Both sides get the same preparation. The hierarchy is kept; the request's path (the top, the
+# port front ends and their read split with its request queue) is flattened into the top, and
+# every other module instance becomes a black box: their sources are the same on both sides,
+# so equal inputs give equal outputs, and eqy proves their inputs equal. The flattened logic is
+# mapped to single-bit cells, so that opt_clean removes every cell whose output reaches neither
+# an output port nor a black box, bit by bit (a word-wide queue or register would keep a field
+# that no logic reads). The gold script then asserts that neither an output port nor a black
+# box lies in the fan-out of ARCACHE. The wires that still carry the field after that (the
+# request structure on its way into the read split) hold ARCACHE in gold and zero in the
+# mutant and drive nothing; they are not matched. Every other net is matched, and every output
+# port and black-box input is proved equal (about 16,000 partitions on Controller, each by
+# Yosys' SAT-based temporal induction; the partitions could not be merged, since eqy's
+# partitioner crashed on a merge rule). The scope-information cells of the flattened modules
+# are deleted (they hold no logic).
+
+[gold]
+read_slang --keep-hierarchy -D SYNTHESIS -f @GOLD_F@ --top axl_l2c @PARAMS@
+hierarchy -top axl_l2c
+proc
+setattr -set keep_hierarchy 1 t:axl_*
+setattr -unset keep_hierarchy axl_l2c/t:axl_port_fe*
+setattr -unset keep_hierarchy axl_port_fe*/t:axl_fe_rd_split*
+setattr -unset keep_hierarchy axl_fe_rd_split*/t:*
+flatten
+hierarchy -top axl_l2c
+blackbox * axl_l2c %d
+memory -nomap
+memory_map
+opt_clean
+techmap
+opt_clean
+delete t:$scopeinfo
+select -assert-none w:s_axi_arcache_i %co* o:* %i
+select -assert-none w:s_axi_arcache_i %co* t:axl_* %i
+
+[gate]
+read_slang --keep-hierarchy -D SYNTHESIS -f @GATE_F@ --top axl_l2c @PARAMS@
+hierarchy -top axl_l2c
+proc
+setattr -set keep_hierarchy 1 t:axl_*
+setattr -unset keep_hierarchy axl_l2c/t:axl_port_fe*
+setattr -unset keep_hierarchy axl_port_fe*/t:axl_fe_rd_split*
+setattr -unset keep_hierarchy axl_fe_rd_split*/t:*
+flatten
+hierarchy -top axl_l2c
+blackbox * axl_l2c %d
+memory -nomap
+memory_map
+opt_clean
+techmap
+opt_clean
+delete t:$scopeinfo
+
+[match axl_l2c]
+gold-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
+gate-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
+
+[strategy sat]
+use sat
+depth 2
