@@ -57,16 +57,19 @@ Features not built
        not the combinational proof of ``m26``). The ``m26`` proof
        (``dv/formal/mutant_m26.eqy``, run by ``make mutants`` through
        ``dv/scripts/mutant_eqy.sh``) covers the Controller top with every unit but the port
-       front ends' read path as a black box; it took 25 minutes with three eqy jobs on the
-       loaded 8-core machine (16,231 partitions). The same template with ARQOS instead of
+       front ends' read path as a black box (16,231 partitions, all proved); on the loaded
+       8-core machine it took 25 minutes with three eqy jobs run alone, and the row took 1125 s
+       in ``mutants.sh`` (two builds, the ``pmu`` runs and the proof with two eqy jobs), which
+       adds about that much to ``make mutants``. The same template with ARQOS instead of
        ARCACHE zeroed (a field that reaches the crossbar and the refill) was run by hand as a
        control on two of its partitions: the read split's queue output bit of the field is not
        equivalent, the queue entry bit is undecided at depth 2. This session ran ``make
-       mutants``'s script for ``m26`` only
-       (``dv/scripts/mutants.sh dv/mutants/mutants.tsv build/dvprobe/mutants m26``); the
-       other 29 rows were not run again on the current RTL. One whole run of the first table
-       took 1183 s with four mutants at a time; a complete run of the final table has not been
-       timed outside CI.
+       mutants``'s script for three rows only: ``dv/scripts/mutants.sh dv/mutants/mutants.tsv
+       build/dvprobe/mutants m26`` (``PROVED EQUIVALENT``) and the same with ``m05 m25`` (both
+       survive ``controller/reset.1`` and are ``WAIVED``: two waivers); the other 27 rows
+       were not run again on the current RTL. One whole run
+       of the first table took 1183 s with four mutants at a time; a complete run of the final
+       table has not been timed outside CI.
    * - Formal proofs
      - ``axl_wrr_arb``'s starvation bound is proved at six requesters with 1-bit weights and only
        simulated at the Gateway widths (4-bit weights and QoS; ``abc pdr`` did not finish in ten
