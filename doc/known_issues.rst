@@ -42,17 +42,32 @@ Features not built
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
-     - Not met: 30 rows drawn once (``test_plan.rst``, "Mutants"; seed
+     - Not confirmed on the current RTL (the table's rule holds on its recorded results): 30
+       rows drawn once (``test_plan.rst``, "Mutants"; seed
        ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``), 15 control and 15 data: 27 killed by their
-       named checker, two waived with their reasons (``m05``, the reset value of ``axl_wbuf``'s
-       ``lk_busy_q``, read only while S3 holds an operation; ``m26``, ARCACHE into the read
-       request, a field no logic reads), and one survivor, ``m25`` (the address of
-       ``axl_regs_apb``'s one read after an APB-domain reset, whose response is always
-       dropped): unobservable by argument, not proved equivalent, since no ``eqy`` or ``mcy``
-       proof was run for it or for the two waivers. ``m25`` is marked a known survivor in the
-       table, so ``make mutants`` reports it and does not fail on it. One whole run of the first
-       table took 1183 s with four mutants at a time on the loaded 8-core machine; a complete
-       run of the final table has not been timed outside CI.
+       named checker in the last whole run, ``m26`` (ARCACHE into the read request, a field no
+       logic reads) proved equivalent by eqy, and two waived with their reasons (``m05``, the
+       reset value of ``axl_wbuf``'s ``lk_busy_q``, read only while S3 holds an operation;
+       ``m25``, the address of ``axl_regs_apb``'s one read after an APB-domain reset, whose
+       response is always dropped). The two waivers are unobservable by argument only: no
+       ``eqy`` or ``mcy`` proof was run for them (``m05`` differs from the design in the first
+       cycle after reset, ``m25`` after an APB-domain reset: sequential equivalence from reset,
+       not the combinational proof of ``m26``). The ``m26`` proof
+       (``dv/formal/mutant_m26.eqy``, run by ``make mutants`` through
+       ``dv/scripts/mutant_eqy.sh``) covers the Controller top with every unit but the port
+       front ends' read path as a black box (16,231 partitions, all proved); on the loaded
+       8-core machine it took 25 minutes with three eqy jobs run alone, and the row took 1125 s
+       in ``mutants.sh`` (two builds, the ``pmu`` runs and the proof with two eqy jobs), which
+       adds about that much to ``make mutants``. The same template with ARQOS instead of
+       ARCACHE zeroed (a field that reaches the crossbar and the refill) was run by hand as a
+       control on two of its partitions: the read split's queue output bit of the field is not
+       equivalent, the queue entry bit is undecided at depth 2. This session ran ``make
+       mutants``'s script for three rows only: ``dv/scripts/mutants.sh dv/mutants/mutants.tsv
+       build/dvprobe/mutants m26`` (``PROVED EQUIVALENT``) and the same with ``m05 m25`` (both
+       survive ``controller/reset.1`` and are ``WAIVED``: two waivers); the other 27 rows
+       were not run again on the current RTL. One whole run
+       of the first table took 1183 s with four mutants at a time; a complete run of the final
+       table has not been timed outside CI.
    * - Formal proofs
      - ``axl_wrr_arb``'s starvation bound is proved at six requesters with 1-bit weights and only
        simulated at the Gateway widths (4-bit weights and QoS; ``abc pdr`` did not finish in ten
@@ -169,16 +184,29 @@ Verification gaps
    * - Fault
      - State
    * - B responses swapped within one ID
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``id_order`` catches the dropped same-ID dependency of the write response tracking
+       (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
+       scoreboard and the test see the SLVERR of the younger illegal write on the older miss.
+       Shown on the smoke point only; a swap between two writes that get the same response is
+       not visible to any check (the monitor pairs each B with the oldest AW of its ID).
    * - A stale MSHR match
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``mshr_reuse`` catches a lookup that ignores the entry's valid bit
+       (``mshr_match_stale``) and one that compares the set index only (``mshr_match_alias``),
+       smoke point, seed 1. Both are reported by design assertions (``a_hit_not_in_mshr``; for
+       the aliasing fault ``a_wait_bounded``, after the merged miss has waited its bound), not by
+       a data mismatch: with those assertions compiled out the aliasing fault would be found by
+       the cycle watchdog only. A match that ignores a single tag bit is exercised by the test
+       (every tag bit, one line apart) but no deliberate test bug of that form was run.
    * - A write hit clearing a line's poison
-     - Found as a fault class by a probe; no named test is yet shown to catch it.
+     - ``poison_partial`` catches a write hit that clears the poison of the word it writes in
+       part (``poison_partial_clear``) and one that clears the line's poison
+       (``poison_wr_hit_clear``), smoke point, seed 1, through its SLVERR checks and the
+       scoreboard. Poison is set by register injection only (no storage injector run).
    * - A one-line maintenance range treated as empty
-     - Caught by ``maint_range`` (its one-line clean and clean-and-invalidate leave the DRAM
-       image without the line's data): the fault (``line_hi <= line_lo`` for the empty flag of
-       a range in ``axl_maint``) applied to a copy of the RTL, Controller, seed 1, fails
-       ``maint_range`` and passes ``maint``. Not in ``dv/mutants/test_bugs.tsv``.
+     - ``maint_line`` catches it (``maint_one_line_empty``, smoke point, seed 1): after the
+       one-line clean the DRAM image does not hold the model's content of the line.
+       ``maint_range`` catches the same fault class (``line_hi <= line_lo`` for the empty flag of
+       a range in ``axl_maint``, on a copy of the RTL, Controller, seed 1; ``maint`` passes).
    * - Corrected errors by source
      - A corrected single-bit error on a hit, a fill and a write-back is exercised by the random
        register injections of ``inj_random`` (data checked: a corrected error must be
@@ -389,6 +417,7 @@ Weaknesses found by review, probes or measurement
        the testbench; ``make lint`` covers the RTL only.
    * - Deliberate test bugs
      - ``make test-bugs`` runs the table on the smoke configuration, seed 1, only.
+       ``mshr_match_alias`` is caught by a design assertion after a hang, not by a data check.
        ``reorder_same_id`` is stopped first by the front end's own assertion; the port checkers
        and agent see it too when run with a raised error limit.
    * - Register block unit test

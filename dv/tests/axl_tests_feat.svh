@@ -37,3 +37,6 @@
 `include "axl_test_pmu_events.svh"
 `include "axl_test_maint_range.svh"
 `include "axl_test_reg_map.svh"
+`include "axl_test_maint_line.svh"
+`include "axl_test_mshr_reuse.svh"
+`include "axl_test_poison_partial.svh"
