@@ -650,7 +650,17 @@ What was run
   test of this suite yet checks an invalidate or clean-and-invalidate of a large range, a
   large range beside live writes, or that lines outside the range are left alone. ``make
   lint-top`` (three configurations), the unit lint of ``axl_maint``, ``axl_bank`` and
-  ``axl_xbar``, ``make elab-top`` and the unit elaboration of the same three: clean.
+  ``axl_xbar``, ``make elab-top`` and the unit elaboration of the same three: clean. The bank
+  unit tests ``tb_axl_bank_ctl`` and ``tb_axl_bank_ecc_ctl`` (seed 1; their bank has the new
+  range input tied to zero and issues no request with ``range_match``): passed.
+- Outside the suite (a throw-away test on a copy of the testbench, controller configuration,
+  seed 1, not kept in the repository): eight dirty lines inside a range of four times the
+  cache's line count and nine dirty lines just outside it (one below, eight above); an
+  invalidate of the range (a filtered walk) left DRAM untouched and the lines outside it read
+  back their written data (scoreboard), the lines inside read back DRAM content changed behind
+  the cache; a clean-and-invalidate of a range covering both then wrote the nine outside lines to
+  DRAM and dropped them. It passed. The tests of the feature for the suite are still to be
+  written from this document.
 - On the engine described here (way-mask and barrier commands, status, credits per bank):
   ``make lint-units`` for ``axl_maint`` and the top-level Verilator and slang lint of the three
   configurations (``make lint-top``: no message on ``rtl/maint``); the top-level test ``maint``
