@@ -38,10 +38,10 @@ Features not built
        encoder into the tag macros), replication of the data macros' address, and registered
        write inputs of the macros. ``make synth-units`` recorded the bank at +9.3 ps slack
        (weaknesses, "Timing").
-   * - Whole-design ``make synth`` on Gateway
-     - The target exists and has run on Controller (``synthesis.rst``, "Whole top level"); no
-       Gateway whole-top figure has been recorded yet (a run takes hours of Yosys on a shared
-       machine).
+   * - Whole-design ``make synth`` on Gateway, timing
+     - Gateway's whole-top synthesis has run (``synthesis.rst``, "Results, Gateway"); its
+       per-unit timing, TNS, hold and macro paths have not been recorded (the timing run did
+       not end in the time the run was given).
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
@@ -310,6 +310,11 @@ Weaknesses found by review, probes or measurement
        LO and HI read changes the high half returned. Occupancy counts wrap rather than
        saturate and rely on the banks reporting every install and departure once; they are not
        cleared by ``PMU_CTRL.RESET``.
+   * - Gateway whole top, ``make synth``
+     - Against the sign-off targets (``synthesis.rst``, "Results, Gateway"): 1,818,832 cells
+       against at most 400,000; standard-cell area 249,930 um2 against at most a third of the
+       450,450 um2 of macros (150,150 um2); setup -277.4 ps register to register (the front
+       end's AR queue through the read splitter into the reorder buffer's free-slot register).
    * - Controller whole top, ``make synth``
      - Against the sign-off targets (``synthesis.rst``, "Results, Controller"): 409,582 cells
        against at most 60,000; setup at ``WC`` -308.1 ps (port AR inputs into the reorder

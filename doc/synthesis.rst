@@ -81,12 +81,15 @@ line, the settings of ``syn/flow.mk`` and ``syn/constraints.sdc``, then OpenSTA 
 (7,200 s) bound the steps. ``SYNTH_HIERARCHICAL = 1`` keeps every module whose own logic is
 above the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents); smaller modules,
 among them the units' own top modules (``axl_port_fe``, ``axl_mem_mgr``), are flattened into
-their parent. The script then counts the netlist again with Yosys ``stat -hierarchy``
-(submodules included, slow-corner Liberty areas, ``hier_stat.txt``) and writes ``units.txt``:
-one row per unit, a unit being the top level's instance path up to its first ``u_*`` component
-(``gen_port[0].u_fe``, ``gen_bank[0].u_bank``, ``u_xbar``, ...), summed over the kept modules
-below it. The row ``(top level)`` is what the top module holds itself: the flattened logic of
-the small modules and the glue. The timing columns group the 50,000 worst endpoints (one path
+their parent. The script then sums the flow's own statistics (``synth_stat.txt``, one
+section per kept module with its own cells, slow-corner Liberty areas; ``local_figures.txt``)
+per unit and writes ``units.txt``: one row per unit, a unit being a module's instance path up
+to its first ``u_*`` component (``gen_port[0].u_fe``, ``gen_bank[0].u_bank``, ``u_xbar``,
+...). The Controller figures below were first counted with Yosys ``stat -hierarchy`` on the
+netlist; the sums of ``synth_stat.txt`` give the same table and need no second read of the
+netlist, which for Gateway did not fit in the machine's free memory beside its timing run.
+The row ``(top level)`` is what the top module holds itself: the flattened logic of the small
+modules and the glue. The timing columns group the 50,000 worst endpoints (one path
 each, ``sta_setup_units.txt`` and ``sta_hold_units.txt``) in the same way; a unit without an
 endpoint among them shows ``>`` and the slack of the last one. Two named paths cover the
 macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoint, and
@@ -267,7 +270,130 @@ each).
 Results, Gateway
 ~~~~~~~~~~~~~~~~
 
-No figure yet: see "State of the Gateway run" below.
+``syn/synth_unit.sh -d syn/top -o build/synth/top -j 1 gateway`` with ``NUM_CORES=1``,
+``SYNTH_TIMEOUT=21600``, ``STA_TIMEOUT=7200`` (the settings of ``make synth``), started
+2026-12-19 10:21 on the RTL of commit ``8e7a796``. Synthesis finished: Yosys 42 min 42 s,
+3.44 GB peak. The figures below are the per-unit sums of its ``synth_stat.txt`` (the method of
+the script, run by hand on the finished statistics while the timing ran). Static timing was
+still running when this was written; its first reports (``sta_setup.rpt``): worst setup path
+-327.2 ps, ``s_axi_arlen_i[8]`` into ``gen_port[1].u_fe.u_rob/alloc_slot_o[0]``; worst
+register-to-register path -277.4 ps, ``gen_port[1].u_fe.u_rd_split/u_ar_queue/rd_ptr_q[2]`` to
+the same register (the path of the Controller, above). Per-unit timing, TNS, hold and the
+macro paths of Gateway are not recorded here; the run writes them to
+``build/synth/top/gateway/`` (``summary.txt``, ``units.txt``, ``sta_*.rpt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 12 8 16 16
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Std-cell area (um2)
+     - Macro area (um2)
+   * - ``gen_bank[0].u_bank``
+     - 267,293
+     - 43,002
+     - 62
+     - 36,807
+     - 111,624
+   * - ``gen_bank[1].u_bank``
+     - 263,805
+     - 43,002
+     - 62
+     - 36,751
+     - 111,624
+   * - ``gen_bank[2].u_bank``
+     - 264,048
+     - 43,002
+     - 62
+     - 36,784
+     - 111,624
+   * - ``gen_bank[3].u_bank``
+     - 264,811
+     - 43,002
+     - 62
+     - 36,684
+     - 111,624
+   * - ``u_xbar``
+     - 187,017
+     - 27,374
+     - 0
+     - 24,693
+     - 0
+   * - ``gen_mem[0].u_mem_mgr``
+     - 107,383
+     - 20,816
+     - 0
+     - 15,212
+     - 0
+   * - ``gen_mem[1].u_mem_mgr``
+     - 107,347
+     - 20,816
+     - 0
+     - 15,198
+     - 0
+   * - ``gen_port[0].u_fe``
+     - 71,908
+     - 11,240
+     - 12
+     - 9,642
+     - 989
+   * - ``gen_port[1].u_fe``
+     - 71,896
+     - 11,240
+     - 12
+     - 9,608
+     - 989
+   * - ``gen_port[2].u_fe``
+     - 71,950
+     - 11,240
+     - 12
+     - 9,611
+     - 989
+   * - ``gen_port[3].u_fe``
+     - 72,280
+     - 11,240
+     - 12
+     - 9,668
+     - 989
+   * - ``u_pf``
+     - 48,122
+     - 6,551
+     - 0
+     - 6,501
+     - 0
+   * - ``u_regs``
+     - 14,493
+     - 1,891
+     - 0
+     - 1,901
+     - 0
+   * - ``u_maint``
+     - 5,602
+     - 828
+     - 0
+     - 731
+     - 0
+   * - (top level)
+     - 877
+     - 228
+     - 0
+     - 139
+     - 0
+   * - total ``axl_l2c``
+     - 1,818,832
+     - 295,472
+     - 296
+     - 249,930
+     - 450,450
+
+Macros: per bank 30 ``fakeram7_2048x39`` (data) and 32 ``fakeram7_256x32`` (tags); per front
+end 12 ``fakeregfile_32x46`` (reorder buffer). Against the sign-off targets: 1,818,832 cells
+against at most 400,000 (missed, 4.5 times); standard-cell area 249,930 um2 against at most a
+third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least +200 ps: missed
+(-277.4 ps register to register, above); hold: not known for Gateway.
 
 Units and configuration
 -----------------------

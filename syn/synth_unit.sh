@@ -4,8 +4,9 @@
 # syn/top/ with -d syn/top), then OpenSTA with syn/sta.tcl for setup at the slow corner and hold
 # at the fast corner. Writes OUT/<name>/ (flow work folder, sta_setup.rpt, sta_hold.rpt,
 # summary.txt) and OUT/table.txt, and prints the table. A configuration that keeps hierarchy
-# (SYNTH_HIERARCHICAL = 1) also gets OUT/<name>/hier_stat.txt (Yosys statistics with submodules
-# counted in) and OUT/<name>/units.txt, one row per unit of its top level, added to the table.
+# (SYNTH_HIERARCHICAL = 1) also gets OUT/<name>/local_figures.txt (each module's own figures
+# from the flow's statistics) and OUT/<name>/units.txt, one row per unit of its top level,
+# added to the table.
 # Exit status 1 when a step fails or leaves no figure, or when a design has negative setup slack.
 #
 # Usage: syn/synth_unit.sh [-d DIR] [-o OUT] [-j PARALLEL] [-k] [-t] NAME...
@@ -70,22 +71,22 @@ macro_area() {  # synthesis statistics: area of the macros from their Liberty fi
   echo "$total"
 }
 
-# Hierarchical statistics (stat -hierarchy with Liberty areas): one line per module, "module
-# cells flops macros area macro_area", every figure including the module's submodules. The
-# macro area is counted from each macro's Liberty area (the statistics print large areas to
-# three digits only).
-hier_figures() {
+# Local figures of each module of the flow's statistics (synth_stat.txt of a run that keeps
+# hierarchy: one section per module, its own cells only): one line per module, "module cells
+# flops macros area macro_area". The area is the section's chip area; the macro area is counted
+# from each macro's Liberty area.
+local_figures() {  # synth_stat.txt
   local lib
   for lib in "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake*.lib; do
     echo "$(basename "$lib" .lib) $(awk '/^ *area *:/ {gsub(/[;:]/, " "); print $2; exit}' "$lib")"
   done | awk -v stat="$1" '
     FILENAME != stat { lib_area[$1] = $2; next }
-    /^=== / { mod = $2; gsub(/\\/, "", mod); types = 0; next }
-    mod == "design" { next }
-    NF == 5 && $5 == "cells" { cells[mod] = $1; types = 1; next }
-    types && NF == 5 && $5 != "submodules" {
-      if ($5 ~ /^(DFF|SDF)/) flops[mod] += $1
-      if ($5 ~ /^fake(ram|regfile)/) { macros[mod] += $1; marea[mod] += $1 * lib_area[$5] }
+    /^=== / { mod = $2; gsub(/\\/, "", mod); types = 0; if (mod == "design") mod = ""; next }
+    mod == "" { next }
+    NF == 3 && $3 == "cells" { cells[mod] = $1; types = 1; next }
+    types && NF == 3 {
+      if ($3 ~ /^(DFF|SDF)/) flops[mod] += $1
+      if ($3 ~ /^fake(ram|regfile)/) { macros[mod] += $1; marea[mod] += $1 * lib_area[$3] }
       next
     }
     types { types = 0 }
@@ -94,34 +95,18 @@ hier_figures() {
   ' - "$1"
 }
 
-# Instances of modules in the top module of a Yosys netlist (library cells left out): "instance
-# module" per line. The netlist is read twice: its module names first.
-top_instances() {  # netlist, top
-  awk -v top="$2" '
-    $1 == "module" { name = $2; sub(/\(.*/, "", name); gsub(/\\/, "", name) }
-    FNR == NR { if ($1 == "module") defined[name] = 1; next }
-    $1 == "module" { in_top = (name == top); next }
-    in_top && NF == 3 && $3 == "(" {
-      m = $1; i = $2; gsub(/\\/, "", m); gsub(/\\/, "", i)
-      if (m in defined) print i, m
-    }
-  ' "$1" "$1"
-}
-
-# Per-unit table of a hierarchical run. A unit is the top level's instance path up to its first
-# component named u_* (gen_port[0].u_fe, gen_bank[1].u_bank, u_xbar, u_regs, ...): the kept
-# modules of the top level are summed per unit, and what the top module holds itself (the
-# logic of units' own modules below the keep size, flattened into it, and the top's glue) is
-# the row "(top level)". The timing columns group the endpoint lists of sta_setup_units.txt and
-# sta_hold_units.txt the same way (a design port falls in "(top level)"). Fails when the
-# statistics lack the top module or an instance's module.
-units_table() {  # folder, netlist, top
-  local dir=$1 netlist=$2 top=$3
-  hier_figures "$dir/hier_stat.txt" > "$dir/hier_figures.txt"
-  grep -q "^$top " "$dir/hier_figures.txt" || return 1
-  top_instances "$netlist" "$top" > "$dir/instances.txt"
-  awk -v top="$top" -v setup="$dir/sta_setup_units.txt" -v hold="$dir/sta_hold_units.txt" \
-      -v figs="$dir/hier_figures.txt" '
+# Per-unit table of a hierarchical run. A unit is a module's instance path (the part of its
+# name after the top level's name, gen_port[0].u_fe.u_rob) up to its first component named u_*
+# (gen_port[0].u_fe, gen_bank[1].u_bank, u_xbar, u_regs, ...): the local figures of every
+# module are summed per unit, and what the top module holds itself (the logic of modules below
+# the keep size flattened into it, and the top's glue) is the row "(top level)". The timing
+# columns group the endpoint lists of sta_setup_units.txt and sta_hold_units.txt the same way
+# (a design port falls in "(top level)"). Fails when the statistics lack the top module.
+units_table() {  # folder, synth_stat.txt, top
+  local dir=$1 stat=$2 top=$3
+  local_figures "$stat" > "$dir/local_figures.txt"
+  grep -q "^$top " "$dir/local_figures.txt" || return 1
+  awk -v top="$top" -v setup="$dir/sta_setup_units.txt" -v hold="$dir/sta_hold_units.txt" '
     function unit_of(name, first, n, parts, k, key) {
       first = name
       sub(/\/.*/, "", first)
@@ -146,39 +131,35 @@ units_table() {  # folder, netlist, top
       if (!(u in hw)) hw[u] = $1
       next
     }
-    FILENAME == figs { c[$1] = $2; f[$1] = $3; n[$1] = $4; a[$1] = $5; ma[$1] = $6; next }
     {
-      mod = $2
-      if (!(mod in c)) {
-        print "ERROR: no statistics of module " mod > "/dev/stderr"; bad = 1; next
-      }
-      u = unit_of($1)
+      path = $1
+      if (path == top) path = ""
+      else if ((at = index(path, "$" top ".")) > 0) path = substr(path, at + length(top) + 2)
+      u = unit_of(path)
       units[u] = 1
-      uc[u] += c[mod]; uf[u] += f[mod]; un[u] += n[mod]; ua[u] += a[mod]; uma[u] += ma[mod]
-      tc += c[mod]; tf += f[mod]; tn += n[mod]; ta += a[mod]; tma += ma[mod]
+      uc[u] += $2; uf[u] += $3; un[u] += $4; ua[u] += $5; uma[u] += $6
+      tc += $2; tf += $3; tn += $4; ta += $5; tma += $6
     }
     END {
-      if (bad) exit 1
-      u = "(top level)"
-      units[u] = 1
-      uc[u] = c[top] - tc; uf[u] = f[top] - tf; un[u] = n[top] - tn
-      ua[u] = a[top] - ta; uma[u] = ma[top] - tma
       for (u in units) {
         printf "%-24s %8d %7d %4d %9.0f %9.0f %9s %10.1f %5d %8s  %s\n", u, uc[u], uf[u],
           un[u], ua[u] - uma[u], uma[u], (u in sw) ? sw[u] : ">" sb, st[u] + 0, sf[u] + 0,
           (u in hw) ? hw[u] : ">" hb, (u in sp) ? sp[u] : "-"
       }
+      printf "total %d %d %d %.3f %.3f\n", tc, tf, tn, ta, tma > "/dev/stderr"
     }
-  ' "$dir/sta_setup_units.txt" "$dir/sta_hold_units.txt" "$dir/hier_figures.txt" \
-    "$dir/instances.txt" | sort > "$dir/units.body" || return 1
+  ' "$dir/sta_setup_units.txt" "$dir/sta_hold_units.txt" "$dir/local_figures.txt" \
+    2> "$dir/units.total" | sort > "$dir/units.body" || return 1
   {
     printf '%-24s %8s %7s %4s %9s %9s %9s %10s %5s %8s  %s\n' unit cells flops mac \
       std_um2 mac_um2 wns_ps tns_ps fail hold_ps "worst setup path: start -> end"
     cat "$dir/units.body"
-    awk -v top="$top" '$1 == top {printf "%-24s %8d %7d %4d %9.0f %9.0f\n", "total", $2, $3,
-      $4, $5 - $6, $6}' "$dir/hier_figures.txt"
+    awk '$1 == "total" {printf "%-24s %8d %7d %4d %9.0f %9.0f\n", "total", $2, $3, $4,
+      $5 - $6, $6}' "$dir/units.total"
   } > "$dir/units.txt"
-  rm -f "$dir/units.body"
+  awk '$1 == "total" {print "cells=" $2; print "flops=" $3; print "macros=" $4;
+    print "area=" $5; print "macro_area=" $6}' "$dir/units.total" > "$dir/units.sum"
+  rm -f "$dir/units.body" "$dir/units.total"
 }
 
 run_unit() {
@@ -232,28 +213,15 @@ run_unit() {
     echo "status=static timing failed, see $dir/sta_*.rpt" > "$sum"
     return 1
   fi
-  if [ "$hier" = 1 ]; then
-    # The flow's statistics count each module without its submodules: count them again with
-    # the submodules included, at the slow corner's Liberty areas.
-    local lib lib_args="" read_libs=""
-    for lib in $(flow_var "$unit" "$work" LIB_FILES CORNER=WC); do
-      lib_args="$lib_args -liberty $lib"
-      read_libs="$read_libs read_liberty -lib $lib;"
-    done
-    if ! timeout "$sta_timeout_s" yosys -q -l "$dir/hier_stat.log" -p "$read_libs \
-        read_verilog $netlist; hierarchy -top $top; \
-        tee -q -o $dir/hier_stat.txt stat -hierarchy $lib_args -top $top" > /dev/null 2>&1 \
-        || ! units_table "$dir" "$netlist" "$top"; then
-      echo "status=hierarchical statistics failed, see $dir/hier_stat.log" > "$sum"
-      return 1
-    fi
+  if [ "$hier" = 1 ] && ! units_table "$dir" "$stat" "$top"; then
+    echo "status=no top module $top in $stat" > "$sum"
+    return 1
   fi
   {
     echo "status=ok"
     echo "synth_seconds=$synth_s"
     if [ "$hier" = 1 ]; then
-      awk -v top="$top" '$1 == top {print "cells=" $2; print "flops=" $3; print "macros=" $4;
-        print "area=" $5; print "macro_area=" $6}' "$dir/hier_figures.txt"
+      cat "$dir/units.sum"
     else
       echo "cells=$(awk '/ cells$/ {print $1; exit}' "$stat")"
       echo "flops=$(awk '$3 ~ /^(DFF|SDF)/ {n += $1} END {print n + 0}' "$stat")"
