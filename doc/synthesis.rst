@@ -595,10 +595,9 @@ matches no pin stops the run (``macros`` names the clock pins of every macro as 
 their other input pins as an end). The table of all units goes to ``OUT/table.txt`` and to
 standard output. Each report also lists the paths between ``core_clk`` and ``apb_clk`` per
 endpoint group, both ways (``=== Clock-domain crossing``, and ``cdc_endpoints`` in the
-summary). A configuration with ``SYNTH_HIERARCHICAL = 1`` (``syn/top/``) adds ``hier_stat.txt``,
-``hier_figures.txt``, ``instances.txt``, ``sta_setup_units.txt``, ``sta_hold_units.txt`` and
-``units.txt`` (section "Whole top level"), and its cells, flops and areas in ``summary.txt``
-come from ``hier_stat.txt``.
+summary). A configuration with ``SYNTH_HIERARCHICAL = 1`` (``syn/top/``) adds ``local_figures.txt``,
+``sta_setup_units.txt``, ``sta_hold_units.txt`` and ``units.txt`` (section "Whole top level"),
+and its cells, flops and areas in ``summary.txt`` are the sums of ``local_figures.txt``.
 
 Figures per unit:
 
