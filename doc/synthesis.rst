@@ -199,7 +199,7 @@ a shared machine, 1.8 GB.
      - 0
      - 526
      - 0
-     - above +9,870.8
+     - above +1,239.8
      - 0
      - 0
      - +36.9
@@ -274,17 +274,22 @@ Results, Gateway
 ``SYNTH_TIMEOUT=21600``, ``STA_TIMEOUT=7200`` (the settings of ``make synth``), started
 2026-12-19 10:21 on the RTL of commit ``8e7a796``. Synthesis finished: Yosys 42 min 42 s,
 3.44 GB peak. The figures below are the per-unit sums of its ``synth_stat.txt`` (the method of
-the script, run by hand on the finished statistics while the timing ran). Static timing was
-still running when this was written; its first reports (``sta_setup.rpt``): worst setup path
--327.2 ps, ``s_axi_arlen_i[8]`` into ``gen_port[1].u_fe.u_rob/alloc_slot_o[0]``; worst
-register-to-register path -277.4 ps, ``gen_port[1].u_fe.u_rd_split/u_ar_queue/rd_ptr_q[2]`` to
-the same register (the path of the Controller, above). Per-unit timing, TNS, hold and the
-macro paths of Gateway are not recorded here; the run writes them to
-``build/synth/top/gateway/`` (``summary.txt``, ``units.txt``, ``sta_*.rpt``).
+the script, run by hand on the finished statistics while the timing ran). Setup timing at ``WC``
+finished (OpenSTA about 8 minutes, 7.2 GB): worst setup path -327.2 ps, ``s_axi_arlen_i[8]``
+into ``gen_port[1].u_fe.u_rob/alloc_slot_o[0]``; worst register-to-register path -277.4 ps,
+``gen_port[1].u_fe.u_rd_split/u_ar_queue/rd_ptr_q[2]`` to the same register (the path of the
+Controller, above); TNS -351,995.3 ps over 13,298 failing endpoints; macro paths: read
++460.1 ps (a bank's ``fakeram7_2048x39`` ``rd_out`` into ``errq_rec_q``), write +328.2 ps
+(``u_front/sweep_en_o`` into a data macro's ``addr_in``); the 88 crossing endpoints in the six
+expected groups, at least +1,828 ps. The hold run at ``BC`` was still going when this was
+written: Gateway hold is not recorded here (the run writes ``sta_hold.rpt``, ``summary.txt``,
+``units.txt`` and ``table.txt`` into ``build/synth/top/gateway/`` and ``build/synth/top/``).
+The setup columns below group ``sta_setup_units.txt`` as the script does (run by hand, as the
+cell figures); a unit with ``>`` has no endpoint among the listed ones, all above that slack.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 12 8 16 16
+   :widths: 20 10 9 6 10 10 9 11 8
 
    * - Unit
      - Cells
@@ -292,35 +297,53 @@ macro paths of Gateway are not recorded here; the run writes them to
      - Macros
      - Std-cell area (um2)
      - Macro area (um2)
+     - WNS setup (ps)
+     - TNS setup (ps)
+     - Failing endpoints
    * - ``gen_bank[0].u_bank``
      - 267,293
      - 43,002
      - 62
      - 36,807
      - 111,624
+     - -42.1
+     - -17,907.1
+     - 1,422
    * - ``gen_bank[1].u_bank``
      - 263,805
      - 43,002
      - 62
      - 36,751
      - 111,624
+     - -41.6
+     - -17,463.9
+     - 1,418
    * - ``gen_bank[2].u_bank``
      - 264,048
      - 43,002
      - 62
      - 36,784
      - 111,624
+     - -27.3
+     - -7,919.3
+     - 760
    * - ``gen_bank[3].u_bank``
      - 264,811
      - 43,002
      - 62
      - 36,684
      - 111,624
+     - -124.9
+     - -97,017.8
+     - 2,530
    * - ``u_xbar``
      - 187,017
      - 27,374
      - 0
      - 24,693
+     - 0
+     - above +348.2
+     - 0
      - 0
    * - ``gen_mem[0].u_mem_mgr``
      - 107,383
@@ -328,11 +351,17 @@ macro paths of Gateway are not recorded here; the run writes them to
      - 0
      - 15,212
      - 0
+     - above +348.2
+     - 0
+     - 0
    * - ``gen_mem[1].u_mem_mgr``
      - 107,347
      - 20,816
      - 0
      - 15,198
+     - 0
+     - above +348.2
+     - 0
      - 0
    * - ``gen_port[0].u_fe``
      - 71,908
@@ -340,35 +369,53 @@ macro paths of Gateway are not recorded here; the run writes them to
      - 12
      - 9,642
      - 989
+     - -293.2
+     - -5,079.3
+     - 245
    * - ``gen_port[1].u_fe``
      - 71,896
      - 11,240
      - 12
      - 9,608
      - 989
+     - -327.2
+     - -64,497.1
+     - 2,416
    * - ``gen_port[2].u_fe``
      - 71,950
      - 11,240
      - 12
      - 9,611
      - 989
+     - -327.2
+     - -64,497.1
+     - 2,416
    * - ``gen_port[3].u_fe``
      - 72,280
      - 11,240
      - 12
      - 9,668
      - 989
+     - -272.3
+     - -75,621.7
+     - 2,041
    * - ``u_pf``
      - 48,122
      - 6,551
      - 0
      - 6,501
      - 0
+     - -120.2
+     - -2,010.4
+     - 49
    * - ``u_regs``
      - 14,493
      - 1,891
      - 0
      - 1,901
+     - 0
+     - +1,828.2
+     - 0
      - 0
    * - ``u_maint``
      - 5,602
@@ -376,11 +423,17 @@ macro paths of Gateway are not recorded here; the run writes them to
      - 0
      - 731
      - 0
+     - above +348.2
+     - 0
+     - 0
    * - (top level)
      - 877
      - 228
      - 0
      - 139
+     - 0
+     - +7,682.8
+     - 0
      - 0
    * - total ``axl_l2c``
      - 1,818,832
@@ -388,12 +441,21 @@ macro paths of Gateway are not recorded here; the run writes them to
      - 296
      - 249,930
      - 450,450
+     - -327.2
+     - -351,995.3
+     - 13,298
+
+Worst setup paths outside the front ends: the banks' S3 (``u_tag/s3_word_q`` or ``s3_op_q``
+through the way compare into the exclusive reservation table ``u_excl/valid_q`` and
+``line_q``, and into the wait table ``u_wait``), -124.9 ps in bank 3; the prefetcher's training
+table (``u_train/u_valid_q`` into ``u_train/table_o``), -120.2 ps.
 
 Macros: per bank 30 ``fakeram7_2048x39`` (data) and 32 ``fakeram7_256x32`` (tags); per front
 end 12 ``fakeregfile_32x46`` (reorder buffer). Against the sign-off targets: 1,818,832 cells
 against at most 400,000 (missed, 4.5 times); standard-cell area 249,930 um2 against at most a
 third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least +200 ps: missed
-(-277.4 ps register to register, above); hold: not known for Gateway.
+on register paths (-277.4 ps in the front ends, -124.9 ps in the banks, -120.2 ps in the
+prefetcher), met on the macro paths (+328.2 ps); hold: not recorded for Gateway.
 
 Units and configuration
 -----------------------

@@ -196,9 +196,10 @@ if {[llength [get_clocks -quiet apb_clk]] > 0} {
 }
 
 # Endpoints for a per-unit table (AXL_STA_UNITS, optional: the file to write): the worst path
-# into each of the 50,000 worst endpoints, one line each, "slack endpoint startpoint" (names
-# without escapes), and a last line "bound <slack>", the slack of the last one. syn/synth_unit.sh
-# groups them by unit; an endpoint not in the file has a slack above the bound.
+# into each of the 50,000 worst endpoints of each path group, merged by slack, one line each,
+# "slack endpoint startpoint" (names without escapes), and a last line "bound <slack>", the
+# slack of the last one. syn/synth_unit.sh groups them by unit; an endpoint not in the file has
+# a slack above that of the 50,000th line.
 if {[info exists ::env(AXL_STA_UNITS)] && $::env(AXL_STA_UNITS) ne ""} {
   set units_file [open $::env(AXL_STA_UNITS) w]
   set bound none

@@ -101,7 +101,10 @@ local_figures() {  # synth_stat.txt
 # module are summed per unit, and what the top module holds itself (the logic of modules below
 # the keep size flattened into it, and the top's glue) is the row "(top level)". The timing
 # columns group the endpoint lists of sta_setup_units.txt and sta_hold_units.txt the same way
-# (a design port falls in "(top level)"). Fails when the statistics lack the top module.
+# (a design port falls in "(top level)"). The lists hold up to 50,000 endpoints per path group,
+# merged by slack: an endpoint not listed has a slack above that of the 50,000th line, which a
+# unit without a listed endpoint shows as ">X" ("-" when the list is shorter, so complete).
+# Fails when the statistics lack the top module.
 units_table() {  # folder, synth_stat.txt, top
   local dir=$1 stat=$2 top=$3
   local_figures "$stat" > "$dir/local_figures.txt"
@@ -119,14 +122,16 @@ units_table() {  # folder, synth_stat.txt, top
       return "(top level)"
     }
     FILENAME == setup {
-      if ($1 == "bound") { sb = $2; next }
+      if ($1 == "bound") next
+      if (++sn == 50000) sb = $1
       u = unit_of($2)
       if (!(u in sw)) { sw[u] = $1; sp[u] = $3 " -> " $2 }
       if ($1 < 0) { st[u] += $1; sf[u]++ }
       next
     }
     FILENAME == hold {
-      if ($1 == "bound") { hb = $2; next }
+      if ($1 == "bound") next
+      if (++hn == 50000) hb = $1
       u = unit_of($2)
       if (!(u in hw)) hw[u] = $1
       next
@@ -143,8 +148,9 @@ units_table() {  # folder, synth_stat.txt, top
     END {
       for (u in units) {
         printf "%-24s %8d %7d %4d %9.0f %9.0f %9s %10.1f %5d %8s  %s\n", u, uc[u], uf[u],
-          un[u], ua[u] - uma[u], uma[u], (u in sw) ? sw[u] : ">" sb, st[u] + 0, sf[u] + 0,
-          (u in hw) ? hw[u] : ">" hb, (u in sp) ? sp[u] : "-"
+          un[u], ua[u] - uma[u], uma[u], (u in sw) ? sw[u] : (sb == "" ? "-" : ">" sb),
+          st[u] + 0, sf[u] + 0, (u in hw) ? hw[u] : (hb == "" ? "-" : ">" hb),
+          (u in sp) ? sp[u] : "-"
       }
       printf "total %d %d %d %.3f %.3f\n", tc, tf, tn, ta, tma > "/dev/stderr"
     }
