@@ -112,9 +112,10 @@ one `PERF` line in its log under `build/test/gateway/`):
 `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
 direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
 The per-unit synthesis figures of `make synth-units` in `doc/synthesis.rst` predate the current
-RTL. `make synth` (whole top level, ASAP7, before layout) has run on Controller: 409,582 cells
-against the 60,000 of the sign-off, setup -308.1 ps at the slow corner (`doc/synthesis.rst`,
-`doc/known_issues.rst`); Gateway has no whole-top figure yet. Coverage (`make coverage`),
+RTL. `make synth` (whole top level, ASAP7, before layout): Controller 409,582 cells against
+the 60,000 of the sign-off, setup -308.1 ps at the slow corner; Gateway 1,818,832 cells against
+400,000, standard-cell area 0.55 of the macro area against a third, setup -327.2 ps
+(`doc/synthesis.rst`, `doc/known_issues.rst`). Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
 arbiter at reduced sizes), mutants (`make mutants`, `dv/mutants/mutants.tsv`) and the deliberate test bugs
 (`make test-bugs`) run in `.ci/run`; their figures are in `doc/coverage.rst`, `doc/formal.rst`
