@@ -38,9 +38,6 @@ Features not built
        encoder into the tag macros), replication of the data macros' address, and registered
        write inputs of the macros. ``make synth-units`` recorded the bank at +9.3 ps slack
        (weaknesses, "Timing").
-   * - Whole-design ``make synth`` on Gateway, timing
-     - Gateway's whole-top synthesis and setup timing have run (``synthesis.rst``, "Results,
-       Gateway"); its hold at ``BC`` has not been recorded (that run had not ended).
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
@@ -315,7 +312,8 @@ Weaknesses found by review, probes or measurement
        450,450 um2 of macros (150,150 um2); setup -327.2 ps (13,298 failing endpoints), -277.4 ps
        register to register (the front end's AR queue through the read splitter into the
        reorder buffer's free-slot register), -124.9 ps in the banks' S3 into the exclusive and
-       wait tables, -120.2 ps in the prefetcher's training table.
+       wait tables, -120.2 ps in the prefetcher's training table; hold at ``BC`` -1.3 ps on the
+       reorder buffers' macro write data (as on Controller), before layout.
    * - Controller whole top, ``make synth``
      - Against the sign-off targets (``synthesis.rst``, "Results, Controller"): 409,582 cells
        against at most 60,000; setup at ``WC`` -308.1 ps (port AR inputs into the reorder

@@ -281,11 +281,16 @@ into ``gen_port[1].u_fe.u_rob/alloc_slot_o[0]``; worst register-to-register path
 Controller, above); TNS -351,995.3 ps over 13,298 failing endpoints; macro paths: read
 +460.1 ps (a bank's ``fakeram7_2048x39`` ``rd_out`` into ``errq_rec_q``), write +328.2 ps
 (``u_front/sweep_en_o`` into a data macro's ``addr_in``); the 88 crossing endpoints in the six
-expected groups, at least +1,828 ps. The hold run at ``BC`` was still going when this was
-written: Gateway hold is not recorded here (the run writes ``sta_hold.rpt``, ``summary.txt``,
-``units.txt`` and ``table.txt`` into ``build/synth/top/gateway/`` and ``build/synth/top/``).
-The setup columns below group ``sta_setup_units.txt`` as the script does (run by hand, as the
-cell figures); a unit with ``>`` has no endpoint among the listed ones, all above that slack.
+expected groups, at least +1,828 ps. Hold at ``BC``: -1.3 ps on 2,048 endpoints, TNS -2,656.5 ps,
+every one a ``wdata_in`` pin of the four reorder buffers' macros (512 each), fed straight from
+the crossbar's response registers, as on Controller; every other unit's worst hold slack is at
+least +30.8 ps. After its hold run the run was stopped at 12 GB resident (the limit set for it
+was 10 GiB), in the statistics step of the script version it was started with, a second Yosys
+read of the 244 MB netlist for ``stat -hierarchy``; the script now sums the flow's own
+statistics instead, so the run wrote no ``summary.txt`` or ``units.txt``. The columns below
+are that sum and the grouping of ``sta_setup_units.txt``, run by hand with the functions of
+the script; a unit shown ``above`` has no endpoint among the listed ones, all above that
+slack.
 
 .. list-table::
    :header-rows: 1
@@ -453,9 +458,10 @@ table (``u_train/u_valid_q`` into ``u_train/table_o``), -120.2 ps.
 Macros: per bank 30 ``fakeram7_2048x39`` (data) and 32 ``fakeram7_256x32`` (tags); per front
 end 12 ``fakeregfile_32x46`` (reorder buffer). Against the sign-off targets: 1,818,832 cells
 against at most 400,000 (missed, 4.5 times); standard-cell area 249,930 um2 against at most a
-third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least +200 ps: missed
-on register paths (-277.4 ps in the front ends, -124.9 ps in the banks, -120.2 ps in the
-prefetcher), met on the macro paths (+328.2 ps); hold: not recorded for Gateway.
+third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least +200 ps: missed on
+register paths (-277.4 ps in the front ends, -124.9 ps in the banks, -120.2 ps in the
+prefetcher), met on the macro paths (+328.2 ps); hold at ``BC``: not met before layout
+(-1.3 ps on the reorder buffers' macro write data, above).
 
 Units and configuration
 -----------------------
