@@ -287,7 +287,7 @@ status=0
     if [ -f "$out/$unit/units.txt" ] && [ "$(var status "$out/$unit/summary.txt")" = ok ]; then
       echo
       echo "$unit, per unit (cells and areas include submodules; a slack '>X': no endpoint"
-      echo "of the unit among the 50,000 worst, all above X; tns_ps and fail count those):"
+      echo "of the unit among the listed ones, all above X; tns_ps and fail count those):"
       cat "$out/$unit/units.txt"
     fi
   done
