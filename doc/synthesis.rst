@@ -81,12 +81,15 @@ line, the settings of ``syn/flow.mk`` and ``syn/constraints.sdc``, then OpenSTA 
 (7,200 s) bound the steps. ``SYNTH_HIERARCHICAL = 1`` keeps every module whose own logic is
 above the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents); smaller modules,
 among them the units' own top modules (``axl_port_fe``, ``axl_mem_mgr``), are flattened into
-their parent. The script then counts the netlist again with Yosys ``stat -hierarchy``
-(submodules included, slow-corner Liberty areas, ``hier_stat.txt``) and writes ``units.txt``:
-one row per unit, a unit being the top level's instance path up to its first ``u_*`` component
-(``gen_port[0].u_fe``, ``gen_bank[0].u_bank``, ``u_xbar``, ...), summed over the kept modules
-below it. The row ``(top level)`` is what the top module holds itself: the flattened logic of
-the small modules and the glue. The timing columns group the 50,000 worst endpoints (one path
+their parent. The script then sums the flow's own statistics (``synth_stat.txt``, one
+section per kept module with its own cells, slow-corner Liberty areas; ``local_figures.txt``)
+per unit and writes ``units.txt``: one row per unit, a unit being a module's instance path up
+to its first ``u_*`` component (``gen_port[0].u_fe``, ``gen_bank[0].u_bank``, ``u_xbar``,
+...). The Controller figures below were first counted with Yosys ``stat -hierarchy`` on the
+netlist; the sums of ``synth_stat.txt`` give the same table and need no second read of the
+netlist, which for Gateway did not fit in the machine's free memory beside its timing run.
+The row ``(top level)`` is what the top module holds itself: the flattened logic of the small
+modules and the glue. The timing columns group the 50,000 worst endpoints (one path
 each, ``sta_setup_units.txt`` and ``sta_hold_units.txt``) in the same way; a unit without an
 endpoint among them shows ``>`` and the slack of the last one. Two named paths cover the
 macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoint, and
@@ -196,7 +199,7 @@ a shared machine, 1.8 GB.
      - 0
      - 526
      - 0
-     - above +9,870.8
+     - above +1,239.8
      - 0
      - 0
      - +36.9
@@ -267,7 +270,198 @@ each).
 Results, Gateway
 ~~~~~~~~~~~~~~~~
 
-No figure yet: see "State of the Gateway run" below.
+``syn/synth_unit.sh -d syn/top -o build/synth/top -j 1 gateway`` with ``NUM_CORES=1``,
+``SYNTH_TIMEOUT=21600``, ``STA_TIMEOUT=7200`` (the settings of ``make synth``), started
+2026-12-19 10:21 on the RTL of commit ``8e7a796``. Synthesis finished: Yosys 42 min 42 s,
+3.44 GB peak. The figures below are the per-unit sums of its ``synth_stat.txt`` (the method of
+the script, run by hand on the finished statistics while the timing ran). Setup timing at ``WC``
+finished (OpenSTA about 8 minutes, 7.2 GB): worst setup path -327.2 ps, ``s_axi_arlen_i[8]``
+into ``gen_port[1].u_fe.u_rob/alloc_slot_o[0]``; worst register-to-register path -277.4 ps,
+``gen_port[1].u_fe.u_rd_split/u_ar_queue/rd_ptr_q[2]`` to the same register (the path of the
+Controller, above); TNS -351,995.3 ps over 13,298 failing endpoints; macro paths: read
++460.1 ps (a bank's ``fakeram7_2048x39`` ``rd_out`` into ``errq_rec_q``), write +328.2 ps
+(``u_front/sweep_en_o`` into a data macro's ``addr_in``); the 88 crossing endpoints in the six
+expected groups, at least +1,828 ps. Hold at ``BC``: -1.3 ps on 2,048 endpoints, TNS -2,656.5 ps,
+every one a ``wdata_in`` pin of the four reorder buffers' macros (512 each), fed straight from
+the crossbar's response registers, as on Controller; every other unit's worst hold slack is at
+least +30.8 ps. After its hold run the run was stopped at 12 GB resident (the limit set for it
+was 10 GiB), in the statistics step of the script version it was started with, a second Yosys
+read of the 244 MB netlist for ``stat -hierarchy``; the script now sums the flow's own
+statistics instead, so the run wrote no ``summary.txt`` or ``units.txt``. The columns below
+are that sum and the grouping of ``sta_setup_units.txt``, run by hand with the functions of
+the script; a unit shown ``above`` has no endpoint among the listed ones, all above that
+slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 9 6 10 10 9 11 8
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Std-cell area (um2)
+     - Macro area (um2)
+     - WNS setup (ps)
+     - TNS setup (ps)
+     - Failing endpoints
+   * - ``gen_bank[0].u_bank``
+     - 267,293
+     - 43,002
+     - 62
+     - 36,807
+     - 111,624
+     - -42.1
+     - -17,907.1
+     - 1,422
+   * - ``gen_bank[1].u_bank``
+     - 263,805
+     - 43,002
+     - 62
+     - 36,751
+     - 111,624
+     - -41.6
+     - -17,463.9
+     - 1,418
+   * - ``gen_bank[2].u_bank``
+     - 264,048
+     - 43,002
+     - 62
+     - 36,784
+     - 111,624
+     - -27.3
+     - -7,919.3
+     - 760
+   * - ``gen_bank[3].u_bank``
+     - 264,811
+     - 43,002
+     - 62
+     - 36,684
+     - 111,624
+     - -124.9
+     - -97,017.8
+     - 2,530
+   * - ``u_xbar``
+     - 187,017
+     - 27,374
+     - 0
+     - 24,693
+     - 0
+     - above +348.2
+     - 0
+     - 0
+   * - ``gen_mem[0].u_mem_mgr``
+     - 107,383
+     - 20,816
+     - 0
+     - 15,212
+     - 0
+     - above +348.2
+     - 0
+     - 0
+   * - ``gen_mem[1].u_mem_mgr``
+     - 107,347
+     - 20,816
+     - 0
+     - 15,198
+     - 0
+     - above +348.2
+     - 0
+     - 0
+   * - ``gen_port[0].u_fe``
+     - 71,908
+     - 11,240
+     - 12
+     - 9,642
+     - 989
+     - -293.2
+     - -5,079.3
+     - 245
+   * - ``gen_port[1].u_fe``
+     - 71,896
+     - 11,240
+     - 12
+     - 9,608
+     - 989
+     - -327.2
+     - -64,497.1
+     - 2,416
+   * - ``gen_port[2].u_fe``
+     - 71,950
+     - 11,240
+     - 12
+     - 9,611
+     - 989
+     - -327.2
+     - -64,497.1
+     - 2,416
+   * - ``gen_port[3].u_fe``
+     - 72,280
+     - 11,240
+     - 12
+     - 9,668
+     - 989
+     - -272.3
+     - -75,621.7
+     - 2,041
+   * - ``u_pf``
+     - 48,122
+     - 6,551
+     - 0
+     - 6,501
+     - 0
+     - -120.2
+     - -2,010.4
+     - 49
+   * - ``u_regs``
+     - 14,493
+     - 1,891
+     - 0
+     - 1,901
+     - 0
+     - +1,828.2
+     - 0
+     - 0
+   * - ``u_maint``
+     - 5,602
+     - 828
+     - 0
+     - 731
+     - 0
+     - above +348.2
+     - 0
+     - 0
+   * - (top level)
+     - 877
+     - 228
+     - 0
+     - 139
+     - 0
+     - +7,682.8
+     - 0
+     - 0
+   * - total ``axl_l2c``
+     - 1,818,832
+     - 295,472
+     - 296
+     - 249,930
+     - 450,450
+     - -327.2
+     - -351,995.3
+     - 13,298
+
+Worst setup paths outside the front ends: the banks' S3 (``u_tag/s3_word_q`` or ``s3_op_q``
+through the way compare into the exclusive reservation table ``u_excl/valid_q`` and
+``line_q``, and into the wait table ``u_wait``), -124.9 ps in bank 3; the prefetcher's training
+table (``u_train/u_valid_q`` into ``u_train/table_o``), -120.2 ps.
+
+Macros: per bank 30 ``fakeram7_2048x39`` (data) and 32 ``fakeram7_256x32`` (tags); per front
+end 12 ``fakeregfile_32x46`` (reorder buffer). Against the sign-off targets: 1,818,832 cells
+against at most 400,000 (missed, 4.5 times); standard-cell area 249,930 um2 against at most a
+third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least +200 ps: missed on
+register paths (-277.4 ps in the front ends, -124.9 ps in the banks, -120.2 ps in the
+prefetcher), met on the macro paths (+328.2 ps); hold at ``BC``: not met before layout
+(-1.3 ps on the reorder buffers' macro write data, above).
 
 Units and configuration
 -----------------------
@@ -469,10 +663,9 @@ matches no pin stops the run (``macros`` names the clock pins of every macro as 
 their other input pins as an end). The table of all units goes to ``OUT/table.txt`` and to
 standard output. Each report also lists the paths between ``core_clk`` and ``apb_clk`` per
 endpoint group, both ways (``=== Clock-domain crossing``, and ``cdc_endpoints`` in the
-summary). A configuration with ``SYNTH_HIERARCHICAL = 1`` (``syn/top/``) adds ``hier_stat.txt``,
-``hier_figures.txt``, ``instances.txt``, ``sta_setup_units.txt``, ``sta_hold_units.txt`` and
-``units.txt`` (section "Whole top level"), and its cells, flops and areas in ``summary.txt``
-come from ``hier_stat.txt``.
+summary). A configuration with ``SYNTH_HIERARCHICAL = 1`` (``syn/top/``) adds ``local_figures.txt``,
+``sta_setup_units.txt``, ``sta_hold_units.txt`` and ``units.txt`` (section "Whole top level"),
+and its cells, flops and areas in ``summary.txt`` are the sums of ``local_figures.txt``.
 
 Figures per unit:
 
