@@ -60,12 +60,14 @@ module axl_syn_bank #(
     output logic pf_evt_valid_o,  // prefetch training event
     output axl_pkg::axl_pf_event_t pf_evt_o,  // event
     output logic [axl_pkg::MshrIdxW:0] mshr_free_o,  // free MSHR entries
-    // Exclusive monitor snoop
-    output logic wr_obs_valid_o,  // a write was ordered
-    output logic [axl_pkg::LineAddrW-1:0] wr_obs_line_o,  // its line
+    // Performance monitor
+    output axl_pkg::axl_pmu_evt_t pmu_evt_o,  // events of this bank
     // Errors
     output logic err_valid_o,  // error record
     output axl_pkg::axl_err_rec_t err_o,  // record
+    // Error injection
+    input axl_pkg::axl_inj_t inj_i,  // injection command
+    output logic inj_done_o,  // injection performed
     // Configuration and status
     input axl_pkg::axl_csr_t csr_i,  // partition and scratchpad ways
     output logic idle_o  // nothing in flight
@@ -97,10 +99,11 @@ module axl_syn_bank #(
       .pf_evt_valid_o(pf_evt_valid_o),
       .pf_evt_o      (pf_evt_o),
       .mshr_free_o   (mshr_free_o),
-      .wr_obs_valid_o(wr_obs_valid_o),
-      .wr_obs_line_o (wr_obs_line_o),
+      .pmu_evt_o     (pmu_evt_o),
       .err_valid_o   (err_valid_o),
       .err_o         (err_o),
+      .inj_i         (inj_i),
+      .inj_done_o    (inj_done_o),
       .csr_i         (csr_i),
       .idle_o        (idle_o)
   );
