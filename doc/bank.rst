@@ -36,7 +36,8 @@ Files
    * - ``rtl/bank/axl_bank_pmu.sv``
      - performance event register (``pmu_evt_o``, see "Performance events")
    * - ``rtl/bank/axl_bank_tag.sv``
-     - tag arrays (one RAM per way), S2/S3 tag registers, SECDED decode, compare
+     - tag array (one RAM word per set holding every way), set words of S2 to S4 with
+       forwarding, tag write register, SECDED decode, compare
    * - ``rtl/bank/axl_bank_ctl.sv``
      - S3 decision: hit, merge, allocation, hazards, resource checks
    * - ``rtl/bank/axl_bank_data.sv``
@@ -85,6 +86,14 @@ Derived sizes
      - 32 + 7
      - 34 + 7
      - 34 + 7
+   * - Tag word per set (``Ways`` entries), tag array
+     - 624 bits, 256 x 624
+     - 164 bits, 64 x 164
+     - 328 bits, 64 x 328
+   * - Tag array on ASAP7 (``axl_ram_1p_asap7``, least footprint)
+     - 3 ``fakeram7_256x256``
+     - 1 ``fakeram7_64x256``
+     - 2 ``fakeram7_64x256``
    * - Data array words (``Sets * Ways`` x 576)
      - 4096
      - 256
@@ -100,24 +109,37 @@ Address fields of a line address ``line`` (34 bits): set index ``line[b+s-1:b]``
 Arrays
 ------
 
-Tag arrays
-  One RAM per way, ``Sets`` words of ``TagEntW + EccW`` bits: an ``axl_ram_2p`` where ``Sets``
-  times the word width is at most 4,096 bits, else an ``axl_ram_1p`` (Gateway), in which a tag
-  write blocks the S1 read of that cycle. The read is used at S1 by every operation (address:
-  the operation's set); the write at S4 by the operation in S4, one way per cycle (all ways
-  during the reset sweep). A read of a set written in the same
-  cycle returns the old entry: that is the hazard the window of the next section covers.
+Tag array
+  One single-port ``axl_ram_1p`` of ``Sets`` words; a word holds every way of one set, way ``w``
+  in bits ``[w*RamW +: RamW]`` (``RamW = TagEntW + EccW``, the entry and its check bits). Every
+  configuration uses the one-port array: the shipped ones are all above the 4,096-bit flop
+  budget of the ASAP7 flow (table above) and map onto the platform's one-port macros, which
+  have no write mask. The read is used at S1 by every operation (address: the operation's
+  set). A tag write of one way at S4 writes the whole set word: the S4 operation's own set word
+  with that way's entry replaced (read-modify-write; the other ways keep their codewords as
+  read, so a stored error is neither corrected nor moved by a write of another way). The set
+  words in S2 and S3 take every newer write of their set (forwarding), so that the word an S4
+  write modifies is the set's current content; "Tag word read-modify-write" under "Request
+  window, hazards and replay" gives the argument. The write word goes into a write register
+  (``wr_word_q`` of ``axl_bank_tag``) and lands in the array in the next cycle, so that the
+  macro's address, enables and write data come from flops. In the cycle a write lands the S1
+  read is skipped: the front issues no REQ, FILL or SCRUB in it (``tag_blocked``, a register),
+  while a TGT or MRSP, which write no tag and use no tag entry, may issue.
 
 Tag entry (LSB first)
   ``tag[TagW-1:0]``, ``part[2:0]`` (partition that allocated the line, for maintenance by
   partition), ``prefetched`` (filled by a prefetch and not yet hit by a demand access),
   ``dirty``, ``valid`` at the top. The whole entry is protected by one SECDED code
   (``axl_secded_enc``/``dec`` with ``DataW = TagEntW``). An all-zero entry with its check bits is
-  "invalid". There is no "poisoned" bit: see "Errors". The RAM word holds the entry in its low
-  bits and the check bits above it.
+  "invalid". There is no "poisoned" bit: see "Errors". A way's slot of the set word holds the
+  entry in its low bits and the check bits above it.
 
 Data array
-  One ``axl_ram_1p`` of ``Sets * Ways`` words of 576 bits, address ``{set, way}``. Word ``w`` of
+  One ``axl_ram_1p`` of ``Sets * Ways`` words of 576 bits, address ``{set, way}``. The port's
+  request, write enable and address come from registers of ``axl_bank_data``, loaded at S3
+  for the S4 cycle (the operation entering S4: its read, or a FILL's write at the way of its
+  MSHR, read at S3; else a planned merge-buffer drain; the reset sweep, one cycle behind the
+  front's); the write data is encoded at S4. Word ``w`` of
   the line (bytes ``8w`` to ``8w+7``) is in bits ``[64w+63:64w]``, its eight check bits in
   ``[512+8w+7:512+8w]``. Every access moves one whole line: a read for a read hit, a write hit
   (old line for the merge), a dirty victim, a target of a fill, a clean, a scratchpad access; a
@@ -127,19 +149,27 @@ Data array
   Every write other than the reset sweep may carry an armed error injection (see "Errors").
 
 Replacement state
-  ``axl_repl`` holds ``Ways - 1`` tree bits per set in an ``axl_ram_2p`` (read at S1, written at
-  S4). The update is a read-modify-write of the state read at S1; two accesses to one set within
-  three cycles may lose the first update. That only changes the replacement order, never
-  correctness.
+  ``axl_repl`` holds ``Ways - 1`` tree bits per set in ``axl_ram_2p`` arrays (read at S1,
+  written at S4): one array where ``Sets * (Ways - 1)`` is at most 4,096 bits (every shipped
+  configuration; Gateway 256 x 15), else the smallest power of two of arrays of at most 4,096
+  bits each, selected by the high set bits (``gen_ram_chunks``; the test configuration
+  ``bank1m`` of ``cfg.mk``, one bank of 16 ways holding 1 MiB: four arrays of 256 x 15). Each
+  array has its own read and write port, so the update of S4 proceeds in the cycle of any S1
+  read. The update is a read-modify-write of the set's state; the states in S2 and S3 take
+  every newer update of their set (forwarding, as for the tag words), so no update is lost,
+  however close together the accesses to one set are.
 
 Nothing relies on RAM content after reset: a reset sweep walks every ``{set, way}``, one per
-cycle (``Sets * Ways`` cycles after reset, see the table). In each cycle it writes the invalid
-entry into every way of the tag arrays and zero into the replacement state of the set, and a zero
+cycle (``Sets * Ways`` cycles after reset, see the table). In each cycle it writes one whole set
+word of the tag array, every way invalid (all zero: the check bits of the all-zero entry are
+zero), through the tag write register, zero into the replacement state of the set, and a zero
 line with its check bits into the data word ``{set, way}``. Zeroing the data array means that a
 scratchpad line that was never written reads as zero with OKAY, and that the scrubber finds no
 error in a line that was never written. ``req_ready_o`` and ``fill_ready_o`` stay low and
-``idle_o`` low until the sweep is done: ``req_ready_o`` rises in the cycle after the last sweep
-write, ``Sets * Ways + 1`` cycles after reset is released.
+``idle_o`` low until the sweep is done: ``req_ready_o`` rises in the cycle after the front's last
+sweep cycle, ``Sets * Ways + 1`` cycles after reset is released. The last tag word and data line
+of the sweep land in that cycle (both arrays write through registers, one cycle behind the
+front), before any operation can reach S1 for a tag read (blocked in that cycle) or S4.
 
 Pipeline
 --------
@@ -166,8 +196,9 @@ merge buffer drain).
        (ahead of REQ once the step is urgent: see "Errors"). A REQ, FILL, TGT or MRSP is issued
        only when the response queue has room for every operation in S2 to S5 plus this one. An
        ATOMIC request is held for one cycle while S2 holds an ATOMIC of the same set (see
-       "Atomics"). The tag and replacement state of the operation's set are read. FILL reads the
-       line address of its MSHR.
+       "Atomics"). A REQ, FILL or SCRUB is not issued in a cycle in which the tag array is
+       written (a tag write of the previous cycle lands). The tag word and replacement state of
+       the operation's set are read. FILL reads the line address of its MSHR.
    * - S2
      - Tag RAM data out, registered. MSHR lookup of the line against every entry in parallel
        (line match, ways of the same set reserved by an MSHR), write-back buffer lookup (entries
@@ -178,7 +209,9 @@ merge buffer drain).
        squash. Decision and the tag entry to write are registered.
    * - S4
      - Data array access of the operation (read or write), or a merge-buffer drain when the
-       operation does not use the array. Tag write, replacement update. MSHR allocation, target
+       operation does not use the array (the port's owner, address and enables were decided at
+       S3 and registered). Tag write (into the tag write register; it lands in the array in the
+       next cycle), replacement update. MSHR allocation, target
        merge, write-data merge, install (read of the entry, release). FILL merges the pending
        write bytes of its MSHR into the fill data and encodes the line.
    * - S5
@@ -313,6 +346,46 @@ after it left S3. A request in S3 whose set equals the set of an ``upd`` operati
 S6 is squashed. Older operations are always ahead, so no younger request can use a stale tag,
 stale MSHR match or stale write-back match. The one exception is an atomic in S3 behind an
 atomic hit on the same line in S5 or S6 (see "Atomics").
+
+Tag word read-modify-write. A tag write (a request's tag update or in-place correction at S4,
+a FILL's install, the reset sweep) writes the whole set word, so a write built from a stale
+word would undo an older write of another way of the set. The argument that it never does:
+
+- The pipeline never stalls, so the operation in S2, S3 or S4 is the one that read at S1 one,
+  two or three cycles earlier, and ``axl_bank_tag`` carries its set with its word. A write made
+  at S4 in cycle ``c`` sits in the write register in ``c + 1`` and lands at the end of
+  ``c + 1``; no read is performed in a cycle in which a write lands.
+- A read performed at S1 in cycle ``t`` sees every write made at S4 up to ``t - 2`` (a write
+  made at ``t - 1`` lands at ``t`` and would have blocked the read), and misses the writes made
+  at ``t``, ``t + 1`` and ``t + 2``. At ``t + 1`` (S2) the word takes the write register (made
+  at ``t``) and this cycle's write (made at ``t + 1``) if they are of its set; at ``t + 2``
+  (S3) it takes this cycle's write (made at ``t + 2``). The newest matching write wins. At S4
+  (``t + 3``) the word is the set's content after every older write, whatever the kinds of the
+  operations: two requests of one set, a FILL behind a request (a FILL is never squashed by the
+  set hazard and needs no squash for its tag write), an atomic behind an atomic hit of its line
+  (exempt from that set hazard), scrub steps.
+- Every operation that writes a tag reads its set word at S1: REQ, FILL and SCRUB are not issued
+  in a cycle in which a write lands (the front's ``tag_blocked_i``; asserted at S1 as
+  ``a_tag_read_blocked``), and ``axl_bank_tag`` asserts that each write's operation performed
+  its read, of the set it writes (``a_wr_own_read``). TGT and MRSP may issue in such a cycle;
+  they skip the read and never write a tag.
+- In-place correction writes the corrected entry of one way into that way's slot of the current
+  word; the other ways, with any error they hold, are written back as read.
+- The reset sweep writes whole words of every way invalid, one set per cycle, while no
+  operation is in the pipeline; its last word lands in the cycle after the sweep, in which the
+  front issues no REQ, FILL or SCRUB.
+- An armed error injection flips bits of the written way's entry in the word being written
+  (fired only by a write of that way, or of its set and way); the flipped word is what lands,
+  and what forwarding hands to younger operations, so array and words in flight agree.
+- A bit flipped in the array from outside (an upset, or a testbench's storage injector) after
+  an operation's read of that set and before its tag write is overwritten by that write; an
+  upset found by a read stays in the word and is carried as read.
+
+The set hazard is unchanged and still protects the S3 decision: the S3 view includes the writes
+made up to the cycle before, not the one of the operation in S4 in the same cycle. A simulation
+check, ``a_wr_word_current``, compares the word each S4 write modifies with a shadow of every
+landing write (a set whose array word was changed from outside is not checked until it is
+written again).
 
 Merge-buffer ordering is handled without a squash: the buffer is read at S5 and written at S5
 (write merge) or S6 (atomic result, corrected line), so every older write to the line is in it
@@ -535,8 +608,14 @@ S5). A write hit at S5 merges its bytes into the line (entry of the same ``{set,
 else the array data just read and corrected) and stores the result; it is acknowledged then. Reads,
 victims, cleans and fill targets at S5 take the line from a matching entry instead of the array.
 An eviction (ALLOC) or an invalidation drops the entry of its ``{set, way}``. An entry drains
-(encode, data array write) at S4 in a cycle whose operation does not use the array; a drain and
-a merge into the same entry in one cycle keep the entry, with the merged data. The S3 check
+(encode, data array write) at S4 in a cycle whose operation does not use the array. The drain is
+planned a cycle ahead, with the data array's registered port: when the operation entering S4
+(decided at S3) will not use the array and no sweep runs, the lowest entry that is neither
+drained nor dropped in this cycle is chosen, its index registered in the merge buffer and its
+``{set, way}`` in the array's address register; it drains in the next cycle with the entry's
+content of that cycle. A drain and a merge into the same entry in one cycle keep the entry, with
+the merged data; a drop in the drain cycle removes it (the array gets the line as it was), as
+before. The S3 check
 reserves an entry for every write in S4, S5 and S6 (merges, atomics, a pending corrected
 line). ``poison`` has one flag per 64-bit word: the S5 merge sets it for the words of the line it
 merged into that were uncorrectable or poisoned and that the write does not cover whole (a
@@ -596,7 +675,10 @@ taken first (lowest index; a way with an uncorrectable tag error counts as inval
 the tree is walked from the root, taking at each node the pointed half if it holds a candidate,
 else the other half. No candidate: squash and wait. No allowed way at all (every way is
 scratchpad): the request is answered SLVERR. Updates on a hit (way) and on an install (way)
-make the way most recently used.
+make the way most recently used. The update at S4 applies to the set's current state: the
+state read at S1 takes, at S2 and S3, every newer update of its set (the previous cycle's update,
+held in a register, and the update of the cycle), so accesses to one set in consecutive cycles
+all count.
 
 Write-back buffer (``axl_wbuf``)
 --------------------------------
@@ -858,14 +940,27 @@ Known limitations
 Timing
 ------
 
-The configuration fields read by the S3 decision (``part_ways``, ``spm_ways``,
-``pf_mshr_reserve``) come from a register in the bank (``csr_s3_q``, reset to zero) rather than
-from ``csr_i`` directly, so that S3 starts from flops and the register block's output wiring is
-not in the S3 path: a change of the partition masks, the scratchpad ways or the prefetch MSHR
-reserve takes effect one cycle later than the register block drives it. The register block
+Every configuration field the bank reads (``part_ways``, ``spm_ways``, ``pf_mshr_reserve`` at
+S3, ``scrub_enable`` and ``scrub_interval`` in the scrubber) comes from one register at the
+bank's input (``csr_q``, reset to zero) rather than from ``csr_i`` directly, so that no path
+starts at the register block's output wiring: a change of the partition masks, the scratchpad
+ways, the prefetch MSHR reserve or the scrubber settings takes effect one cycle later than the
+register block drives it. The register block
 already changes them only between operations that depend on them (the scratchpad drain, the
 maintenance sequence), so the added cycle changes no ordering.
 
+
+Array inputs. The tag array's address, enables and write data come from the tag write register
+when a write lands (the S4 tag write is built from registers: the S4 decision's entry or, for a
+FILL, the line of its S4 record and the MSHR's way, partition, prefetch flag and pending-byte
+mask; encoded and placed into the set word at S4, then registered), and from the S1 arbitration
+for a read. The data array's request, write enable and address come from registers loaded at
+S3 (see "Data array"); its write data is the S4 encode of the fill line or of the draining
+merge-buffer entry. The address register is not replicated per macro column in the RTL: the
+fanout to the macros (30 on Gateway) is left to the flow's buffering. The set-word forwarding
+adds a two-input select per bit in front of the S2 and S3 word registers (the RAM output, the
+write register, the word being written), with a set compare of registered sets; the
+replacement state has the same forwarding on 15 bits.
 
 S3 holds the longest logic: tag SECDED decode (about 12 gate levels for the 32-bit entry), the
 26-bit compare and 16-way OR (about 7 levels), hit-way encode (4 levels) and the decision (about
@@ -909,7 +1004,16 @@ clean, and a response issued only when one is pending. In ``axl_bank_front``, at
 of operation issued per cycle. Containment (``axl_bank``): a response or write-back of a line
 read from the array names every word the decode found uncorrectable in ``rsp.poison`` or
 ``wb.poison``; an atomic with a poisoned operand word writes nothing; the error queue holds at
-most four records.
+most four records. Tag array (``axl_bank_tag``): each tag write's operation performed its S1
+read, of the set it writes (``a_wr_own_read``); the word an S4 write modifies equals the set's
+content in the array (``a_wr_word_current``, against a shadow of the landing writes; see "Tag
+word read-modify-write"); no REQ, FILL or SCRUB is issued while a tag write lands
+(``a_tag_read_blocked`` in ``axl_bank``); a FILL's record line is its MSHR's line
+(``a_fill_line``). Replacement: the update modifies the state of its own set
+(``a_upd_own_set``). Data array: the registered port is the S4 operation's access
+(``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``); the merge
+buffer's planned drain entry is still held, at the planned address, in its drain cycle
+(``a_drain_held``).
 
 Performance events
 ------------------

@@ -28,8 +28,8 @@ Features not built
    * - Line storage in SRAM macros
      - Not built: the reorder buffer's line storage, the MSHR data, the write-back data, the
        response data and the replacement state are flops behind the RAM wrapper or
-       ``axl_fifo``; the tag arrays are one RAM per way, not one word holding all ways of a
-       set.
+       ``axl_fifo``. (The tag array is one single-port RAM word per set holding every way, on
+       the platform's macros: ``bank.rst``, "Arrays".)
    * - Clock gating of register groups
      - Not built: ``axl_clk_gate`` exists in ``rtl/common`` with its unit test, but no unit
        gates a register group with it.
@@ -324,10 +324,6 @@ Weaknesses found by review, probes or measurement
        wait it checks against the starvation bound is counted in first R beats at the AXI side,
        from the later of a read's AR and its port's previous first R beat (taken as the start of
        its head time), not at the crossbar's bank request handshake.
-   * - ASAP7 macro mapping
-     - The Gateway tag array (256 words of 39 bits per way) has no matching macro in the RAM
-       wrapper's list: each way takes two ``fakeram7_256x32`` (25 of 64 bits unused, 32 macros
-       per bank).
    * - Verification environment
      - Race cover points (``axl_bank_race_mon``): ``clean_wr_hit`` counts a write-back of line L
        handed over within 64 cycles of a clean of L as the clean's; ``spm_drain_dirty`` pairs
@@ -401,10 +397,11 @@ Weaknesses found by review, probes or measurement
      - An injection armed while the bank writes nothing stays armed; an ``at_setway`` injection
        whose (set, way) is never written again stays armed until the next command.
    * - Bank, tag arrays
-     - The tag arrays are one RAM per way: the Controller's 64 x 41-bit arrays stay in
-       flops (2,624 bits each, below the 4,096-bit macro threshold). One RAM word per set for
-       all ways is not built ("Features not built"); the bank ECC unit test reaches the per-way
-       arrays by their hierarchical path.
+     - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
+       which a tag write lands no request, FILL or scrub step is issued at S1. A bit upset in the
+       array between an operation's tag read of that set and its tag write is overwritten by that
+       write (``bank.rst``, "Tag word read-modify-write"). The data macros' address register is
+       not replicated per macro column in the RTL (the flow's buffering drives the fanout).
    * - Bank
      - After reset the banks are not ready for ``Sets * Ways + 1`` cycles (4,097 on Gateway):
        the reset sweep clears tag and data arrays one (set, way) per cycle.

@@ -419,7 +419,10 @@ events and error injection"; ``fe.rst``; the registers document's "Error injecti
 record queue). Every one of them also runs under the scoreboard's rules (``dv/README.rst``),
 which decide exclusives strictly and check coherence order and atomic serialization. Lists:
 smoke, Controller and Gateway, except ``spm_cross`` (the test-only configuration ``spm2k``
-of ``cfg.mk``) and ``qos_share`` (smoke and Gateway).
+of ``cfg.mk``) and ``qos_share`` (smoke and Gateway). The test-only configuration ``bank1m``
+(one bank of 16 ways holding 1 MiB, whose replacement state is split into four arrays, the only
+point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``repl`` and ``maint``
+(``dv/tests/tests_bank1m.list``).
 
 .. list-table::
    :header-rows: 1

@@ -457,8 +457,8 @@ module axl_tb_top #(
   // ------------------------------------------------------------------------------------------
   // Storage error injection (see axl_tb_ctrl_if): flips bits of a bank's data or tag RAM word
   // at the falling edge at which u_ctrl.inj_valid is high. The simulation builds the RAMs as
-  // flops (axl_ram_1p gen_flops, axl_ram_2p); the tag RAMs are two-port where the bank's tag
-  // array fits its flop budget, as axl_bank_tag decides.
+  // flops (axl_ram_1p gen_flops); a bank's tag array is one word per set, way w's entry with its
+  // check bits at bits [w*InjTagBits +: InjTagBits] of the word (axl_bank_tag).
   // ------------------------------------------------------------------------------------------
   localparam int unsigned InjSets = axl_pkg::cfg_sets(Cfg);
   localparam int unsigned InjDataWords = InjSets * NumWays;
@@ -467,7 +467,6 @@ module axl_tb_top #(
   localparam int unsigned InjTagEntW = 3 + axl_pkg::PartW + axl_pkg::cfg_tag_w(Cfg);
   localparam int unsigned InjTagEccW = axl_pkg::secded_ecc_w(InjTagEntW);
   localparam int unsigned InjTagBits = InjTagEntW + InjTagEccW;
-  localparam bit InjTagTwoPort = (InjSets * InjTagBits) <= 4096;
 
   initial begin
     u_ctrl.inj_num_banks = int'(NumBanks);
@@ -528,35 +527,19 @@ module axl_tb_top #(
       end
     end
 
-    for (genvar w = 0; w < NumWays; w++) begin : gen_way
-      if (InjTagTwoPort) begin : gen_2p
-        always @(negedge clk) begin : p_inj_tag
-          int wi;
-          int b;
-          wi = u_ctrl.inj_word;
-          if (u_ctrl.inj_valid === 1'b1 && u_ctrl.inj_array == u_ctrl.InjTag &&
-              u_ctrl.inj_bank == k && u_ctrl.inj_way == w && wi >= 0 && wi < int'(InjSets)) begin
-            for (int i = 0; i < 2; i++) begin
-              b = (i == 0) ? u_ctrl.inj_bit0 : u_ctrl.inj_bit1;
-              if (inj_flip(b, int'(InjTagBits))) begin
-                u_dut.gen_bank[k].u_bank.u_tag.gen_way[w].gen_2p.u_ram.mem[wi][b] ^= 1'b1;
-              end
-            end
-          end
-        end
-      end else begin : gen_1p
-        always @(negedge clk) begin : p_inj_tag
-          int wi;
-          int b;
-          wi = u_ctrl.inj_word;
-          if (u_ctrl.inj_valid === 1'b1 && u_ctrl.inj_array == u_ctrl.InjTag &&
-              u_ctrl.inj_bank == k && u_ctrl.inj_way == w && wi >= 0 && wi < int'(InjSets)) begin
-            for (int i = 0; i < 2; i++) begin
-              b = (i == 0) ? u_ctrl.inj_bit0 : u_ctrl.inj_bit1;
-              if (inj_flip(b, int'(InjTagBits))) begin
-                u_dut.gen_bank[k].u_bank.u_tag.gen_way[w].gen_1p.u_ram.gen_flops.mem[wi][b] ^= 1'b1;
-              end
-            end
+    always @(negedge clk) begin : p_inj_tag
+      int wi;
+      int b;
+      int pos;  // bit of the set word: the way's entry starts at way * InjTagBits
+      wi = u_ctrl.inj_word;
+      if (u_ctrl.inj_valid === 1'b1 && u_ctrl.inj_array == u_ctrl.InjTag &&
+          u_ctrl.inj_bank == k && u_ctrl.inj_way >= 0 && u_ctrl.inj_way < int'(NumWays) &&
+          wi >= 0 && wi < int'(InjSets)) begin
+        for (int i = 0; i < 2; i++) begin
+          b   = (i == 0) ? u_ctrl.inj_bit0 : u_ctrl.inj_bit1;
+          pos = u_ctrl.inj_way * int'(InjTagBits) + b;
+          if (inj_flip(b, int'(InjTagBits))) begin
+            u_dut.gen_bank[k].u_bank.u_tag.u_ram.gen_flops.mem[wi][pos] ^= 1'b1;
           end
         end
       end

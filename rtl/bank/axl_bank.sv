@@ -121,6 +121,11 @@ module axl_bank #(
   logic                          si_take;
   // Stage registers
   logic s2_valid_q, s3_valid_q, s4_valid_q, s5_valid_q;
+  logic                    s4_valid_d;
+  // Data-array port of the operation entering S4 (decided at S3)
+  logic                    nx_rd;
+  logic                    nx_fill;
+  logic [SetW+WaySelW-1:0] nx_addr;
   axl_bk_op_t s2_op_q, s3_op_q, s4_op_q;
   axl_bk_dec_t                               s4_dec_q;
   // S5 uses only the fields of the records that concern the response and the pushes.
@@ -156,6 +161,10 @@ module axl_bank #(
   logic                                      keep;
   logic                                      fill_drop;  // FILL at S3 waits for a write-back entry
   logic                                      m_fill_pend;  // MSHR of the FILL in S3 holds bytes
+  // Way reserved by that MSHR, at record width; bits above the way count are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [      axl_pkg::WayW-1:0] m_fill_way;  // way reserved by that MSHR
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      commit;
   axl_bk_dec_t                               s3_dec;
   // Fill queue
@@ -345,7 +354,7 @@ module axl_bank #(
     end else begin
       s2_valid_q <= s1_valid && !(squash_pipe && s1_is_req);
       s3_valid_q <= s2_valid_q && !(squash_pipe && (s2_op_q.kind == AXL_BK_REQ));
-      s4_valid_q <= s3_valid_q && (!squash || keep) && !fill_drop;
+      s4_valid_q <= s4_valid_d;
       s5_valid_q <= s4_valid_q;
       s6_upd_q   <= s5_valid_q && s5_dec_q.upd;
     end
@@ -442,16 +451,17 @@ module axl_bank #(
   // =============================================================================================
   logic [1:0] wb_resv;
   logic [2:0] wmb_resv;
-  // Configuration read by the S3 decision (partition and scratchpad ways, prefetch MSHR
-  // reserve), registered here so that S3 starts from a flop: a change takes effect one cycle
-  // later than the register block drives it. Fields S3 does not read are trimmed by synthesis.
-  axl_csr_t csr_s3_q;
+  // Configuration (partition and scratchpad ways, prefetch MSHR reserve, scrubber settings),
+  // registered once at the bank's input: the S3 decision and the scrubber start from a flop,
+  // not from the register block's wires. A change takes effect one cycle later than the
+  // register block drives it. Fields no logic reads are trimmed by synthesis.
+  axl_csr_t csr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_csr_s3
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_csr
     if (!rst_ni) begin
-      csr_s3_q <= '0;
+      csr_q <= '0;
     end else begin
-      csr_s3_q <= csr_i;
+      csr_q <= csr_i;
     end
   end
   logic [2:0] hz_valid;
@@ -559,7 +569,7 @@ module axl_bank #(
       .terr_any_i    (t_err_any),
       .terr_way_i    (t_err_way),
       .terr_uncorr_i (t_uncorr),
-      .csr_i         (csr_s3_q),
+      .csr_i         (csr_q),
       .squash_o      (squash),
       .wait_o        (squash_wait),
       .commit_o      (commit),
@@ -666,7 +676,9 @@ module axl_bank #(
     if (s4_op_q.req.excl && (s4_op_q.req.op == AXL_OP_READ)) s4_tgt.exokay = 1'b1;
   end
 
-  // Tag write of the operation in S4.
+  // Tag write of the operation in S4. A FILL's line is the one in its S4 record (read from its
+  // MSHR at S1), not the MSHR file's install-line select, which would lengthen the path from the
+  // S4 record through the tag encoder into the tag array's write register.
   always_comb begin : p_tag_write
     tag_we    = s4_valid_q && (s4_dec_q.tag_we || s4_dec_q.fix_we);
     tag_way   = s4_dec_q.tag_we ? s4_dec_q.way : s4_dec_q.fix_way;
@@ -678,7 +690,7 @@ module axl_bank #(
       tag_entry.dirty      = |m_inst_pmask;
       tag_entry.prefetched = m_inst_pf;
       tag_entry.part       = m_inst_part;
-      tag_entry.line       = m_inst_line;
+      tag_entry.line       = s4_line;
     end
   end
 
@@ -697,6 +709,7 @@ module axl_bank #(
       .st_pf_o          (m_st_pf),
       .pend_idx_i       (s3_op_q.mshr),
       .pend_o           (m_fill_pend),
+      .pend_way_o       (m_fill_way),
       .free_cnt_o       (m_free),
       .alloc_i          (s4_req && (s4_dec_q.act == AXL_ACT_ALLOC)),
       .alloc_line_i     (s4_line),
@@ -825,14 +838,25 @@ module axl_bank #(
     end
   end
 
+  // Data-array port of the operation entering S4, decided at S3 and registered in u_data: the
+  // same conditions as s4_valid_q/s4_dec_q.data_rd and s4_fill_ok one cycle later. A FILL's way
+  // is that of its MSHR, read at S3.
+  assign s4_valid_d = s3_valid_q && (!squash || keep) && !fill_drop;
+  assign nx_rd = s4_valid_d && s3_dec.data_rd;
+  assign nx_fill = s4_valid_d && (s3_op_q.kind == AXL_BK_FILL) && (s3_op_q.resp == AXL_RESP_OKAY);
+  assign nx_addr = {
+    set_of(s3_op_q.req.addr),
+    (s3_op_q.kind == AXL_BK_FILL) ? m_fill_way[WaySelW-1:0] : s3_dec.way[WaySelW-1:0]
+  };
+
   axl_bank_data #(
       .Cfg(Cfg)
   ) u_data (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .rd_i          (s4_valid_q && s4_dec_q.data_rd),
-      .fill_wr_i     (s4_fill_ok),
-      .addr_i        ({s4_set, s4_way[WaySelW-1:0]}),
+      .nx_rd_i       (nx_rd),
+      .nx_fill_i     (nx_fill),
+      .nx_addr_i     (nx_addr),
       .fill_line_i   (s4_fill_line),
       .fill_poison_i (s4_fill_poison),
       .sweep_en_i    (sweep_en),
@@ -944,8 +968,8 @@ module axl_bank #(
   ) u_scrub (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (csr_i.scrub_enable && !sweep_en),
-      .interval_i   (csr_i.scrub_interval),
+      .enable_i     (csr_q.scrub_enable && !sweep_en),
+      .interval_i   (csr_q.scrub_interval),
       .step_valid_o (sc_valid),
       .step_set_o   (sc_set),
       .step_way_o   (sc_way),
@@ -1575,7 +1599,24 @@ module axl_bank #(
   `AXL_ASSERT(a_s3_oldest, chk_s3_win |-> (s3_op_q.win == u_front.head_q))
   `AXL_ASSERT_NEVER(a_hit_and_mshr,
                     s3_valid_q && (s3_op_q.kind == AXL_BK_REQ) && (|t_hit) && (|m_lk_hit))
+  // Operations that write tags (REQ, FILL, SCRUB) read their set word at S1: none is issued in a
+  // cycle in which the tag array is written. The data array's registered port is the S4
+  // operation's access.
+`ifndef AXL_ASSERT_OFF
+  logic chk_s1_tag_rd;  // the S1 operation needs its tag read
+  logic chk_port_s4;  // the data array's port matches the S4 operation
+  assign chk_s1_tag_rd = (s1_op.kind == AXL_BK_REQ) || (s1_op.kind == AXL_BK_FILL) ||
+                         (s1_op.kind == AXL_BK_SCRUB);
+  assign chk_port_s4 = (u_data.rd_q == (s4_valid_q && s4_dec_q.data_rd)) &&
+                       (u_data.fill_q == s4_fill_ok) &&
+                       (!(u_data.rd_q || u_data.fill_q) ||
+                        (u_data.addr_q == {s4_set, s4_way[WaySelW-1:0]}));
+`endif
+  `AXL_ASSERT_NEVER(a_tag_read_blocked, s1_valid && tag_blocked && chk_s1_tag_rd)
   `AXL_ASSERT_NEVER(a_data_port_conflict, s4_valid_q && s4_dec_q.data_rd && s4_fill_ok)
+  `AXL_ASSERT(a_data_port_s4, chk_port_s4)
+  // The FILL's line in its record is its MSHR's line (the tag write takes the record's).
+  `AXL_ASSERT(a_fill_line, s4_fill |-> (s4_line == m_inst_line))
   `AXL_ASSERT(a_fill_queue_head,
               s4_fill && !s4_op_q.self_fill |-> fq_valid && (fq_head.mshr == s4_op_q.mshr))
   `AXL_ASSERT_HANDSHAKE(a_rsp_stable, rsp_valid_o, rsp_ready_i, rsp_o)

@@ -2,18 +2,18 @@
 //
 // Array: one single-port RAM of Sets * Ways words of 576 bits ({check bits of words 7..0, data
 // words 7..0}), address {set, way}. S4 owns the port: a read for the operation in S4, a write of
-// a FILL's line, or else a drain of the merge buffer; during the reset sweep a zero line with its
-// check bits is written into every word. Writes are encoded here; a poisoned word (a poisoned
-// word of the fill, or of the draining merge-buffer entry) is stored with its check bits XOR
-// PoisonEcc, whose syndrome is odd with a position beyond the code (doc/bank.rst, "Errors"): it
-// decodes as uncorrectable, and so does every single-bit upset of it.
+// a FILL's line, or else a drain of the merge buffer; the reset sweep (one cycle behind the
+// front's) writes a zero line with its check bits into every word. The port's request, write
+// enable and address are decided at S3 for the next cycle (nx_*) and registered, so that the
+// macros' control and address pins come from flops. Writes are encoded here; a poisoned word is
+// stored with its check bits XOR PoisonEcc, whose syndrome is odd with a position beyond the
+// code (doc/bank.rst, "Errors"): it decodes as uncorrectable, and so does any upset of one bit.
 // Injection: an armed injection flips codeword bits of one word in the next array write (or the
 // next write of its {set, way}) other than the sweep; inj_done_o pulses the cycle after.
 // S5: the read data is decoded and corrected; a merge-buffer entry of the same {set, way}
 // replaces it (forwarding). base_o is the current line for the operation in S5, base_poison_o
-// its uncorrectable or poisoned words. The merge-buffer ports are passed through: lookup and
-// drop at the S5 address, one write per cycle at wmb_addr_i (S5 merge, or S6 atomic result or
-// corrected line).
+// its uncorrectable or poisoned words. Merge buffer: lookup and drop at the S5 address, one write
+// per cycle at wmb_addr_i (S5 merge, or S6 atomic result or corrected line).
 // Latency: read at S4, base_o at S5 (combinational after the RAM output).
 `include "axl_assert.svh"
 
@@ -25,13 +25,14 @@ module axl_bank_data #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    // S3: the operation entering S4
+    input logic nx_rd_i,  // reads the line at nx_addr_i
+    input logic nx_fill_i,  // writes its fill line at nx_addr_i
+    input logic [AddrW-1:0] nx_addr_i,  // {set, way}
     // S4
-    input logic rd_i,  // read the line at addr_i
-    input logic fill_wr_i,  // write fill_line_i at addr_i
-    input logic [AddrW-1:0] addr_i,  // {set, way}
     input logic [axl_pkg::LineBits-1:0] fill_line_i,  // line to install
     input logic [axl_pkg::WordsPerLine-1:0] fill_poison_i,  // its poisoned words
-    input logic sweep_en_i,  // reset sweep: write a zero line
+    input logic sweep_en_i,  // reset sweep: write a zero line (in the next cycle)
     input logic [AddrW-1:0] sweep_addr_i,  // {set, way} being swept
     output logic drain_o,  // merge-buffer drain in this cycle
     // Error injection (inj_i.valid: a command for this bank)
@@ -78,8 +79,8 @@ module axl_bank_data #(
   localparam logic [EccW-1:0] PoisonSyn = {^PoisonEcc, PoisonEcc[HamW-1:0]};
   localparam int unsigned LastPos = 64 + HamW;
 
-  logic                    drain_valid;
-  logic [       AddrW-1:0] drain_addr;
+  logic                    drain_valid;  // a drain in this cycle (planned at S3)
+  logic [       AddrW-1:0] drain_next_addr;  // entry to drain in the next cycle, if planned
   logic [    LineBits-1:0] drain_data;
   logic [WordsPerLine-1:0] drain_poison;
   logic [    LineBits-1:0] wr_plain;
@@ -89,6 +90,19 @@ module axl_bank_data #(
   logic                    ram_req;
   logic                    ram_we;
   logic [       AddrW-1:0] ram_addr;
+  // Registered port: owner of this cycle, decided in the previous one. The macros' request,
+  // write enable and address pins are driven by flops of their own (req_q, we_q, addr_q); the
+  // owner flags select the write data.
+  logic                    rd_q;
+  logic                    fill_q;
+  logic                    sweep_q;
+  logic                    req_q;
+  logic                    we_q;
+  logic [       AddrW-1:0] addr_q;
+  logic                    drain_plan;
+  logic                    drain_next;  // the merge buffer has an entry to drain next cycle
+  logic                    we_d;
+  logic [       AddrW-1:0] addr_d;
 
   // ---------------------------------------------------------------------------------------------
   // Error injection: armed by a data command, fired by the next matching array write
@@ -100,7 +114,8 @@ module axl_bank_data #(
   logic [         CwW-1:0] inj_mask_q;
   logic [         CwW-1:0] inj_mask_d;
   logic                    inj_new;
-  logic                    inj_fire;
+  logic                    inj_fire;  // the write of this cycle carries the injection
+  logic                    inj_fire_d;
   logic                    inj_done_q;
 
   assign inj_new = inj_i.valid;
@@ -114,12 +129,16 @@ module axl_bank_data #(
     end
   end
 
-  assign inj_fire = inj_arm_q && ram_we && !sweep_en_i &&
-                    (!inj_setway_q || (ram_addr == inj_addr_q));
+  // Decided with the port, a cycle ahead: the next write (other than the sweep) or the next
+  // write of its {set, way}. A new command in this cycle cancels it, and a decided injection
+  // is not decided again before it fires.
+  assign inj_fire_d = inj_arm_q && !inj_fire && !inj_new && we_d && !sweep_en_i &&
+                      (!inj_setway_q || (addr_d == inj_addr_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_inj_ctrl
     if (!rst_ni) begin
       inj_arm_q  <= 1'b0;
+      inj_fire   <= 1'b0;
       inj_done_q <= 1'b0;
     end else begin
       // A new command replaces an armed one; a tag command disarms the data injection.
@@ -128,6 +147,7 @@ module axl_bank_data #(
       end else if (inj_fire) begin
         inj_arm_q <= 1'b0;
       end
+      inj_fire   <= inj_fire_d;
       inj_done_q <= inj_fire;
     end
   end
@@ -144,14 +164,42 @@ module axl_bank_data #(
   assign inj_done_o = inj_done_q;
 
   // ---------------------------------------------------------------------------------------------
-  // S4: port owner and write encode
+  // Port owner, registered: decided at S3 for the S4 cycle. The sweep (no operation in flight
+  // meanwhile) is delayed by one cycle; a merge-buffer drain takes a cycle that no operation and
+  // no sweep uses, the merge buffer choosing the entry and registering its index (drain_valid).
   // ---------------------------------------------------------------------------------------------
-  assign drain_o = drain_valid && !rd_i && !fill_wr_i && !sweep_en_i;
-  assign ram_req = rd_i || fill_wr_i || drain_o || sweep_en_i;
-  assign ram_we = fill_wr_i || drain_o || sweep_en_i;
-  assign ram_addr = sweep_en_i ? sweep_addr_i : drain_o ? drain_addr : addr_i;
-  assign wr_plain = sweep_en_i ? '0 : fill_wr_i ? fill_line_i : drain_data;
-  assign wr_poison = sweep_en_i ? '0 : fill_wr_i ? fill_poison_i : drain_poison;
+  assign drain_plan = !nx_rd_i && !nx_fill_i && !sweep_en_i;
+  assign we_d = nx_fill_i || sweep_en_i || (drain_plan && drain_next);
+  assign addr_d = sweep_en_i ? sweep_addr_i : drain_plan ? drain_next_addr : nx_addr_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_port_ctrl
+    if (!rst_ni) begin
+      rd_q    <= 1'b0;
+      fill_q  <= 1'b0;
+      sweep_q <= 1'b0;
+      req_q   <= 1'b0;
+      we_q    <= 1'b0;
+    end else begin
+      rd_q    <= nx_rd_i;
+      fill_q  <= nx_fill_i;
+      sweep_q <= sweep_en_i;
+      req_q   <= nx_rd_i || we_d;
+      we_q    <= we_d;
+    end
+  end
+
+  // One address register for every owner (no select between the register and the macros); it
+  // loads the next cycle's address every cycle.
+  always_ff @(posedge clk_i) begin : p_port_addr
+    addr_q <= addr_d;
+  end
+
+  assign drain_o = drain_valid;
+  assign ram_req = req_q;
+  assign ram_we = we_q;
+  assign ram_addr = addr_q;
+  assign wr_plain = sweep_q ? '0 : fill_q ? fill_line_i : drain_data;
+  assign wr_poison = sweep_q ? '0 : fill_q ? fill_poison_i : drain_poison;
 
   for (genvar k = 0; k < WordsPerLine; k++) begin : gen_enc
     logic [EccW-1:0] ecc;
@@ -229,24 +277,25 @@ module axl_bank_data #(
       .AddrW(AddrW),
       .Depth(WmbDepth)
   ) u_wmb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lk_addr_i     (s5_addr_i),
-      .lk_hit_o      (wmb_hit),
-      .lk_data_o     (wmb_line),
-      .lk_poison_o   (wmb_poison),
-      .wr_i          (wmb_wr_i),
-      .wr_addr_i     (wmb_addr_i),
-      .wr_data_i     (wmb_data_i),
-      .wr_poison_i   (wmb_poison_i),
-      .drop_i        (wmb_drop_i),
-      .drain_valid_o (drain_valid),
-      .drain_addr_o  (drain_addr),
-      .drain_data_o  (drain_data),
-      .drain_poison_o(drain_poison),
-      .drain_take_i  (drain_o),
-      .count_o       (wmb_count_o),
-      .free_evt_o    (wmb_free_evt_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lk_addr_i        (s5_addr_i),
+      .lk_hit_o         (wmb_hit),
+      .lk_data_o        (wmb_line),
+      .lk_poison_o      (wmb_poison),
+      .wr_i             (wmb_wr_i),
+      .wr_addr_i        (wmb_addr_i),
+      .wr_data_i        (wmb_data_i),
+      .wr_poison_i      (wmb_poison_i),
+      .drop_i           (wmb_drop_i),
+      .drain_plan_i     (drain_plan),
+      .drain_next_o     (drain_next),
+      .drain_next_addr_o(drain_next_addr),
+      .drain_valid_o    (drain_valid),
+      .drain_data_o     (drain_data),
+      .drain_poison_o   (drain_poison),
+      .count_o          (wmb_count_o),
+      .free_evt_o       (wmb_free_evt_o)
   );
 
   assign fwd_o          = wmb_hit;
@@ -271,8 +320,13 @@ module axl_bank_data #(
   `AXL_ELAB_CHECK(gen_chk_ecc_w, EccW == 8, "the (72,64) code has eight check bits")
   `AXL_ELAB_CHECK(gen_chk_mark, (^PoisonEcc) && (32'(PoisonEcc[HamW-1:0]) > LastPos),
                   "poison mark: odd parity and a syndrome beyond the last codeword position")
-  `AXL_ASSERT_NEVER(a_read_and_fill, rd_i && fill_wr_i)
-  `AXL_ASSERT_NEVER(a_access_in_sweep, sweep_en_i && (rd_i || fill_wr_i))
+  `AXL_ASSERT_NEVER(a_read_and_fill, nx_rd_i && nx_fill_i)
+  `AXL_ASSERT_NEVER(a_access_in_sweep, (sweep_en_i || sweep_q) && (nx_rd_i || nx_fill_i))
+  `AXL_ASSERT_ONEHOT0(a_port_owner, {rd_q, fill_q, sweep_q, drain_valid})
+  `AXL_ASSERT(
+      a_port_flops,
+      (req_q == (rd_q || fill_q || sweep_q || drain_valid)) && (we_q == (fill_q || sweep_q || drain_valid)))
+  `AXL_ASSERT(a_inj_write, inj_fire |-> we_q && !sweep_q)
   `AXL_ASSERT_KNOWN(a_known_inj, {inj_arm_q, inj_done_o})
   /* verilator lint_on SYNCASYNCNET */
 

@@ -46,7 +46,7 @@ module axl_bank_front #(
     input axl_bank_pkg::axl_bk_mrsp_t mrsp_i,  // its tag and operation
     output logic mrsp_take_o,  // issued now as MRSP
     input logic force_bubble_i,  // merge buffer nearly full
-    input logic tag_blocked_i,  // tag RAM port busy
+    input logic tag_blocked_i,  // tag RAM port busy writing: no REQ, FILL or SCRUB
     input logic s2_amo_i,  // S2 holds an atomic request
     input logic [SetW-1:0] s2_set_i,  // its set
     // Replays from the wait table
@@ -240,7 +240,10 @@ module axl_bank_front #(
 
   // A FILL with an error that must push pending write bytes checks its write-back entry at S3.
   assign fq_ok = fq_valid_i;
-  assign fill_ok = !fill_busy_i && !tq_pend && rsp_room_i && (fq_ok || (!fq_valid_i && si_valid_i));
+  // A FILL writes its tag entry into the set word it reads at S1: no FILL while the tag array is
+  // written (tag_blocked_i), as for requests and scrub steps.
+  assign fill_ok = !fill_busy_i && !tq_pend && rsp_room_i && !tag_blocked_i &&
+                   (fq_ok || (!fq_valid_i && si_valid_i));
   assign issue_tgt = !sweeping_q && tq_pend && rsp_room_i;
   assign issue_fill = !sweeping_q && !issue_tgt && fill_ok;
   assign issue_fq = issue_fill && fq_valid_i;

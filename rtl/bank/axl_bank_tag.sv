@@ -1,16 +1,20 @@
-// Tag arrays of one bank with SECDED protection, and the tag compare of S3.
+// Tag array of one bank with SECDED protection, and the tag compare of S3.
 //
-// One RAM per way, Sets words of {valid, dirty, prefetched, part, tag} plus check bits. The read
-// port serves S1 (every way, one set); the write port S4 (one way) or the reset sweep (every way).
-// The arrays are two-port (flops) where Sets * word bits fit the flop budget of the ASAP7 flow
-// (4096 bits), else one-port macros: then a write in a cycle blocks the S1 read of that cycle
-// (rd_blocked_o), and the front issues no request in it.
+// One single-port RAM (axl_ram_1p) of Sets words; word bits [w*RamW +: RamW] hold way w's entry
+// {valid, dirty, prefetched, part, tag} and its check bits. S1 reads the whole set. A tag write
+// of one way at S4 writes the whole set word, built from the word of the operation's own read,
+// which forwarding keeps current: the words in S2 and S3 take every newer write of their set.
+// The write word is registered (write register, landing the cycle after S4); in the cycle it
+// lands the S1 read is blocked (rd_blocked_o, a register). The reset sweep writes one set word
+// (every way invalid) per cycle through the same register.
 // Latency: read at S1, RAM data at S2, registered; S3 decodes every way, rebuilds each line
 // address from tag and set, and compares with the line of the operation in S3 (hit_o, one-hot).
 // A way with an uncorrectable tag error is reported and neither hits nor counts as valid.
-// A read of a set written in the same cycle returns the old entry (set hazard of the bank).
-// Injection: an armed tag injection flips codeword bits of the entry of the next tag write (or
-// the next write of its set and way) other than the sweep; inj_done_o pulses the cycle after.
+// The S3 view includes every write of S4 up to the cycle before; the write of the operation in
+// S4 in the same cycle is the bank's set hazard.
+// Injection: an armed tag injection flips codeword bits of the written way's entry in the next
+// tag write (or the next write of its set and way) other than the sweep; inj_done_o pulses the
+// cycle after.
 `include "axl_assert.svh"
 
 module axl_bank_tag #(
@@ -24,13 +28,13 @@ module axl_bank_tag #(
     // S1 read
     input logic rd_en_i,  // read every way of rd_set_i
     input logic [SetW-1:0] rd_set_i,  // set
-    output logic rd_blocked_o,  // one-port array busy writing
+    output logic rd_blocked_o,  // the array is written in this cycle: no read
     // S4 write and reset sweep
-    input logic wr_en_i,  // write wr_entry_i
+    input logic wr_en_i,  // write wr_entry_i (S4; lands the next cycle)
     input logic [WayW-1:0] wr_way_i,  // way
-    input logic [SetW-1:0] wr_set_i,  // set
+    input logic [SetW-1:0] wr_set_i,  // set: that of the S4 operation's own read
     input axl_bank_pkg::axl_bk_tag_t wr_entry_i,  // entry (line gives the tag)
-    input logic sweep_en_i,  // write invalid into every way
+    input logic sweep_en_i,  // write invalid into every way of sweep_set_i
     input logic [SetW-1:0] sweep_set_i,  // set being swept
     // Error injection (inj_i.valid: a command for this bank)
     // Only the tag fields and the low set and way bits of inj_i are used here.
@@ -58,7 +62,7 @@ module axl_bank_tag #(
   localparam int unsigned EntW = 3 + PartW + TagW;  // valid, dirty, prefetched, part, tag
   localparam int unsigned EccW = secded_ecc_w(EntW);
   localparam int unsigned RamW = EntW + EccW;
-  localparam bit TwoPort = (Sets * RamW) <= 4096;
+  localparam int unsigned WordW = Ways * RamW;  // one set: every way
   localparam logic [LineAddrW-1:0] LoMask = LineAddrW'((64'(1) << SetLo) - 1);
 
   // Tag field of a line address: every bit but the set index.
@@ -128,27 +132,87 @@ module axl_bank_tag #(
   assign inj_done_o = inj_done_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Write data: one encoder shared by S4 and the sweep
+  // Set words in flight. The pipeline never stalls: the operation in S2 is the one that read at
+  // S1 a cycle earlier, and so on, so each stage's word and set follow its operation.
+  // rd_done: the S1 read was performed (it is skipped while a write lands).
+  // ---------------------------------------------------------------------------------------------
+  logic [WordW-1:0] rd_word;  // RAM data, valid at S2
+  logic [SetW-1:0] s2_set_q;
+  logic [SetW-1:0] s3_set_q;
+  logic [SetW-1:0] s4_set_q;
+  logic s2_rd_done_q;
+  logic s3_rd_done_q;
+  logic s4_rd_done_q;
+  logic [WordW-1:0] s3_word_q;  // current word of the S3 operation's set
+  logic [WordW-1:0] s4_word_q;  // current word of the S4 operation's set
+  logic [WordW-1:0] s3_word_d;
+  logic [WordW-1:0] s4_word_d;
+  // Write register: the word written by S4 (or the sweep) in the previous cycle, which lands in
+  // the array in this cycle.
+  logic wr_valid_q;
+  logic [SetW-1:0] wr_set_q;
+  logic [WordW-1:0] wr_word_q;
+  logic wr_valid_d;
+  logic [SetW-1:0] wr_set_d;
+  logic [WordW-1:0] wr_word_d;
+  logic rd_do;
+
+  // The read yields to a landing write; the front issues no operation that needs the read in
+  // that cycle (rd_blocked_o).
+  assign rd_do = rd_en_i && !wr_valid_q;
+  assign rd_blocked_o = wr_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rd_done
+    if (!rst_ni) begin
+      s2_rd_done_q <= 1'b0;
+      s3_rd_done_q <= 1'b0;
+      s4_rd_done_q <= 1'b0;
+    end else begin
+      s2_rd_done_q <= rd_do;
+      s3_rd_done_q <= s2_rd_done_q;
+      s4_rd_done_q <= s3_rd_done_q;
+    end
+  end
+
+  // Datapath: shifts every cycle with the pipeline; a bubble carries a word no one reads.
+  always_ff @(posedge clk_i) begin : p_set_pipe
+    s2_set_q <= rd_set_i;
+    s3_set_q <= s2_set_q;
+    s4_set_q <= s3_set_q;
+  end
+
+  // Forwarding. A read at S1 in cycle t sees every write landed before t (no write lands at t).
+  // It misses the writes of the operations in S4 at t, t+1 and t+2: the first lands at t+1 (the
+  // write register while this operation is in S2), the second is this cycle's write while it is
+  // in S2, the third this cycle's write while it is in S3. The newest matching write wins.
+  always_comb begin : p_fwd
+    s3_word_d = rd_word;
+    if (wr_valid_q && (wr_set_q == s2_set_q)) s3_word_d = wr_word_q;
+    if (wr_valid_d && (wr_set_d == s2_set_q)) s3_word_d = wr_word_d;
+    s4_word_d = s3_word_q;
+    if (wr_valid_d && (wr_set_d == s3_set_q)) s4_word_d = wr_word_d;
+  end
+
+  always_ff @(posedge clk_i) begin : p_word_pipe
+    s3_word_q <= s3_word_d;
+    s4_word_q <= s4_word_d;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Write word: the S4 operation's current set word with its way's entry replaced (the other
+  // ways keep their raw codewords, so that a stored error stays as it is), or the sweep's word
   // ---------------------------------------------------------------------------------------------
   logic [EntW-1:0] wr_bits;
   logic [EccW-1:0] wr_ecc;
-  logic [RamW-1:0] wr_word;
-  logic [Ways-1:0] way_we;
-  logic [SetW-1:0] wr_set;
+  logic [RamW-1:0] wr_ent_word;
 
-  always_comb begin : p_wr_bits
-    if (sweep_en_i) begin
-      wr_bits = '0;
-    end else begin
-      wr_bits = {
-        wr_entry_i.valid,
-        wr_entry_i.dirty,
-        wr_entry_i.prefetched,
-        wr_entry_i.part,
-        tag_of(wr_entry_i.line)
-      };
-    end
-  end
+  assign wr_bits = {
+    wr_entry_i.valid,
+    wr_entry_i.dirty,
+    wr_entry_i.prefetched,
+    wr_entry_i.part,
+    tag_of(wr_entry_i.line)
+  };
 
   axl_secded_enc #(
       .DataW(EntW)
@@ -157,57 +221,49 @@ module axl_bank_tag #(
       .ecc_o (wr_ecc)
   );
 
-  assign wr_word = {wr_ecc, wr_bits} ^ inj_flip;
-  assign wr_set  = sweep_en_i ? sweep_set_i : wr_set_i;
+  assign wr_ent_word = {wr_ecc, wr_bits} ^ inj_flip;
 
-  always_comb begin : p_way_we
-    for (int unsigned w = 0; w < Ways; w++) begin
-      way_we[w] = sweep_en_i || (wr_en_i && (wr_way_i == WayW'(w)));
+  // An all-zero entry with its all-zero check bits is the invalid entry.
+  always_comb begin : p_wr_word
+    wr_valid_d = sweep_en_i || wr_en_i;
+    wr_set_d   = sweep_en_i ? sweep_set_i : wr_set_i;
+    wr_word_d  = '0;
+    if (!sweep_en_i) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        wr_word_d[w*RamW+:RamW] = (wr_way_i == WayW'(w)) ? wr_ent_word : s4_word_q[w*RamW+:RamW];
+      end
     end
   end
 
-  assign rd_blocked_o = !TwoPort && (wr_en_i || sweep_en_i);
-
-  // ---------------------------------------------------------------------------------------------
-  // Arrays
-  // ---------------------------------------------------------------------------------------------
-  logic [Ways-1:0][RamW-1:0] rd_word;  // valid at S2
-
-  for (genvar w = 0; w < Ways; w++) begin : gen_way
-    if (TwoPort) begin : gen_2p
-      axl_ram_2p #(
-          .Width(RamW),
-          .Depth(Sets)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .we_i   (way_we[w]),
-          .waddr_i(wr_set),
-          .wdata_i(wr_word),
-          .re_i   (rd_en_i),
-          .raddr_i(rd_set_i),
-          .rdata_o(rd_word[w])
-      );
-    end else begin : gen_1p
-      axl_ram_1p #(
-          .Width(RamW),
-          .Depth(Sets)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .req_i  (way_we[w] || rd_en_i),
-          .we_i   (way_we[w]),
-          .addr_i (way_we[w] ? wr_set : rd_set_i),
-          .wdata_i(wr_word),
-          .rdata_o(rd_word[w])
-      );
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wr_ctrl
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= wr_valid_d;
     end
   end
 
-  // S2 -> S3 register of the raw words (datapath: shifts every cycle, bubbles carry garbage).
-  logic [Ways-1:0][RamW-1:0] s3_word_q;
-
-  always_ff @(posedge clk_i) begin : p_s3_word
-    s3_word_q <= rd_word;
+  always_ff @(posedge clk_i) begin : p_wr_data
+    if (wr_valid_d) begin
+      wr_set_q  <= wr_set_d;
+      wr_word_q <= wr_word_d;
+    end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Array: address, enable, write enable and write data of a landing write come from registers
+  // ---------------------------------------------------------------------------------------------
+  axl_ram_1p #(
+      .Width(WordW),
+      .Depth(Sets)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (wr_valid_q || rd_do),
+      .we_i   (wr_valid_q),
+      .addr_i (wr_valid_q ? wr_set_q : rd_set_i),
+      .wdata_i(wr_word_q),
+      .rdata_o(rd_word)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // S3: decode, rebuild, compare
@@ -224,8 +280,8 @@ module axl_bank_tag #(
     axl_secded_dec #(
         .DataW(EntW)
     ) u_dec (
-        .data_i      (s3_word_q[w][EntW-1:0]),
-        .ecc_i       (s3_word_q[w][RamW-1:EntW]),
+        .data_i      (s3_word_q[w*RamW+:EntW]),
+        .ecc_i       (s3_word_q[w*RamW+EntW+:EccW]),
         .data_o      (dec_bits[w]),
         .syndrome_o  (dec_syn[w]),
         .err_corr_o  (s3_corr[w]),
@@ -274,6 +330,45 @@ module axl_bank_tag #(
   `AXL_ELAB_CHECK(gen_chk_ecc, EccW <= 8, "tag syndrome must fit the error record")
   `AXL_ASSERT_NEVER(a_sweep_and_write, sweep_en_i && wr_en_i)
   `AXL_ASSERT_KNOWN(a_known_inj, {inj_arm_q, inj_done_o})
+  // A tag write is built from the word of the S4 operation's own read, of the set it writes.
+  `AXL_ASSERT(a_wr_own_read, wr_en_i |-> s4_rd_done_q && (wr_set_i == s4_set_q))
+  `AXL_ASSERT_KNOWN(a_known_wr, {wr_valid_q, rd_blocked_o})
+
+`ifndef AXL_ASSERT_OFF
+  // Forwarding check: the word that an S4 write modifies equals the set's content in the array
+  // (after the write landing in this cycle), from a shadow of every landing write. A change of
+  // the array from outside (a testbench's bit flip, seen as a read that differs from the
+  // shadow) marks the set, which is not checked until the next write of it lands.
+  logic [WordW-1:0] chk_shadow_q[Sets];
+  logic [Sets-1:0] chk_known_q;
+  logic [Sets-1:0] chk_ext_q;
+  logic [WordW-1:0] chk_cur;
+  logic chk_on;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_flags
+    if (!rst_ni) begin
+      chk_known_q <= '0;
+      chk_ext_q   <= '0;
+    end else begin
+      if (s2_rd_done_q && chk_known_q[s2_set_q] && (rd_word != chk_shadow_q[s2_set_q])) begin
+        chk_ext_q[s2_set_q] <= 1'b1;
+      end
+      if (wr_valid_q) begin
+        chk_known_q[wr_set_q] <= 1'b1;
+        chk_ext_q[wr_set_q]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_chk_shadow
+    if (s2_rd_done_q && chk_known_q[s2_set_q]) chk_shadow_q[s2_set_q] <= rd_word;
+    if (wr_valid_q) chk_shadow_q[wr_set_q] <= wr_word_q;
+  end
+
+  assign chk_cur = (wr_valid_q && (wr_set_q == s4_set_q)) ? wr_word_q : chk_shadow_q[s4_set_q];
+  assign chk_on  = wr_en_i && chk_known_q[s4_set_q] && !chk_ext_q[s4_set_q];
+`endif
+  `AXL_ASSERT(a_wr_word_current, chk_on |-> (s4_word_q == chk_cur))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -6,11 +6,14 @@
 // (forwarding, combinational) and drop (an evicted or invalidated line) are at the S5 address
 // (lk_addr_i); one write per cycle at wr_addr_i (a merged line at S5, an atomic result or a
 // corrected line at S6) goes into the matching entry, else a free one (the bank reserves one at
-// S3). A write and a drop in one cycle name different entries. The drain port offers the lowest
-// valid entry; the bank
-// takes it (drain_take_i) in an S4 cycle whose operation does not use the data array. A drain and
-// a write of the same entry in one cycle keep the entry, holding the written line.
-// Latency: a write is visible to lookups in the next cycle. No handshake.
+// S3). A write and a drop in one cycle name different entries. Drain: when the bank plans a
+// free data-array cycle for the next cycle (drain_plan_i, decided at S3), the lowest entry that
+// stays valid into that cycle (neither drained nor dropped now) is drained in it: its index and
+// drain_valid_o are registered, its {set, way} is given the cycle before (drain_next_addr_o, for
+// the bank's address register), drain_data_o is the entry's content in the drain cycle. A drain and a write of the same entry in one cycle keep the entry, holding the
+// written line.
+// Latency: a write is visible to lookups in the next cycle; a drain is planned a cycle ahead.
+// No handshake.
 `include "axl_assert.svh"
 
 module axl_bank_wmb #(
@@ -18,27 +21,28 @@ module axl_bank_wmb #(
     parameter int unsigned Depth = axl_bank_pkg::WmbDepth,  // entries
     localparam int unsigned CntW = $clog2(Depth + 1)
 ) (
-    input  logic                             clk_i,           // clock
-    input  logic                             rst_ni,          // asynchronous reset
+    input  logic                             clk_i,              // clock
+    input  logic                             rst_ni,             // asynchronous reset
     // S5 access
-    input  logic [                AddrW-1:0] lk_addr_i,       // {set, way} of the op in S5
-    output logic                             lk_hit_o,        // an entry holds the line
-    output logic [    axl_pkg::LineBits-1:0] lk_data_o,       // its data
-    output logic [axl_pkg::WordsPerLine-1:0] lk_poison_o,     // its poisoned words
-    input  logic                             wr_i,            // store wr_data_i for wr_addr_i
-    input  logic [                AddrW-1:0] wr_addr_i,       // {set, way} of the write
-    input  logic [    axl_pkg::LineBits-1:0] wr_data_i,       // merged line
-    input  logic [axl_pkg::WordsPerLine-1:0] wr_poison_i,     // uncorrectable words of the line
-    input  logic                             drop_i,          // forget the entry of lk_addr_i
+    input  logic [                AddrW-1:0] lk_addr_i,          // {set, way} of the op in S5
+    output logic                             lk_hit_o,           // an entry holds the line
+    output logic [    axl_pkg::LineBits-1:0] lk_data_o,          // its data
+    output logic [axl_pkg::WordsPerLine-1:0] lk_poison_o,        // its poisoned words
+    input  logic                             wr_i,               // store wr_data_i for wr_addr_i
+    input  logic [                AddrW-1:0] wr_addr_i,          // {set, way} of the write
+    input  logic [    axl_pkg::LineBits-1:0] wr_data_i,          // merged line
+    input  logic [axl_pkg::WordsPerLine-1:0] wr_poison_i,        // uncorrectable words of the line
+    input  logic                             drop_i,             // forget the entry of lk_addr_i
     // S4 drain
-    output logic                             drain_valid_o,   // an entry is waiting
-    output logic [                AddrW-1:0] drain_addr_o,    // its {set, way}
-    output logic [    axl_pkg::LineBits-1:0] drain_data_o,    // its line
-    output logic [axl_pkg::WordsPerLine-1:0] drain_poison_o,  // its poisoned words
-    input  logic                             drain_take_i,    // written into the array now
+    input  logic                             drain_plan_i,       // the array is free next cycle
+    output logic                             drain_next_o,       // an entry can drain next cycle
+    output logic [                AddrW-1:0] drain_next_addr_o,  // {set, way} to drain next
+    output logic                             drain_valid_o,      // an entry drains now (flop)
+    output logic [    axl_pkg::LineBits-1:0] drain_data_o,       // its line
+    output logic [axl_pkg::WordsPerLine-1:0] drain_poison_o,     // its poisoned words
     // Status
-    output logic [                 CntW-1:0] count_o,         // entries held
-    output logic                             free_evt_o       // an entry was freed
+    output logic [                 CntW-1:0] count_o,            // entries held
+    output logic                             free_evt_o          // an entry was freed
 );
 
   import axl_pkg::*;
@@ -58,6 +62,10 @@ module axl_bank_wmb #(
   logic [ IdxW-1:0]                   free_idx;
   logic                               free_any;
   logic [ IdxW-1:0]                   drain_idx;
+  logic [Depth-1:0]                   stay;  // valid into the next cycle
+  logic                               stay_any;
+  logic                               drain_q;
+  logic [ IdxW-1:0]                   drain_idx_q;
   logic [Depth-1:0]                   wr_oh;
   logic [Depth-1:0]                   drain_oh;
   logic [Depth-1:0]                   drop_oh;
@@ -93,24 +101,44 @@ module axl_bank_wmb #(
       .valid_o(free_any)
   );
 
+  // The entry to drain next cycle: valid now and neither drained nor dropped in this cycle (an
+  // entry written in this cycle, new or not, keeps its {set, way}).
+  assign stay = valid_q & ~drain_oh & ~drop_oh;
+
   axl_prio_enc #(
       .N(Depth)
   ) u_drain_enc (
-      .in_i   (valid_q),
+      .in_i   (stay),
       .idx_o  (drain_idx),
-      .valid_o(drain_valid_o)
+      .valid_o(stay_any)
   );
 
-  assign lk_data_o      = data_q[hit_idx];
-  assign lk_poison_o    = poison_q[hit_idx];
-  assign drain_addr_o   = addr_q[drain_idx];
-  assign drain_data_o   = data_q[drain_idx];
-  assign drain_poison_o = poison_q[drain_idx];
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_drain_ctrl
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= drain_plan_i && stay_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_drain_data
+    if (drain_plan_i && stay_any) begin
+      drain_idx_q <= drain_idx;
+    end
+  end
+
+  assign lk_data_o         = data_q[hit_idx];
+  assign lk_poison_o       = poison_q[hit_idx];
+  assign drain_next_o      = stay_any;
+  assign drain_next_addr_o = addr_q[drain_idx];
+  assign drain_valid_o     = drain_q;
+  assign drain_data_o      = data_q[drain_idx_q];
+  assign drain_poison_o    = poison_q[drain_idx_q];
 
   always_comb begin : p_onehot
     for (int unsigned e = 0; e < Depth; e++) begin
       wr_oh[e]    = wr_i && (wr_hit_any ? (wr_hit_idx == IdxW'(e)) : (free_idx == IdxW'(e)));
-      drain_oh[e] = drain_take_i && drain_valid_o && (drain_idx == IdxW'(e));
+      drain_oh[e] = drain_q && (drain_idx_q == IdxW'(e));
       drop_oh[e]  = drop_i && hit[e];
     end
   end
@@ -154,6 +182,14 @@ module axl_bank_wmb #(
   `AXL_ASSERT_NEVER(a_write_full, wr_i && !wr_hit_any && !free_any)
   `AXL_ASSERT_NEVER(a_write_and_drop, wr_i && drop_i && (wr_addr_i == lk_addr_i))
   `AXL_ASSERT_KNOWN(a_known, {valid_q, drain_valid_o})
+  // The planned entry is still held in its drain cycle, under the address given when planned.
+`ifndef AXL_ASSERT_OFF
+  logic [AddrW-1:0] chk_addr_q;
+  always_ff @(posedge clk_i) begin : p_chk_addr
+    if (drain_plan_i && stay_any) chk_addr_q <= addr_q[drain_idx];
+  end
+`endif
+  `AXL_ASSERT(a_drain_held, drain_q |-> valid_q[drain_idx_q] && (addr_q[drain_idx_q] == chk_addr_q))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

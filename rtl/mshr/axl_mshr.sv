@@ -39,6 +39,7 @@ module axl_mshr #(
     input logic [axl_pkg::MshrIdxW-1:0] pend_idx_i,  // entry of a FILL in S3
     /* verilator lint_on UNUSEDSIGNAL */
     output logic pend_o,  // that entry holds pending write bytes
+    output logic [axl_pkg::WayW-1:0] pend_way_o,  // that entry's reserved way
     output logic [CntW-1:0] free_cnt_o,  // free entries
     // Allocation (S4)
     input logic alloc_i,  // allocate an entry
@@ -180,6 +181,7 @@ module axl_mshr #(
   assign st_has_read_o = has_rd_q[st_idx];
   assign st_pf_o = pf_q[st_idx];
   assign pend_o = (pmask_q[pend_idx_i[IdxW-1:0]] != '0);
+  assign pend_way_o = way_q[pend_idx_i[IdxW-1:0]];
 
   axl_prio_enc #(
       .N(NumMshr)

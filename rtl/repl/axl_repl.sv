@@ -1,11 +1,14 @@
 // Tree pseudo-LRU replacement of one bank, restricted to a mask of candidate ways.
 //
 // State: Ways-1 tree bits per set in two-port RAMs (flops), split by the high set bits into
-// arrays of at most 4,096 bits so that each stays within the flop budget of the ASAP7 flow. Node n (1 to Ways-1) has children 2n and 2n+1; leaf Ways+w is way w. A bit of 1 means
-// that the right half holds the less recently used ways.
+// arrays of at most 4,096 bits so that each stays within the flop budget of the ASAP7 flow. Node
+// n (1 to Ways-1) has children 2n and 2n+1; leaf Ways+w is way w. A bit of 1 means that the
+// right half holds the less recently used ways.
 // Timing, matching the bank pipeline: rd_en_i/rd_set_i at S1; the state is registered at S2 and
 // S3; victim_o is combinational at S3 from cand_i and invalid_i; the update at S4 makes upd_way_i
-// most recently used in the state read for that operation and writes it back.
+// most recently used in the current state of its set and writes it back. The state in S2 and S3
+// takes every newer write of its set (forwarding), so no update is lost, whatever the spacing
+// of accesses to one set and with or without a read in the same cycle.
 // Victim: the lowest candidate way that is invalid, else the tree walk from the root taking the
 // less recently used half when it holds a candidate, else the other half.
 // Reset: the bank sweeps every set through sweep_en_i/sweep_set_i (state zero).
@@ -72,7 +75,8 @@ module axl_repl #(
 
   // Two-port arrays of at most MaxChunkBits bits each (the flop budget of one inferred array in
   // the ASAP7 flow), selected by the high set-index bits: a read at S1 and the update write of
-  // S4 always proceed in the same cycle, so no update is lost.
+  // S4 always proceed in the same cycle, in the same chunk or in two different ones, so no
+  // update waits for or yields to a read.
   if (Chunks == 1) begin : gen_ram_one
     axl_ram_2p #(
         .Width(StateW),
@@ -116,10 +120,54 @@ module axl_repl #(
     assign rd_state = chunk_rdata[rd_chunk_q];
   end
 
-  // Pipeline copies of the state of the operation in S3 and S4 (datapath, no reset).
+  // Pipeline copies of the state and set of the operations in S2 to S4 (datapath, no reset;
+  // they shift every cycle with the pipeline, which never stalls).
+  // Forwarding: a read at S1 in cycle t returns the state before the write of that cycle (the
+  // arrays read the old word), so it misses the writes of the operations in S4 at t, t+1 and
+  // t+2. The first is held in the last-write register while this operation is in S2; the second
+  // is this cycle's write while it is in S2, the third this cycle's write while it is in S3. The
+  // newest matching write wins.
+  logic [  SetW-1:0] s2_set_q;
+  logic [  SetW-1:0] s3_set_q;
+  logic [  SetW-1:0] s4_set_q;
+  logic [StateW-1:0] s3_state_d;
+  logic [StateW-1:0] s4_state_d;
+  logic              lw_valid_q;  // a write was made in the previous cycle
+  logic [  SetW-1:0] lw_set_q;
+  logic [StateW-1:0] lw_state_q;
+
+  always_ff @(posedge clk_i) begin : p_set_pipe
+    s2_set_q <= rd_set_i;
+    s3_set_q <= s2_set_q;
+    s4_set_q <= s3_set_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_lw_ctrl
+    if (!rst_ni) begin
+      lw_valid_q <= 1'b0;
+    end else begin
+      lw_valid_q <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_lw_data
+    if (wr_en) begin
+      lw_set_q   <= wr_set;
+      lw_state_q <= wr_state;
+    end
+  end
+
+  always_comb begin : p_fwd
+    s3_state_d = rd_state;
+    if (lw_valid_q && (lw_set_q == s2_set_q)) s3_state_d = lw_state_q;
+    if (wr_en && (wr_set == s2_set_q)) s3_state_d = wr_state;
+    s4_state_d = s3_state_q;
+    if (wr_en && (wr_set == s3_set_q)) s4_state_d = wr_state;
+  end
+
   always_ff @(posedge clk_i) begin : p_state
-    s3_state_q <= rd_state;
-    s4_state_q <= s3_state_q;
+    s3_state_q <= s3_state_d;
+    s4_state_q <= s4_state_d;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -194,6 +242,8 @@ module axl_repl #(
   `AXL_ASSERT(a_victim_cand, victim_ok_o |-> cand_i[victim_o])
   `AXL_ASSERT(a_invalid_first, (|(cand_i & invalid_i)) |-> invalid_i[victim_o])
   `AXL_ASSERT_NEVER(a_sweep_and_update, sweep_en_i && upd_en_i)
+  // The update modifies the state read (and forwarded) for the operation in S4, of its own set.
+  `AXL_ASSERT(a_upd_own_set, upd_en_i |-> (upd_set_i == s4_set_q))
   `AXL_ELAB_CHECK(gen_chk_chunk, (ChunkSets * StateW <= MaxChunkBits) || (ChunkSets == 1),
                   "replacement state chunk over the flop budget")
   /* verilator lint_on SYNCASYNCNET */

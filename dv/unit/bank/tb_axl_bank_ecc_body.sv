@@ -62,9 +62,8 @@ module tb_axl_bank_ecc_body #(
   localparam int unsigned ValidBit = TagW + PartW + 2;
   localparam int unsigned TagEccW = secded_ecc_w(EntW);
   localparam int unsigned TagRamW = EntW + TagEccW;
-  // The tag arrays sit in flops (axl_ram_2p) up to the 4096 bits of the flow's flop budget and
-  // in single-port RAMs above (axl_bank_tag.sv header); only the hierarchy path differs.
-  localparam bit TagTwoPort = (Sets * TagRamW) <= 4096;
+  // The tag array is one single-port RAM (axl_ram_1p, flops in simulation) of one word per set;
+  // way w's entry with its check bits is at bits [w*TagRamW +: TagRamW] (axl_bank_tag.sv header).
   localparam int unsigned DataEccW = 8;  // (72,64) code per word
   localparam int unsigned DataRamW = LineBits + WordsPerLine * DataEccW;
   localparam int unsigned WordBits = 64 + DataEccW;  // stored bits of one protected word
@@ -365,19 +364,11 @@ module tb_axl_bank_ecc_body #(
   tag_word_t tag_acc_xor[Ways];
   tag_word_t tag_acc_rd[Ways];
 
-  for (genvar w = 0; w < Ways; w++) begin : gen_tag_acc
-    if (TagTwoPort) begin : gen_2p
-      always @(tag_ev) begin
-        u_dut.u_tag.gen_way[w].gen_2p.u_ram.mem[tag_acc_set] =
-            u_dut.u_tag.gen_way[w].gen_2p.u_ram.mem[tag_acc_set] ^ tag_acc_xor[w];
-        tag_acc_rd[w] = u_dut.u_tag.gen_way[w].gen_2p.u_ram.mem[tag_acc_set];
-      end
-    end else begin : gen_1p
-      always @(tag_ev) begin
-        u_dut.u_tag.gen_way[w].gen_1p.u_ram.gen_flops.mem[tag_acc_set] =
-            u_dut.u_tag.gen_way[w].gen_1p.u_ram.gen_flops.mem[tag_acc_set] ^ tag_acc_xor[w];
-        tag_acc_rd[w] = u_dut.u_tag.gen_way[w].gen_1p.u_ram.gen_flops.mem[tag_acc_set];
-      end
+  always @(tag_ev) begin : p_tag_acc
+    for (int unsigned w = 0; w < Ways; w++) begin
+      u_dut.u_tag.u_ram.gen_flops.mem[tag_acc_set][w*TagRamW+:TagRamW] =
+          u_dut.u_tag.u_ram.gen_flops.mem[tag_acc_set][w*TagRamW+:TagRamW] ^ tag_acc_xor[w];
+      tag_acc_rd[w] = u_dut.u_tag.u_ram.gen_flops.mem[tag_acc_set][w*TagRamW+:TagRamW];
     end
   end
 
