@@ -1011,8 +1011,10 @@ word read-modify-write"); no REQ, FILL or SCRUB is issued while a tag write land
 (``a_tag_read_blocked`` in ``axl_bank``); a FILL's record line is its MSHR's line
 (``a_fill_line``). Replacement: the update modifies the state of its own set
 (``a_upd_own_set``). Data array: the registered port is the S4 operation's access
-(``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``); the merge
-buffer's planned drain entry is still held, at the planned address, in its drain cycle
+(``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``) and request
+and write enable flops that agree with the owner (``a_port_req``, ``a_port_we``); an injection
+fires only on a write other than the sweep (``a_inj_write``); the merge buffer's planned drain
+entry is still held, at the planned address, in its drain cycle
 (``a_drain_held``).
 
 Performance events

@@ -323,9 +323,8 @@ module axl_bank_data #(
   `AXL_ASSERT_NEVER(a_read_and_fill, nx_rd_i && nx_fill_i)
   `AXL_ASSERT_NEVER(a_access_in_sweep, (sweep_en_i || sweep_q) && (nx_rd_i || nx_fill_i))
   `AXL_ASSERT_ONEHOT0(a_port_owner, {rd_q, fill_q, sweep_q, drain_valid})
-  `AXL_ASSERT(
-      a_port_flops,
-      (req_q == (rd_q || fill_q || sweep_q || drain_valid)) && (we_q == (fill_q || sweep_q || drain_valid)))
+  `AXL_ASSERT(a_port_req, req_q == (rd_q || fill_q || sweep_q || drain_valid))
+  `AXL_ASSERT(a_port_we, we_q == (fill_q || sweep_q || drain_valid))
   `AXL_ASSERT(a_inj_write, inj_fire |-> we_q && !sweep_q)
   `AXL_ASSERT_KNOWN(a_known_inj, {inj_arm_q, inj_done_o})
   /* verilator lint_on SYNCASYNCNET */
