@@ -595,7 +595,10 @@ Back-to-back atomics to one line (forwarding)
   One atomic passes S3 every two cycles and one is answered every two cycles. The bank thus
   sustains one atomic per two cycles to one line, within the specification's one per four
   cycles for 64 AtomicLoad-adds to one address, measured at the top level (front end and
-  crossbar included).
+  crossbar included). On a clean line the first atomic sets the dirty bit: its tag write lands
+  in cycle 4, the third atomic's issue cycle, which moves the third and every later atomic one
+  cycle later (16 atomics take 31 cycles from the first answer to the last, not 30; the bank
+  unit bench's burst check fails on it, ``known_issues.rst``, "Failing tests").
 
 Write merge buffer
 ------------------

@@ -145,7 +145,20 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        the MRSP answers of the cleans take S1 ahead of the reads, so the records interleave
        (log: 24 records, 0 dropped, 0 with ``ovf``). The drop and ``ovf`` checks therefore do
        not run there and the test fails by its stimulus check. A stimulus limitation; no RTL
-       fault is indicated (the Controller and smoke-point variants overflow and pass).
+       fault is indicated.
+   * - ``unit/tb_axl_bank_ecc_ctl``, ``unit/tb_axl_bank_ecc_smoke`` (seed 1 run)
+     - As ``unit/tb_axl_bank_ecc_gw``: every test but ``err_queue`` passes. The Controller and
+       smoke-point tag arrays are single-port too (one set word per RAM word, on the
+       platform's macros), so a read with an in-place tag correction is followed by a cycle in
+       which no request issues, and the stimulus no longer overflows the queue of four.
+   * - ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
+     - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
+       "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
+       write lands from the tag write register in the cycle in which the third atomic would
+       issue, which then issues a cycle later (the later atomics write no tag). Every other
+       check passes. The specification's top-level figure (one per four cycles) is not
+       affected. A fix not built: let an S1 request of the landing write's set issue in that
+       cycle and take the landed word by forwarding (a register of the last landed word).
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
