@@ -965,6 +965,47 @@ adds a two-input select per bit in front of the S2 and S3 word registers (the RA
 write register, the word being written), with a set compare of registered sets; the
 replacement state has the same forwarding on 15 bits.
 
+Measured with ``make synth-units SYNTH_UNITS=bank`` (Gateway bank 0 alone, ASAP7 slow corner
+for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - This RTL
+     - Before (per-way tag arrays, unregistered macro inputs)
+   * - Cells, flops
+     - 258,166, 44,005
+     - 251,145, 42,687
+   * - Macros (data, tag)
+     - 33 (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``)
+     - 62 (30 ``fakeram7_2048x39``, 32 ``fakeram7_256x32``)
+   * - Std-cell area, macro area (um2)
+     - 35,545, 108,872
+     - 34,548, 111,624
+   * - Setup WNS (worst path)
+     - +167.5 ps (S3 tag word, S3 decision, data-port owner, injection address compare into the
+       data injection register; 29 of 36 cells logic)
+     - +24.7 ps (``s4_valid_q``, the data macros' write enable of fanout 31, the injection
+       flip, a data macro's ``wd_in``; 8 of 15)
+   * - Named paths: S3 decision, S6 atomic, S4 tag write
+     - +445.3, +509.4, +785.2 ps (into the tag write register); the register into the tag
+       macros +1,838.5 ps
+     - +540.7, +626.5, +269.8 ps (into the tag macros)
+   * - Hold WNS, fast corner
+     - -1.6 ps: the tag write register straight into the tag macros' ``wd_in`` (the macro's
+       50 ps hold; 624 endpoints), left to the flow's hold repair, which has not run
+     - +30.8 ps
+
+The "before" run is of the RTL before the tag word, the registered macro inputs and the
+forwarding were built, with the current synthesis wrapper; its synthesis outlasted the script's
+2,400 s limit on the loaded machine, so the flow step was let finish and the script's two
+OpenSTA runs were made by hand with the same settings. The worst path of this RTL can be
+shortened by comparing the injection's address with the FILL's and the drain's addresses
+separately (the write of an operation is always a FILL, whose way comes from the MSHR, not
+from the S3 decision), so that the decision only selects between the two; not built.
+
 S3 holds the longest logic: tag SECDED decode (about 12 gate levels for the 32-bit entry), the
 26-bit compare and 16-way OR (about 7 levels), hit-way encode (4 levels) and the decision (about
 6 levels), about 30 levels or 1.5 ns at the slow corner, within the 2 ns stage but with little

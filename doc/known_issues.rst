@@ -34,10 +34,18 @@ Features not built
      - Not built: ``axl_clk_gate`` exists in ``rtl/common`` with its unit test, but no unit
        gates a register group with it.
    * - Bank timing fixes
-     - Not built: the S4 tag write path (MSHR install-line select through the shared tag
-       encoder into the tag macros), replication of the data macros' address, and registered
-       write inputs of the macros. ``make synth-units`` recorded the bank at +9.3 ps slack
-       (weaknesses, "Timing").
+     - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
+       write register (the tag macros' inputs come from flops); the data macros' request, write
+       enable and address come from flops decided at S3; the configuration is registered at the
+       bank's input. Not built: replication of the data macros' address register per macro
+       column (the wrapper ``axl_ram_1p`` has one address input; the flow's buffering drives the
+       fanout of 30 macros). ``make synth-units SYNTH_UNITS=bank`` on this RTL: setup slack
+       +167.5 ps (worst path: S3 tag word through the S3 decision into the data array's
+       injection register, 29 of 36 cells logic), against +24.7 ps before these changes (data
+       macros' write enable, unregistered, fanout 31, into the injection flip of the write
+       data); hold -1.6 ps at the fast corner on the tag write register straight into the tag
+       macros' write-data pins (624 endpoints, the macro's 50 ps hold; the flow's hold repair
+       is expected to add the delay, not run).
    * - Whole-design ``make synth``
      - No target: only ``make synth-units`` (each Gateway unit alone) exists, and its figures
        in ``synthesis.rst`` predate the current RTL.
@@ -325,7 +333,8 @@ Weaknesses found by review, probes or measurement
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven
        met 500 MHz, the bank by only +9.3 ps (S4 tag write: the MSHR install-line select through the
-       shared tag encoder into the 16 ways' tag macros, high fanout). No whole-design synthesis,
+       shared tag encoder into the 16 ways' tag macros, high fanout); the bank's later figures are
+       in "Bank timing fixes" above. No whole-design synthesis,
        layout or fast-corner timing with real clocks has run; paths between units are covered only
        by the 400 ps port budgets. The 727-bit request select of the crossbar and the 32-way selects
        of the reorder buffer are the wire-delay risks. Only the register block was run outside
