@@ -159,7 +159,7 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        smoke-point tag arrays are single-port too (one set word per RAM word, on the
        platform's macros), so a read with an in-place tag correction is followed by a cycle in
        which no request issues, and the stimulus no longer overflows the queue of four.
-   * - ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
+   * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
      - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
        "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
        write lands from the tag write register in the cycle in which the third atomic would
