@@ -165,10 +165,11 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        reservation's read completed and no write of its lines was issued after it. Seen on the
        smoke point (seeds 1 and 4 of 1 to 4) and on Controller (seeds 2, 4 and 5 of 1 to 5; its
        list runs seed 1, which passes), the two configurations whose tag array became
-       single-port with the one-word-per-set array; Gateway (seeds 1 to 5) passes. The cause was
-       not found: the exclusive reservation table (``axl_bank_excl``) is unchanged, so a change
-       of timing (the S1 cycle blocked by a landing tag write, the merge-buffer drain planned a
-       cycle ahead) exposes it. Data and every other check pass in these runs.
+       single-port with the one-word-per-set array; Gateway (seeds 1 to 5) passes. Seed 4 of the
+       smoke point fails the same way on the RTL before that change (its seeds 1 to 3 pass), so
+       the fault predates it; the changed timing (the S1 cycle blocked by a landing tag write,
+       the merge-buffer drain planned a cycle ahead) moves it onto seed 1. The cause was not
+       found. Data and every other check pass in these runs.
    * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
      - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
        "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
