@@ -24,17 +24,25 @@ Features not built
        which is why ``perf_miss_latency`` misses its target (below).
    * - Line storage in SRAM macros
      - Not built: the MSHR data, the write-back data, the response data and the replacement
-       state are flops behind the RAM wrapper or ``axl_fifo`` (the reorder buffer's line storage
-       is on two-port macros on ASAP7); the tag arrays are one RAM per way, not one word
-       holding all ways of a set.
+       state are flops behind the RAM wrapper or ``axl_fifo``. (The reorder buffer's line storage
+       is on two-port macros on ASAP7; the tag array is one single-port RAM word per set holding
+       every way, on the platform's macros: ``bank.rst``, "Arrays".)
    * - Clock gating of register groups
      - Not built: ``axl_clk_gate`` exists in ``rtl/common`` with its unit test, but no unit
        gates a register group with it.
    * - Bank timing fixes
-     - Not built: the S4 tag write path (MSHR install-line select through the shared tag
-       encoder into the tag macros), replication of the data macros' address, and registered
-       write inputs of the macros. ``make synth-units`` recorded the bank at +9.3 ps slack
-       (weaknesses, "Timing").
+     - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
+       write register (the tag macros' inputs come from flops); the data macros' request, write
+       enable and address come from flops decided at S3; the configuration is registered at the
+       bank's input. Not built: replication of the data macros' address register per macro
+       column (the wrapper ``axl_ram_1p`` has one address input; the flow's buffering drives the
+       fanout of 30 macros). ``make synth-units SYNTH_UNITS=bank`` on this RTL: setup slack
+       +167.5 ps (worst path: S3 tag word through the S3 decision into the data array's
+       injection register, 29 of 36 cells logic), against +24.7 ps before these changes (data
+       macros' write enable, unregistered, fanout 31, into the injection flip of the write
+       data); hold -1.6 ps at the fast corner on the tag write register straight into the tag
+       macros' write-data pins (624 endpoints, the macro's 50 ps hold; the flow's hold repair
+       is expected to add the delay, not run).
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
@@ -106,8 +114,9 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
      - ``gateway/perf_miss_bw``. Met.
    * - Atomics
      - at most 4 cycles per atomic
-     - 2.0
-     - ``gateway/perf_atomic``. Met.
+     - 2.016
+     - ``gateway/perf_atomic``. Met. (The first atomic's dirty-bit tag write delays the later
+       ones by a cycle: "Failing tests", ``unit/tb_axl_bank_gw``.)
    * - Hit bandwidth under miss
      - at least 0.95
      - 0.996
@@ -166,6 +175,19 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        failure therefore follows the traffic's timing; no input of the bank's reservation table
        comes from the write-back path. The cause (front-end exclusive slots, the bank's
        reservation table, or the exclusive model) is not analysed.
+   * - ``unit/tb_axl_bank_ecc_ctl``, ``unit/tb_axl_bank_ecc_smoke`` (seed 1 run)
+     - As ``unit/tb_axl_bank_ecc_gw``: every test but ``err_queue`` passes. The Controller and
+       smoke-point tag arrays are single-port too (one set word per RAM word, on the
+       platform's macros), so a read with an in-place tag correction is followed by a cycle in
+       which no request issues, and the stimulus no longer overflows the queue of four.
+   * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
+     - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
+       "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
+       write lands from the tag write register in the cycle in which the third atomic would
+       issue, which then issues a cycle later (the later atomics write no tag). Every other
+       check passes. The specification's top-level figure (one per four cycles) is not
+       affected. A fix not built: let an S1 request of the landing write's set issue in that
+       cycle and take the landed word by forwarding (a register of the last landed word).
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -372,7 +394,8 @@ Weaknesses found by review, probes or measurement
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven
        met 500 MHz, the bank by only +9.3 ps (S4 tag write: the MSHR install-line select through the
-       shared tag encoder into the 16 ways' tag macros, high fanout). No whole-design synthesis,
+       shared tag encoder into the 16 ways' tag macros, high fanout); the bank's later figures are
+       in "Bank timing fixes" above. No whole-design synthesis,
        layout or fast-corner timing with real clocks has run; paths between units are covered only
        by the 400 ps port budgets. The 727-bit request select of the crossbar and the 32-way selects
        of the reorder buffer are the wire-delay risks. Only the register block was run outside
@@ -384,10 +407,6 @@ Weaknesses found by review, probes or measurement
        wait it checks against the starvation bound is counted in first R beats at the AXI side,
        from the later of a read's AR and its port's previous first R beat (taken as the start of
        its head time), not at the crossbar's bank request handshake.
-   * - ASAP7 macro mapping
-     - The Gateway tag array (256 words of 39 bits per way) has no matching macro in the RAM
-       wrapper's list: each way takes two ``fakeram7_256x32`` (25 of 64 bits unused, 32 macros
-       per bank).
    * - Verification environment
      - Race cover points (``axl_bank_race_mon``): ``clean_wr_hit`` counts the first write-back
        of line L handed over within 2,048 cycles of a clean of L as the clean's (a clean of a
@@ -470,10 +489,11 @@ Weaknesses found by review, probes or measurement
      - An injection armed while the bank writes nothing stays armed; an ``at_setway`` injection
        whose (set, way) is never written again stays armed until the next command.
    * - Bank, tag arrays
-     - The tag arrays are one RAM per way: the Controller's 64 x 41-bit arrays stay in
-       flops (2,624 bits each, below the 4,096-bit macro threshold). One RAM word per set for
-       all ways is not built ("Features not built"); the bank ECC unit test reaches the per-way
-       arrays by their hierarchical path.
+     - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
+       which a tag write lands no request, FILL or scrub step is issued at S1. A bit upset in the
+       array between an operation's tag read of that set and its tag write is overwritten by that
+       write (``bank.rst``, "Tag word read-modify-write"). The data macros' address register is
+       not replicated per macro column in the RTL (the flow's buffering drives the fanout).
    * - Bank
      - After reset the banks are not ready for ``Sets * Ways + 1`` cycles (4,097 on Gateway):
        the reset sweep clears tag and data arrays one (set, way) per cycle.
