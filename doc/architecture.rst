@@ -473,38 +473,46 @@ The specification allows the memory latency plus 16 cycles, 116 here.
        request pending, loads the refill output register at edge 5
    * - 6
      - memory-side manager
-     - refill handshake; accept register with the write-back match (edge 6)
-   * - 7 to 8
+     - refill handshake; same-line check against the write-back table; with the accept register
+       empty and no write-back of the line, the refill enters the AR register at edge 6
+       (accept-register bypass)
+   * - 7
      - memory-side manager
-     - AR register (edge 7); AR valid during cycle 8, AR handshake at edge 8
-   * - 108 to 111
+     - AR valid during cycle 7, AR handshake at edge 7
+   * - 107 to 110
      - memory
-     - R handshakes of the four beats at edges 108 to 111 (critical beat first)
-   * - 108 to 111
+     - R handshakes of the four beats at edges 107 to 110 (critical beat first)
+   * - 107 to 110
      - memory-side manager
      - each beat into the fill beat register at its R handshake edge
-   * - 109 to 112
+   * - 108 to 111
      - bank MSHR
-     - each beat written into the line buffer at the next edge (the last at edge 112)
-   * - 113
+     - each beat written into the line buffer at the next edge (the last at edge 111)
+   * - 111
      - bank S1
-     - CRIT issued (its needed words all arrived, from flops)
-   * - 114 to 117
-     - bank S2 to S5
-     - CRIT reads the line buffer at S4; response register at edge 117
-   * - 118 to 119
+     - CRIT issued in the cycle the last needed beat is in the fill beat register (decided from
+       that beat and the MSHR flops); S3 is empty, so it enters S4 at edge 111
+   * - 112 to 113
+     - bank S4, S5
+     - CRIT reads the line buffer at S4; response register at edge 113
+   * - 114 to 115
      - crossbar, front end
-     - response register (edge 118); first R handshake at edge 119
+     - response register (edge 114); first R handshake at edge 115
 
-Measured: 119 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0
-build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is missed by
-three cycles. A read of one 128-bit beat (``need_words`` of one beat) is answered from that
-beat, which is the refill's first (critical) beat, so by the same count three cycles earlier
-(116); no test measures that case. A whole-line read needs its last beat. The same test on
-the smoke point (one 128-bit manager port) measures 119 cycles and on Controller (a 64-bit
-manager port, eight beats per line) 123 cycles (``smoke/perf_miss_latency``,
-``controller/perf_miss_latency``, seed 1; no target there). The remaining cycles are the crossbar and bank pipeline stages of the miss (S1
-to S4 before the refill, S1 to S5 for the CRIT) and the manager's two cycles before AR.
+Measured: 115 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0 JOBS=3
+build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is met with
+one cycle to spare. Three changes gave the four cycles over the earlier 119: the CRIT request
+is decided from the incoming fill beat (one cycle), a CRIT issued while S3 is empty goes from
+S1 to S4 (two cycles, ``bank.rst``, "Pipeline"), and the manager's accept register is bypassed
+when it is empty and the line has no write-back outstanding (one cycle, ``mem_mgr.rst``,
+"Refill path"). Their timing is argued in ``bank.rst``, "Timing", and ``mem_mgr.rst``, "Timing";
+none of the three paths has been synthesized. Writing the R input into the MSHR without the
+manager's fill beat register was not built: it would run from a top-level input through the
+RID decode, the beat-slot multiplexer and the byte enables of 16 line buffers, and a CRIT
+decided from it would add the S1 priority chain and the S4 register select to that input path.
+A read of one 128-bit beat (``need_words`` of one beat) is answered from the refill's first
+(critical) beat, so by the same count three cycles earlier (112); no test measures that case.
+A whole-line read needs its last beat. Smoke point and Controller: see below.
 
 Throughput arguments
 --------------------

@@ -170,7 +170,8 @@ merge buffer drain).
        only when the response queue has room for every operation in S2 to S5 plus this one. An
        ATOMIC request is held for one cycle while S2 holds an ATOMIC of the same set (see
        "Atomics"). The tag and replacement state of the operation's set are read. FILL and CRIT
-       read the line address of their MSHR.
+       read the line address of their MSHR. A CRIT issued while S3 is empty enters S4 at the
+       issue edge (S2 and S3 stay empty for it); with S3 busy it goes through S2 and S3.
    * - S2
      - Tag RAM data out, registered. MSHR lookup of the line against every entry in parallel
        (line match, ways of the same set reserved by an MSHR), write-back buffer lookup (entries
@@ -179,7 +180,7 @@ merge buffer drain).
      - SECDED decode of every way's tag entry, tag compare (hit vector, one-hot), hit way
        encode. Victim choice. Decision (the action, below): hazard check, resource checks,
        squash. Decision and the tag entry to write are registered. A CRIT has no decision here
-       (no tag or array access, no state change).
+       (no tag or array access, no state change), which is why it may skip S2 and S3.
    * - S4
      - Data array access of the operation (read or write), or a merge-buffer drain when the
        operation does not use the array. Tag write, replacement update. MSHR allocation, target
@@ -590,9 +591,16 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
   entry's index and response enter the fill queue (``axl_fifo`` of ``{mshr, resp}``, depth
   ``NumMshr``: one refill per entry, so it never fills; assertion ``a_fillq_overflow``).
 - Critical beat first (CRIT): an entry with ``crit_want``, without ``crit_sent`` and with every
-  ``need`` word in ``arrived`` requests a CRIT (from flops, the cycle after the completing beat);
-  the lowest such entry (``axl_prio_enc``) is issued at S1 after TGT and ahead of FILL, and
-  ``crit_sent`` is set. At S4 the CRIT reads the entry (``pend_data``, ``poison`` of the needed
+  ``need`` word in ``arrived``, or with the missing ``need`` words all in the refill beat of this
+  cycle, requests a CRIT (so in the cycle of the completing beat, which is written into
+  ``pend_data`` at the same edge as the CRIT issue); the lowest such entry (``axl_prio_enc``) is
+  issued at S1 after TGT and ahead of FILL, and ``crit_sent`` is set. With S3 empty the CRIT
+  enters S4 at the issue edge and reads the entry in the next cycle, else it reads it three
+  cycles after issue; the beat is in ``pend_data`` and ``arrived`` either way. A CRIT that
+  enters S4 early passes the operations in S2: it changes no state they read (its decision is
+  empty, it merges and installs nothing), the FILL of its own MSHR is held at S1 until the CRIT
+  is issued, and the responses of different operations are ordered by the front end's reorder
+  buffer, not by the bank. At S4 the CRIT reads the entry (``pend_data``, ``poison`` of the needed
   words, ``rresp``, primary target) and at S5 answers the primary read with that line (words
   outside ``need`` are undefined), the poison flags of the needed words and ``rresp``; an error
   response carries no data. A primary read has no merged write bytes (writes merge only into an
@@ -917,9 +925,21 @@ without the tree walk). The MSHR and write-back lookups are registered at S2 (16
 S4: 16:1 line-buffer mux and the 576-bit encode (about 10 levels) into the RAM; the refill beat
 write into the line buffer is a 4-bit entry decode and a 3-bit position compare ANDed with the
 byte's pending mask into each byte's enable (about 5 levels from the memory-side manager's beat
-register); the CRIT request is the needed-words check (8-bit AND-OR per entry) and a 16-input
-priority encoder from MSHR flops into the S1 arbitration (about 7 levels ahead of it). Neither
-has been synthesized.
+register); the CRIT request is the needed-words check and a 16-input priority encoder into the
+S1 arbitration. The needed-words check has a flop part and a beat part: per entry and beat
+position ``p``, "the missing needed words all lie in beat ``p``" is an 8-bit AND-OR of MSHR
+flops (``need``, ``arrived``); the beat register selects one position (4- or 8-to-1 on
+``fill_beat_i.beat``) and enables one entry (4-bit decode of ``fill_beat_i.mshr``), about 3
+levels from the manager's beat register, then an OR with the flop term and the encoder (about 5
+levels) into the S1 priority chain (``issue_crit`` and the lower-priority issues, about 4
+levels). The same ``issue_crit``, ANDed with "S3 empty", selects the S4 operation register's
+input (``s1_op`` or ``s3_op``, about 600 bits: a buffer tree of about 4 levels and a 2-to-1
+multiplexer); the CRIT's ``s1_op`` itself is the 16-to-1 multiplexer of MSHR line addresses on
+the encoder's index. From the beat register to the S4 register that is about 20 gate levels, or
+about 1 ns at the slow corner by the per-level figure above, plus the wire from the manager's
+beat register to the bank, which a floorplan keeps short (the beat already drives 16 x 64
+byte enables of the line buffer from the same register). None of these paths has been
+synthesized.
 S6: the ALU's operands are registers (the word of the address is selected at S5, after the data
 decode and forwarding mux: about 18 levels to the register); its critical path is the masking,
 the 64-bit add, a four-way result select and the lane merge (about 1.7 ns at the slow corner by

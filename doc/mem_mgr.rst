@@ -171,11 +171,20 @@ Same-line check and accept register
   write-back tracking table (below) and with the write-back accepted in the same cycle, which
   counts as earlier. The match vector is registered with the refill in the accept register
   (``{ARID, address of the critical beat, ARQOS, ARPROT}`` and ``TblDepth`` match bits), and its
-  bits clear as those write-backs are answered on B. The compare has its own cycle (table flops
-  and the arbiter's winner in, match register out). Write-backs accepted after the refill are
+  bits clear as those write-backs are answered on B. The compare drives the match register and,
+  for the bypass below, the AR register's valid input (table flops and the arbiter's winner in). Write-backs accepted after the refill are
   never waited for, so a refill is never held by later traffic. From the accept register a
   refill with no bit left goes to the AR register; one with a bit left moves to the wait table
   when an entry is free, which frees the accept register for the refills behind it.
+
+Accept-register bypass
+  A refill accepted while the accept register is empty, no wait-table entry is ready and the AR
+  register has room, and whose match vector (less the bits retired in that cycle) is empty, is
+  loaded into the AR register at its acceptance edge and not into the accept register. It is
+  then the oldest refill allowed to leave (the accept register is empty and no table entry may
+  leave), and it passes only refills that still wait for their own lines, as a refill from the
+  accept register may. The accept register's payload is loaded on every acceptance (its enable
+  does not wait for the compare); its valid is set only when the refill does not bypass.
 
 Wait table
   ``WaitDepth = min(4, TblDepth)`` entries (4 on Gateway and at the smoke point, 2 on
@@ -218,7 +227,9 @@ AR register
   the request that allocated the MSHR, filled in by the bank; zero where the bank does not set
   them), ``lock``, ``user``, ``atop`` zero. A WRAP burst of 4 or 8 beats aligned to the size is
   legal, wraps at the line boundary and never crosses 4 KiB. Latency from the refill handshake
-  to ``ar_valid_o``: two cycles when no write-back holds it.
+  to ``ar_valid_o``: one cycle through the bypass (unloaded: the AR handshake is at the edge
+  after the refill handshake when ``ar_ready_i`` is high), two cycles through the accept
+  register, more when a write-back of the line holds it.
 
 Beat forwarding (``axl_mem_fill``)
   ``r_ready_o`` comes from a flop and is high whenever out of reset. AXI4 lets read data of
@@ -408,7 +419,8 @@ Throughput
 Refills: one AR per cycle; R at one beat per cycle with every MSHR of the served banks
 outstanding, so the 0.9 beats per cycle of the miss-bandwidth target needs about 27 refills in
 flight with a 100-cycle memory (architecture specification, section "Throughput arguments").
-The manager adds two cycles before AR and one after each R beat. Write-backs: one burst of beats
+The manager adds one cycle before AR (two when the accept register is occupied or the AR register
+is full) and one after each R beat. Write-backs: one burst of beats
 back to back per line; the write bandwidth is bounded by the tracking entries (the banks'
 write-back entries) over the write round trip, 16 lines per round trip on Gateway.
 
@@ -424,15 +436,24 @@ synthesis of the Gateway manager: 21 two-input gate levels); the RID input throu
 its slot, a 32-to-1 multiplexer of slot positions and the response merge into the fill beat
 register and the slot update (an input-to-register path, the only logic behind an AXI input);
 the wait table's ready vector through its round-robin arbiter and the 4-to-1 entry select into
-the AR register. The manager has no RAM.
+the AR register; the bypass: the refill winner through the same 34-bit equality against the 16
+table lines and the same-cycle write-back, the retire mask and a 16-input OR into the AR
+register's input valid (``axl_spill_reg`` loads its output or skid register with it). The
+bypass adds about 4 gate levels (the OR and the AND with flops) and the load-enable fan-out of
+the AR payload (about 70 flops, a buffer tree of about 3 levels) to the compare path; the
+payload select (wait entry, accept register, winner) depends on flops and the arbiter only. The
+manager has no RAM.
 
-``make synth-units SYNTH_UNITS=mem_mgr SYNTH_JOBS=1 NUM_CORES=1`` on the manager described here
-(Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729 cells, 2,905 flops, 2,320 um2 of
+``make synth-units SYNTH_UNITS=mem_mgr SYNTH_JOBS=1 NUM_CORES=1`` on the manager without the
+accept-register bypass (Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729 cells, 2,905 flops, 2,320 um2 of
 standard cells, worst setup slack +788.1 ps (``wb_valid_i[1]`` through the write-back arbiter to
 ``wb_ready_o[0]``, within the port budgets), worst register-to-register slack +1,377.1 ps (the
 refill arbiter's mask into the accept register's match bits), hold +39.2 ps, no failing
 endpoint. The RID input path into the fill beat register is not among the worst paths of that
-report. Placement, routing and the fast-corner setup have not been run for this unit.
+report. Placement, routing and the fast-corner setup have not been run for this unit. The
+bypass has not been synthesized: its path adds about 7 levels to a path that had +1,377.1 ps
+of register-to-register slack, about 350 ps at the 50 ps per gate level of the bank's estimate
+(``bank.rst``, "Timing").
 
 Early restart
 -------------
@@ -467,10 +488,18 @@ Storage removed (flop counts by arithmetic, Gateway):
 
 Net on Gateway: about 35,820 + 4 x (1,052 - 109 - 448) - 976 = 36,824 flops fewer.
 
-Latency gain, read miss to its first R beat: the CRIT reaches S1 one cycle after the last
-(needed) beat is written, against three manager cycles, a fill handshake and the fill queue
-before; and the refill request of a new MSHR is loaded at its allocation edge when no other
-entry requests. Measured figures: ``doc/architecture.rst``, "Read-miss latency".
+Latency gain, read miss to its first R beat: the CRIT takes S1 in the cycle the last (needed)
+beat is in the fill beat register, against three manager cycles, a fill handshake and the fill
+queue before, and goes from S1 to S4 when S3 is empty (``bank.rst``, "MSHR file"); the refill
+request of a new MSHR is loaded at its allocation edge when no other entry requests, and the
+manager passes it to the AR register at its acceptance edge (accept-register bypass, above).
+Measured: 115 cycles from the AR handshake to the first R handshake of an unloaded whole-line
+read miss on Gateway with the 100-cycle memory, worst and mean over 32 misses (``make
+BUILD=... COVERAGE=0 JOBS=3 build/.../test/gateway/perf_miss_latency.1.res``, seed 1; 119
+before the bypass and the two bank changes), against the specification's 116; the cycle-by-cycle
+count is in ``doc/architecture.rst``, "Read-miss latency". Miss bandwidth with the bypass:
+0.944 beats per cycle on the smaller of the two manager ports (``gateway/perf_miss_bw``, seed 1,
+same make form), against 0.9.
 
 Assertions
 ----------

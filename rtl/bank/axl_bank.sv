@@ -6,7 +6,8 @@
 // exclusive reservation table at S3. doc/bank.rst describes every stage, queue, hazard and race.
 // Latency: a read hit accepted on req_i in cycle c is on rsp_valid_o in cycle c + 5.
 // Throughput: one request per cycle; one line read or written per cycle in the data array.
-// A read miss is answered from the MSHR's line buffer once its needed words have arrived (CRIT).
+// A read miss is answered from the MSHR's line buffer once its needed words have arrived (CRIT,
+// issued in the cycle of the completing fill beat; it goes from S1 to S4 when S3 is empty).
 // Handshakes: req, rsp, refill, wb are valid/ready; fill_beat, wb_ack, err, pf_evt, pmu_evt are
 // strobes (no ready).
 // Reset: a sweep clears the tags and zeroes the data of every {set, way} (Sets * Ways cycles);
@@ -348,6 +349,18 @@ module axl_bank #(
   // Stage registers. A squash at S3 kills the requests in S2 and at S1 (they are still in the
   // request window and are issued again in order); FILL and TGT are never killed.
   // =============================================================================================
+  // A CRIT reads no tag and no data array and changes no state (its S3 decision is empty): it
+  // needs only S4 (the MSHR's line buffer) and S5. Issued at S1 while S3 is empty, it enters S4
+  // at the issue edge, two cycles early, into the slot no S3 operation takes; the operations in
+  // S2 follow it by two stages. It may pass operations issued before it: it updates nothing they
+  // read, a FILL of its MSHR waits for it at S1, and responses of different operations need no
+  // order here (the front end's reorder buffer and per-ID tracking order them). Timing: the
+  // select of the S4 register comes from the CRIT issue (crit_take), which follows the fill beat
+  // of the same cycle (axl_mshr, "Critical-beat responses").
+  logic crit_s4;  // the CRIT issued at S1 enters S4 at this edge
+
+  assign crit_s4 = crit_take && !s3_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_stage_valid
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
@@ -356,9 +369,9 @@ module axl_bank #(
       s5_valid_q <= 1'b0;
       s6_upd_q   <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid && !(squash_pipe && s1_is_req);
+      s2_valid_q <= s1_valid && !crit_s4 && !(squash_pipe && s1_is_req);
       s3_valid_q <= s2_valid_q && !(squash_pipe && (s2_op_q.kind == AXL_BK_REQ));
-      s4_valid_q <= s3_valid_q && (!squash || keep) && !fill_drop;
+      s4_valid_q <= (s3_valid_q && (!squash || keep) && !fill_drop) || crit_s4;
       s5_valid_q <= s4_valid_q;
       s6_upd_q   <= s5_valid_q && s5_dec_q.upd;
     end
@@ -367,8 +380,8 @@ module axl_bank #(
   always_ff @(posedge clk_i) begin : p_stage_data
     s2_op_q  <= s1_op;
     s3_op_q  <= s2_op_q;
-    s4_op_q  <= s3_op_q;
-    s4_dec_q <= s3_dec;
+    s4_op_q  <= crit_s4 ? s1_op : s3_op_q;
+    s4_dec_q <= crit_s4 ? '0 : s3_dec;
     s5_op_q  <= s4_op_q;
     s6_set_q <= set_of(s5_op_q.req.addr);
   end
@@ -1521,6 +1534,11 @@ module axl_bank #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_fill_err);
   c_replay :
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_replay);
+  // A CRIT enters S4 at its issue edge; a CRIT goes through S2 and S3 because S3 was busy.
+  c_crit_s4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) crit_s4);
+  c_crit_s2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) crit_take && s3_valid_q);
   c_replay_wait :
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_replay_wait);
   c_wmb_fwd :

@@ -12,7 +12,9 @@
 // refill are not waited for.
 // AR: one WRAP burst of one line, MemDataW wide, from the beat of the critical byte; ARID =
 // {local bank index, MSHR index}; ARQOS and ARPROT of the refill request.
-// Latency: refill handshake to ar_valid_o two cycles when no write-back blocks it. Throughput:
+// Latency: refill handshake to ar_valid_o one cycle when no write-back blocks it and the accept
+// register, the wait table's ready entries and the AR register are empty (the accepted refill
+// then bypasses the accept register), else two or more. Throughput:
 // one refill per cycle. refill_ready_o depends on refill_valid_i (through the arbiter) and on
 // flops only. The accepted refill's assembly slot is announced on init_* in the accept cycle.
 `include "axl_assert.svh"
@@ -116,6 +118,7 @@ module axl_mem_ar #(
   logic    [TblDepth-1:0] hold_match_d;  // write-back entries still to be answered
   logic    [TblDepth-1:0] hold_match_q;
   pend_t                  hold_q;
+  pend_t                  winner_pend;  // the refill being accepted
   logic                   hold_clear;  // no write-back left to wait for
   logic                   hold_go;  // the refill moves to the AR register
   logic                   hold_park;  // the refill moves to the wait table
@@ -126,6 +129,9 @@ module axl_mem_ar #(
   logic                   wait_go;  // a wait entry moves to the AR register
   pend_t                  wait_head;  // the wait entry granted toward AR
 
+  logic                   accept_match;  // the accepted refill has write-backs to wait for
+  logic                   accept_go;  // the accepted refill goes to the AR register directly
+
   assign hold_clear = !(|hold_match_q);
   // A wait entry that stopped waiting goes first: it is older than the accept register's.
   assign hold_go = hold_valid_q && hold_clear && !wait_go && ar_in_ready;
@@ -135,7 +141,7 @@ module axl_mem_ar #(
   always_comb begin
     hold_valid_d = hold_valid_q;
     if (accept) begin
-      hold_valid_d = 1'b1;
+      hold_valid_d = !accept_go;
     end else if (hold_go || hold_park) begin
       hold_valid_d = 1'b0;
     end
@@ -156,13 +162,20 @@ module axl_mem_ar #(
     end
   end
 
+  always_comb begin
+    winner_pend = '0;
+    winner_pend.id[MemIdW-1:axl_mem_pkg::IdBankLsb] = BankW'(arb_idx);
+    winner_pend.id[axl_mem_pkg::IdBankLsb-1:0] = winner_mshr;
+    winner_pend.addr = {winner_addr, ByteOffW'(0)};
+    winner_pend.qos = winner_qos;
+    winner_pend.prot = winner_prot;
+  end
+
+  // Loaded on every acceptance (also a bypassed one, whose copy is not used): the enable does
+  // not wait for the same-line compare.
   always_ff @(posedge clk_i) begin : p_hold_data
     if (accept) begin
-      hold_q.id[MemIdW-1:axl_mem_pkg::IdBankLsb] <= BankW'(arb_idx);
-      hold_q.id[axl_mem_pkg::IdBankLsb-1:0] <= winner_mshr;
-      hold_q.addr <= {winner_addr, ByteOffW'(0)};
-      hold_q.qos <= winner_qos;
-      hold_q.prot <= winner_prot;
+      hold_q <= winner_pend;
     end
   end
 
@@ -241,8 +254,18 @@ module axl_mem_ar #(
   // ---------------------------------------------------------------------------------------------
   pend_t ar_src;  // the refill sent toward AR in this cycle
 
-  assign ar_src = wait_gnt_valid ? wait_head : hold_q;
-  assign ar_in_valid = wait_gnt_valid || (hold_valid_q && hold_clear);
+  // Accept-register bypass: a refill accepted while the accept register is empty, no wait entry
+  // is ready and the AR register has room, and whose line has no write-back left to wait for
+  // (the same check the accept register applies a cycle later), enters the AR register at its
+  // acceptance edge. It is the oldest refill that may leave, so the order of the paths above
+  // holds. Timing: the same-line compare (arbiter winner against the tracking table) now also
+  // drives the AR register's load (its valid input); the payload select below depends on flops
+  // and the arbiter only. refill_ready_o does not depend on the compare.
+  assign accept_match = |(chk_match_i & ~wbt_retire_i);
+  assign accept_go = accept && !hold_valid_q && !wait_gnt_valid && ar_in_ready && !accept_match;
+
+  assign ar_src = wait_gnt_valid ? wait_head : hold_valid_q ? hold_q : winner_pend;
+  assign ar_in_valid = wait_gnt_valid || (hold_valid_q && hold_clear) || accept_go;
 
   always_comb begin
     ar_in       = '0;
@@ -292,7 +315,8 @@ module axl_mem_ar #(
   `AXL_ASSERT_NEVER(a_wait_alloc_busy, |(wait_alloc & wait_valid_q))
   `AXL_ASSERT_ONEHOT0(a_wait_alloc_onehot, wait_alloc)
   `AXL_ASSERT_NEVER(a_park_clear, hold_park && hold_clear)
-  `AXL_ASSERT(a_ar_one_source, ar_in_valid && ar_in_ready |-> $onehot({wait_go, hold_go}))
+  `AXL_ASSERT(a_ar_one_source, ar_in_valid && ar_in_ready |-> $onehot({wait_go, hold_go, accept_go}
+                                                                         ))
   // A refill in the table leaves within WaitDepth transfers of stopping to wait (round robin),
   // and the accept register within WaitDepth transfers of stopping to wait (table first).
   // Every waiting refill waits for its own line's write-backs, each of a different line.
@@ -315,11 +339,13 @@ module axl_mem_ar #(
   `AXL_ASSERT_KNOWN(a_known_ctrl, {refill_ready_o, ar_valid_o, init_valid_o})
 
   // Cover points: a refill parks behind its line's write-back; a later refill passes a parked
-  // one; the table is full.
+  // one; a refill bypasses the accept register; the table is full.
   c_park :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold_park);
   c_pass_parked :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold_go && (|wait_valid_q));
+  c_bypass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept_go);
   c_wait_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) &wait_valid_q);
 `endif

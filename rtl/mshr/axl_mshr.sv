@@ -13,10 +13,10 @@
 // the bytes that merged writes have not set (a write in the same cycle wins), with their poison
 // flags; the entry records the words arrived and the response so far. Critical beat first: an
 // entry whose primary target is a read asks for a CRIT (crit_*, taken at S1) once every word in
-// that target's need mask has arrived, from the cycle after the beat that completes them.
+// that target's need mask has arrived, from the cycle of the beat that completes them.
 // wb_handover_i clears the write-back waits. Latency: lookup one cycle; refill request in the
 // cycle after the allocation when no other entry requests, else through the arbiter; CRIT request
-// one cycle after the beat.
+// in the cycle of the beat that completes the needed words.
 `include "axl_assert.svh"
 
 module axl_mshr #(
@@ -130,6 +130,7 @@ module axl_mshr #(
   localparam int unsigned BeatBytes = Cfg.MemDataW / 8;  // bytes per beat
   localparam int unsigned BeatWordLog = $clog2(BeatWords);
   localparam int unsigned BeatByteLog = $clog2(BeatBytes);
+  localparam int unsigned BeatIdxW = $clog2(Beats);  // beat position bits used
 
   // Entry index at record width.
   function automatic logic [MshrIdxW-1:0] rec_idx(logic [IdxW-1:0] i);
@@ -422,16 +423,38 @@ module axl_mshr #(
   // ---------------------------------------------------------------------------------------------
   // Critical-beat responses
   // ---------------------------------------------------------------------------------------------
-  // From flops only: the beat that completes the needed words is written at an edge, and the
-  // CRIT request follows in the next cycle. The FILL of an entry waits while its CRIT is owed
-  // (crit_pend_o), so the CRIT reaches S1 before the FILL that releases the entry.
-  logic [NumMshr-1:0] crit_rdy;
-  logic [   IdxW-1:0] crit_enc_idx;
+  // An entry is ready when its needed words have arrived, or when the refill beat of this cycle
+  // brings the last of them: the CRIT then takes S1 in the cycle the beat is written, and reads
+  // the line buffer at S4, three edges after the write. The beat comes from the manager's fill
+  // beat register (flops). Timing: for each entry and each beat position p, done_at[e][p] (the
+  // needed words still missing are all in beat p) is formed from MSHR flops alone; the beat
+  // selects one position (a Beats-to-1 multiplexer on beat_i.beat) and its MSHR index enables
+  // one entry (a 4-bit decode), two gate levels ahead of the priority encoder beside the flop
+  // term. The FILL of an entry waits while its CRIT is owed (crit_pend_o, from flops), and is
+  // queued with the last beat, so it reaches S1 after the CRIT that releases the entry.
+  logic [NumMshr-1:0]            crit_rdy;
+  logic [NumMshr-1:0]            crit_now;  // needed words complete with this cycle's beat
+  logic [NumMshr-1:0][Beats-1:0] done_at;  // the missing needed words all lie in beat p
+  logic [   IdxW-1:0]            crit_enc_idx;
+
+  always_comb begin : p_crit_done
+    for (int unsigned e = 0; e < NumMshr; e++) begin
+      for (int unsigned p = 0; p < Beats; p++) begin
+        done_at[e][p] = 1'b1;
+        for (int unsigned w = 0; w < WordsPerLine; w++) begin
+          if ((w >> BeatWordLog) != p) begin
+            done_at[e][p] = done_at[e][p] && !(need_q[e][w] && !arr_q[e][w]);
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin : p_crit_rdy
     for (int unsigned e = 0; e < NumMshr; e++) begin
       crit_pend_o[e] = valid_q[e] && crit_want_q[e] && !crit_sent_q[e];
-      crit_rdy[e]    = crit_pend_o[e] && ((need_q[e] & ~arr_q[e]) == '0);
+      crit_now[e]    = beat_oh[e] && done_at[e][beat_i.beat[BeatIdxW-1:0]];
+      crit_rdy[e]    = crit_pend_o[e] && (((need_q[e] & ~arr_q[e]) == '0) || crit_now[e]);
     end
   end
 
