@@ -501,18 +501,23 @@ The specification allows the memory latency plus 16 cycles, 116 here.
 
 Measured: 115 cycles worst and mean over 32 misses (``make BUILD=... COVERAGE=0 JOBS=3
 build/.../test/gateway/perf_miss_latency.1.res``, seed 1), against 116: the target is met with
-one cycle to spare. Three changes gave the four cycles over the earlier 119: the CRIT request
-is decided from the incoming fill beat (one cycle), a CRIT issued while S3 is empty goes from
-S1 to S4 (two cycles, ``bank.rst``, "Pipeline"), and the manager's accept register is bypassed
-when it is empty and the line has no write-back outstanding (one cycle, ``mem_mgr.rst``,
-"Refill path"). Their timing is argued in ``bank.rst``, "Timing", and ``mem_mgr.rst``, "Timing";
+one cycle to spare. The rows are counted from the RTL; the total is the measured figure.
+Three features take cycles out of the miss: the CRIT request is decided from the incoming fill
+beat (one cycle), a CRIT issued while S3 is empty goes from S1 to S4 (two cycles,
+``bank.rst``, "Pipeline"), and the manager's accept register is bypassed when it is empty and
+the line has no write-back outstanding (one cycle, ``mem_mgr.rst``, "Refill path"). Their timing is argued in ``bank.rst``, "Timing", and ``mem_mgr.rst``, "Timing";
 none of the three paths has been synthesized. Writing the R input into the MSHR without the
 manager's fill beat register was not built: it would run from a top-level input through the
 RID decode, the beat-slot multiplexer and the byte enables of 16 line buffers, and a CRIT
 decided from it would add the S1 priority chain and the S4 register select to that input path.
 A read of one 128-bit beat (``need_words`` of one beat) is answered from the refill's first
 (critical) beat, so by the same count three cycles earlier (112); no test measures that case.
-A whole-line read needs its last beat. Smoke point and Controller: see below.
+A whole-line read needs its last beat. The same test on the smoke point (one 128-bit manager
+port) measures 115 cycles and on Controller (a 64-bit manager port, eight beats per line) 119
+cycles (``smoke/perf_miss_latency``, ``controller/perf_miss_latency``, seed 1, same make form;
+no target there). The cycles left are the crossbar and bank stages of
+the miss before the refill (S1 to S4), the manager's cycle before AR, the CRIT's S1, S4 and S5,
+and the crossbar and front-end registers of the response.
 
 Throughput arguments
 --------------------

@@ -495,8 +495,8 @@ request of a new MSHR is loaded at its allocation edge when no other entry reque
 manager passes it to the AR register at its acceptance edge (accept-register bypass, above).
 Measured: 115 cycles from the AR handshake to the first R handshake of an unloaded whole-line
 read miss on Gateway with the 100-cycle memory, worst and mean over 32 misses (``make
-BUILD=... COVERAGE=0 JOBS=3 build/.../test/gateway/perf_miss_latency.1.res``, seed 1; 119
-before the bypass and the two bank changes), against the specification's 116; the cycle-by-cycle
+BUILD=... COVERAGE=0 JOBS=3 build/.../test/gateway/perf_miss_latency.1.res``, seed 1),
+against the specification's 116; the cycle-by-cycle
 count is in ``doc/architecture.rst``, "Read-miss latency". Miss bandwidth with the bypass:
 0.944 beats per cycle on the smaller of the two manager ports (``gateway/perf_miss_bw``, seed 1,
 same make form), against 0.9.
