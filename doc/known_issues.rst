@@ -157,15 +157,6 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
 
    * - Test
      - Reason
-   * - ``unit/tb_axl_bank_ecc_gw`` (seeds 1 and 2)
-     - Every test but ``err_queue`` passes. ``err_queue`` needs more than one error record per
-       cycle to overflow the queue of four; on Gateway its stimulus (reads with tag and data
-       errors, and write-back acknowledgements answered SLVERR) gives at most one per cycle: a
-       read with an in-place tag correction is followed by a bubble (single-port tag RAM) and
-       the MRSP answers of the cleans take S1 ahead of the reads, so the records interleave
-       (log: 24 records, 0 dropped, 0 with ``ovf``). The drop and ``ovf`` checks therefore do
-       not run there and the test fails by its stimulus check. A stimulus limitation; no RTL
-       fault is indicated (the Controller and smoke-point variants overflow and pass).
    * - ``smoke/random_amo`` (seed 1)
      - An exclusive write is answered OKAY (failed) where the exclusive model requires EXOKAY:
        no write to its line was observed after its reservation (scoreboard mismatch "exclusive
@@ -175,11 +166,6 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        failure therefore follows the traffic's timing; no input of the bank's reservation table
        comes from the write-back path. The cause (front-end exclusive slots, the bank's
        reservation table, or the exclusive model) is not analysed.
-   * - ``unit/tb_axl_bank_ecc_ctl``, ``unit/tb_axl_bank_ecc_smoke`` (seed 1 run)
-     - As ``unit/tb_axl_bank_ecc_gw``: every test but ``err_queue`` passes. The Controller and
-       smoke-point tag arrays are single-port too (one set word per RAM word, on the
-       platform's macros), so a read with an in-place tag correction is followed by a cycle in
-       which no request issues, and the stimulus no longer overflows the queue of four.
    * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
      - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
        "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
@@ -507,9 +493,13 @@ Weaknesses found by review, probes or measurement
        6 reaches it on Gateway, seed 1, not on Controller).
 
    * - Bank ECC unit test
-     - Errors are injected only into an idle bank: errors meeting live traffic, several records
-       in one cycle, and a double-bit error on a line that a clean-and-invalidate writes back
-       are not tested. At the top level the race "an uncorrectable error on a dirty victim during
+     - Errors are injected only into an idle bank: errors meeting live traffic and a
+       double-bit error on a line that a clean-and-invalidate writes back are not tested.
+       ``err_queue`` overflows the record queue with records of the S5, write-back and S4
+       sources in one cycle and checks the drops, ``ovf`` and the order of the records that
+       leave, but not which record a drop loses (the newest, by ``bank.rst``) nor the queue's
+       depth exactly: the bench does not model the cycle in which each record arrives. At the
+       top level the race "an uncorrectable error on a dirty victim during
        eviction" is driven only by ``race_uncorr``, with the testbench's storage injector.
    * - Feature tests
      - The exclusive model accepts either outcome within two cycles of the monitor's check, the

@@ -826,10 +826,17 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   word 5 poisoned, written in word 2 and then word 0, still names word 5 and is repaired by a
   write of word 5; a cache line with word 5 poisoned, a 4-byte write hit and a single-bit upset
   of word 0 still names word 5, as after one more upset of word 5 itself); ``victim``
-  (``wb.poison`` names the uncorrectable word of a dirty victim); ``err_queue`` (two records per
-  cycle from eight back-to-back reads: records plus drops equal the errors, at least four
-  records leave after the first drop, a record with ``ovf`` follows it, no ``ovf`` without a
-  drop); ``inj`` (single and double data-bit injection at a set and way with one
+  (``wb.poison`` names the uncorrectable word of a dirty victim); ``err_queue`` (eight back-to-back
+  read hits, each line with a word stored with the poison mark and its set with a double-bit
+  error in another way's entry, so that each read gives an S4 ``AXL_ERR_TAG_LOST`` and an S5
+  ``AXL_ERR_DATA_UNCORR`` record with no tag write or merge buffer entry, read ``i``'s tag
+  record in the cycle of read ``i - 1``'s data record, while held write-back acknowledgements
+  answered SLVERR are released one per cycle (``AXL_ERR_MEM_WRITE``): records plus drops
+  account for the errors, at least one drop (the test fails without one), a record in each of
+  the four cycles after the first drop, ``ovf`` on the first record seen two cycles or more
+  after each drop and on no other (the one seen the cycle after the drop may carry it), the
+  records seen a subsequence of the arrival order with their fields; then each read alone
+  gives exactly its two records, and the planted errors are removed); ``inj`` (single and double data-bit injection at a set and way with one
   ``inj_done_o`` pulse each, the corrected or poisoned word and its record; a tag-bit
   injection; a command for another bank ignored); ``scrub``; ``scrub_traffic``; ``spm_move``;
   ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
@@ -866,10 +873,13 @@ benches on the bank with the fill beat interface and early restart: ``tb_axl_ban
 outside the list);
 every early restart case answers 6 cycles after the beat of the last needed word, before the
 last beat where that beat comes later (Gateway and the smoke point 69 cycles before it with the
-critical beat's words, Controller 169); ``tb_axl_bank_ecc_ctl`` seeds 1 to 3 and ``_smoke``
-seeds 1 and 2 pass; ``tb_axl_bank_ecc_gw`` seeds 1 and 2 pass every test but ``err_queue``,
-whose stimulus does not overflow the record queue on Gateway (``known_issues.rst``, "Failing
-tests").
+critical beat's words, Controller 169); with the ``err_queue`` stimulus of
+three sources per cycle, ``tb_axl_bank_ecc_gw`` seeds 1 and 2, ``_ctl`` seeds 1 to 3 and
+``_smoke`` seeds 1 and 2 pass, every test (``err_queue``: 4 of 24 records lost in 3 cycles with
+a drop on Gateway, 3 of 18 on Controller, 4 of 20 on the smoke point; cycles with two and
+with three new records, read from the bank's internal source vector and printed only: 4 and 3,
+4 and 2, 4 and 3; the same on every seed run). Run on copies with planted faults (Controller, seed 1): ``ovf`` never set, and the three
+sources entering the queue in reverse order, each fail ``err_queue``.
 Top-level tests updated with these rules (``exclusives``: a 128-byte exclusive read answers
 OKAY and its exclusive write fails; ``selftest``: only the beat overlapping the poisoned word
 answers SLVERR; ``atomics``: big-endian Store and Load of every operation and size, with the

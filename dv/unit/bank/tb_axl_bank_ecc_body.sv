@@ -21,7 +21,8 @@
 //                  the reproductions of the mark issue (scratchpad writes of other words; a
 //                  4-byte write hit then a single-bit upset of another word); an invalidate
 //                  drops the poison
-//   err_queue      records of two sources per cycle: a queue of four, ovf after a drop
+//   err_queue      records of three sources in one cycle (S5 data, write-back, S4 tag): a
+//                  queue of four, drops, ovf after a drop, the order of the records
 //   inj            error injection through inj_i / inj_done_o
 //   victim         single- and double-bit errors on dirty victims (AXL_ERR_DATA_CORR with the
 //                  corrected line written back; AXL_ERR_WB_UNCORR with the line as stored), and
