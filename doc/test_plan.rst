@@ -836,8 +836,8 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   the four cycles after the first drop, ``ovf`` on the first record seen two cycles or more
   after each drop and on no other (the one seen the cycle after the drop may carry it), the
   records seen a subsequence of the arrival order with their fields; then each read alone
-  gives exactly its two records, and the planted errors are removed); ``inj`` (single and double data-bit injection at a set and way with one
-  ``inj_done_o`` pulse each, the corrected or poisoned word and its record; a tag-bit
+  gives exactly its two records, and the planted errors are removed); ``inj`` (single and
+  double data-bit injection at a set and way with one ``inj_done_o`` pulse each, the corrected or poisoned word and its record; a tag-bit
   injection; a command for another bank ignored); ``scrub``; ``scrub_traffic``; ``spm_move``;
   ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
   ``rsp.poison`` naming them, one ``AXL_ERR_MEM_READ`` record from the fill naming the first, each
@@ -878,8 +878,9 @@ three sources per cycle, ``tb_axl_bank_ecc_gw`` seeds 1 and 2, ``_ctl`` seeds 1 
 ``_smoke`` seeds 1 and 2 pass, every test (``err_queue``: 4 of 24 records lost in 3 cycles with
 a drop on Gateway, 3 of 18 on Controller, 4 of 20 on the smoke point; cycles with two and
 with three new records, read from the bank's internal source vector and printed only: 4 and 3,
-4 and 2, 4 and 3; the same on every seed run). Run on copies with planted faults (Controller, seed 1): ``ovf`` never set, and the three
-sources entering the queue in reverse order, each fail ``err_queue``.
+4 and 2, 4 and 3; the same on every seed run). Run on copies with planted faults (Controller,
+seed 1): ``ovf`` never set, and the three sources entering the queue in reverse order, each
+fail ``err_queue``.
 Top-level tests updated with these rules (``exclusives``: a 128-byte exclusive read answers
 OKAY and its exclusive write fails; ``selftest``: only the beat overlapping the poisoned word
 answers SLVERR; ``atomics``: big-endian Store and Load of every operation and size, with the
