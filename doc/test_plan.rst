@@ -837,8 +837,9 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   after each drop and on no other (the one seen the cycle after the drop may carry it), the
   records seen a subsequence of the arrival order with their fields; then each read alone
   gives exactly its two records, and the planted errors are removed); ``inj`` (single and
-  double data-bit injection at a set and way with one ``inj_done_o`` pulse each, the corrected or poisoned word and its record; a tag-bit
-  injection; a command for another bank ignored); ``scrub``; ``scrub_traffic``; ``spm_move``;
+  double data-bit injection at a set and way with one ``inj_done_o`` pulse each, the
+  corrected or poisoned word and its record; a tag-bit injection; a command for another bank
+  ignored); ``scrub``; ``scrub_traffic``; ``spm_move``;
   ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
   ``rsp.poison`` naming them, one ``AXL_ERR_MEM_READ`` record from the fill naming the first, each
   word stored with the poison mark; a second read reports ``AXL_ERR_DATA_UNCORR``; a write
