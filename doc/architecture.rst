@@ -182,8 +182,10 @@ decision, so the pass/fail decision is made there.
   size and length match a slot is sent with ``excl = 1`` and that slot; one that matches no slot
   fails in the front end: it is answered OKAY in its ID's order and sends no write.
   The check consumes the slot, and a slot that an exclusive write was sent with is not given to
-  a read of another ID until that write's request has left the front end, so no read can set
-  the slot's reservation between the check and the write (``fe.rst``, "Exclusive slots").
+  a read of another ID until its bank has acknowledged that write, so no read can set the
+  slot's reservation between the check and the write's S3 decision; leaving the front end in
+  order is not enough, since a bank orders only requests to one line (``fe.rst``, "Exclusive
+  slots").
 - Bank (reservation table at S3): one entry ``{valid, line}`` per ``(port, slot)``. An exclusive
   READ that commits at S3 (hit, merge or allocation) sets the entry of ``(src, excl_slot)`` to
   its line and is answered ``rsp.exokay = 1``. Any write that commits at S3 (WRITE, ATOMIC,

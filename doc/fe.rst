@@ -399,17 +399,25 @@ length}`` that pair an exclusive write with the exclusive read of its ID.
 
 Slot reuse hazard
   The bank compares the slot's reservation with the write's line, so a slot must not be given
-  to a read of another ID between an exclusive write's check and the write's arrival at the
-  bank: that read could set the same slot to the same line and make the write pass on a
-  reservation that is not its own. The front end keeps the order toward a bank once a request
-  is in the request register, so the hazard lasts from the check until the write's request is
-  taken by the request multiplexer. A passing check therefore pins its slot (a two-bit count:
-  at most three exclusive writes are between check and issue, the current burst and the
-  two-entry request FIFO) until that request is taken, and a read of another ID never takes a
-  pinned slot nor the slot that the write at the AW queue head would take this cycle. At least
-  four of the eight slots remain for the victim choice. A read of the same ID may take its own
-  pinned slot: its request reaches the bank first and either refreshes the reservation of the
-  same line or moves it to another line (the older write then fails), both legal outcomes.
+  to a read of another ID between an exclusive write's check and the write's decision at its
+  bank's S3: that read could set the same slot to the same line and make the write pass on a
+  reservation that is not its own, or set it to another line and make the write fail on a
+  reservation that was never cleared. Leaving the front end in order does not end the hazard:
+  the crossbar keeps the order per source and bank, but the bank orders only requests to one
+  line (architecture, "Ordering and completion"), so a later read of another line can commit
+  at S3 while the write waits or is replayed. A passing check therefore pins its slot until
+  the bank has acknowledged the write (or the write ends without a request). The slot of each
+  exclusive write request is kept with its write entry, the acknowledgement's tag, from the
+  request's issue to its acknowledgement. The pin is a count (five bits: at most the port's 16
+  write bursts are between check and acknowledgement), and a read of another ID never takes a
+  pinned slot nor the slot that the write at the AW queue head would take this cycle. A check
+  that would pin a seventh slot waits at the AW queue head (``chk_room``) until an
+  acknowledgement unpins one, so at most six slots are pinned and, with the AW head's, at least
+  one remains for the victim choice. A read of the same ID may take its own pinned slot: its
+  S3 decision may come before or after the older write's; before, it refreshes the reservation
+  of the same line or moves it to another line (the older write then fails), after, the write
+  has been decided on the older reservation; all are legal outcomes, since a new exclusive read
+  of an ID starts that ID's sequence again.
   When a read takes a slot in the cycle the same ID's write consumes it, the read's set wins.
 
 Exclusive slot of a read that waits
@@ -501,7 +509,9 @@ Backpressure and deadlock freedom
 - Slots free without any new AR: a context that yields (16 slots held) always has the other
   context taking the free slots, and a context blocked behind the older one of its ID resumes
   when the older one is fully split, which needs only free slots. An exclusive read never waits
-  for a slot (at least four of eight are never pinned), so the exclusive slots add no wait.
+  for a slot (at most six of eight are pinned). An exclusive write whose check would pin a
+  seventh slot waits at the AW queue head only for acknowledgements of exclusive writes already
+  sent to their banks, which need nothing behind it.
 
 
 Reset
@@ -642,7 +652,8 @@ Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASS
   overflow, one-hot release of an eligible entry;
 - exclusive slots: one-hot set, at most one matching slot, at most one slot per ID, a victim
   always found, a read of another ID never taking a pinned or checked slot, pin counts without
-  overflow or underflow, a check only for a tried write;
+  overflow or underflow, a check only for a tried write, a loaded check always with room, at
+  most six slots pinned, one exclusive request per write entry at a bank;
 - assembler: no line request on or after a faulty WLAST beat of a burst, the fault flag only
   inside a burst, the last-beat flag equal to a remaining count of one, atomic bursts of one
   beat (two for the two-beat Compare), stable atomic slot requests; no assertion on the

@@ -230,7 +230,11 @@ SAME, entry not confirmed, event at ``d != 0``
   ``off + d`` or stays where it is when it is already further in that direction (so the line
   issued at the first miss is not issued again). With ``|d| > MaxStride`` the entry starts
   again from this event as after ALLOC (``last = off``, ``age = 0``; ``next = off + 1`` only
-  when the entry has no line in flight, else ``next`` stays).
+  when the entry has no line in flight, else ``next`` stays). An entry trained again with lines
+  in flight is held (``hold_q``): it issues no new line until all its lines are answered, since
+  a later descending confirmation moves ``next`` below the old pointer, onto lines issued
+  ascending that may still be in flight (the line after the first miss, kept long by a bank
+  drop and its re-issue). Its waiting re-issues go on; a new stream in the entry is not held.
 SAME, confirmed, event ahead
   ``last = off``; ``next`` moves to ``off + stride`` when it is behind that line in the stream's
   direction (the demand overtook the prefetches), else stays: the prefetch pointer never moves
@@ -363,7 +367,9 @@ Hazards
   a line only if it still has more than one.
 - Issue and update: I1's eligibility is one cycle old. Entries that U writes now or wrote last
   cycle, and the entry issued last cycle, are not candidates (assertion ``a_issue_busy``); other
-  changes to an entry (a response freeing a slot) only make it more eligible.
+  changes to an entry (a response freeing a slot) only make it more eligible. A hold set by U is
+  in I1's eligibility from the cycle after U, while the entry is still excluded as written last
+  cycle (assertion ``a_issue_held``).
 - ``next`` is advanced by issue and may be set by U in the same cycle only for an entry that is
   not a candidate, so the two writes never meet.
 - A re-issue takes no stream pointer and no new slot, so it never meets an update of the table.
@@ -413,9 +419,9 @@ Per module, with the macros of ``axl_assert.svh``:
   pointer, stride and depth bounds of every entry (depth at most ``MaxDepth`` in use), no entry
   at or above ``pf_streams`` allocated, one-hot match, destination, donor and issue vectors,
   donor never the destination, a line moved only from a donor that has one, no issue from a busy
-  entry; cover points for allocation, replacement, confirmation of an ascending, a descending
-  and a strided stream, page crossing, retraining, depth raise, donation, a shortfall and an M
-  hold.
+  or held entry; cover points for allocation, replacement, confirmation of an ascending, a
+  descending and a strided stream, page crossing, retraining, depth raise, donation, a shortfall
+  and an M hold.
 - ``axl_pf_issue``: busy slots never above ``B`` and equal to the lines in flight of the entries,
   credits (``out_q[k]`` at most ``NumMshr``; an issue to bank ``k`` only under the credit rule;
   the sum of ``out_q`` equals the busy slots not waiting for a re-issue), response tag in range

@@ -6,11 +6,11 @@
 // slot at or after the round-robin victim pointer (set_slot_o, combinational); set_valid_i
 // stores the attributes when the read's request is taken. Write: a one-line exclusive write
 // whose attributes equal a valid slot's is sent with that slot (chk_slot_o); the check consumes
-// the slot, which stays pinned until the write's request is taken by the request multiplexer or
-// the write ends without one (unpin_*). A read of another ID never takes a pinned slot nor the
-// slot that the write at the AW queue head would take (chk_try_i): no read of another ID reaches
-// the bank with a slot between an exclusive write's check and that write (doc/fe.rst,
-// "Exclusive slots").
+// the slot, which stays pinned until its bank has acknowledged the write (its S3 decision is
+// made) or the write ends without a request (unpin_*). A read of another ID never takes a
+// pinned slot nor the slot that the write at the AW queue head would take (chk_try_i): no read
+// of another ID sets the bank's reservation of the slot before the write's decision (doc/fe.rst,
+// "Exclusive slots"). chk_room_o keeps two slots unpinned for such reads.
 // Latency: set_slot_o and chk_* are combinational (8 parallel compares); state changes at the
 // edge. Handshakes: none (set, check and unpin are single-cycle events).
 `include "axl_assert.svh"
@@ -30,13 +30,16 @@ module axl_fe_excl #(
     input axl_fe_pkg::excl_rec_t chk_i,  // its attributes
     output logic chk_pass_o,  // a slot matches
     output logic [IdxW-1:0] chk_slot_o,  // that slot
-    // Exclusive write request taken by the request multiplexer [0], or dropped [1]
-    input logic [1:0] unpin_valid_i,  // taken or dropped
+    output logic chk_room_o,  // the write may be loaded: its pin leaves two slots unpinned
+    // Exclusive write acknowledged by its bank [0], or ended without a request [1]
+    input logic [1:0] unpin_valid_i,  // acknowledged or dropped
     input logic [1:0][IdxW-1:0] unpin_slot_i  // its slot
 );
 
   localparam int unsigned N = axl_pkg::ExclReservations;
-  localparam int unsigned PinW = 2;  // writes between check and issue: at most 3
+  // Exclusive writes between check and acknowledgement: at most the port's write bursts.
+  localparam int unsigned PinW = $clog2(axl_pkg::PortWrOutstanding + 1);
+  localparam int unsigned CntW = $clog2(N + 1);  // pinned slot count
   localparam logic [PinW-1:0] PinOne = PinW'(1'b1);
   localparam logic [IdxW-1:0] IdxOne = IdxW'(1'b1);
 
@@ -62,6 +65,7 @@ module axl_fe_excl #(
   logic rot_valid;
   logic [IdxW-1:0] victim_d, victim_q;
   logic use_victim;
+  logic [CntW-1:0] n_pinned;  // slots pinned now
 
   // ---------------------------------------------------------------------------------------------
   // Check of an exclusive write
@@ -82,6 +86,19 @@ module axl_fe_excl #(
   );
 
   assign chk_slot_o = chk_idx;
+
+  // A pinned slot stays pinned for a bank round trip. A check that would pin a slot beyond
+  // N - 2 waits at the AW queue head until an acknowledgement unpins one: with at most N - 2
+  // slots pinned and one more avoided for the AW head, a read of another ID always finds a
+  // slot that no exclusive write is using.
+  always_comb begin : p_n_pinned
+    n_pinned = '0;
+    for (int unsigned r = 0; r < N; r++) begin
+      n_pinned = n_pinned + CntW'(pinned[r]);
+    end
+  end
+
+  assign chk_room_o = !chk_pass_o || pinned[chk_idx] || (32'(n_pinned) < N - 2);
   assign clr_oh = (chk_valid_i && chk_pass_o) ? chk_match : '0;
   assign inc_oh = clr_oh;
 
@@ -112,9 +129,8 @@ module axl_fe_excl #(
       .valid_o(free_valid)
   );
 
-  // Victim: the first slot at or after the pointer that is not avoided. At most three slots are
-  // pinned (the current write burst and the two-entry request FIFO) and one is at the AW head,
-  // so at least four of eight remain.
+  // Victim: the first slot at or after the pointer that is not avoided. At most N - 2 slots are
+  // pinned (chk_room_o) and one more is at the AW head, so at least one remains.
   always_comb begin : p_rot
     for (int unsigned r = 0; r < N; r++) begin
       rot[r] = !avoid[(IdxW'(r)+victim_q)];
@@ -198,11 +214,13 @@ module axl_fe_excl #(
       (PinW + 1)'(unpin_valid_i[0] && (unpin_slot_i[0] == chk_slot_o)) -
       (PinW + 1)'(unpin_valid_i[1] && (unpin_slot_i[1] == chk_slot_o));
   `AXL_ASSERT_NEVER(a_pin_overflow, chk_valid_i && chk_pass_o && pin_chk_next[PinW])
+  `AXL_ASSERT(a_chk_room, chk_valid_i |-> chk_room_o)
+  `AXL_ASSERT(a_pinned_bound, 32'(n_pinned) <= N - 2)
   `AXL_ASSERT_NEVER(a_pin_underflow0, unpin_valid_i[0] && (pin_q[unpin_slot_i[0]] == '0))
   `AXL_ASSERT_NEVER(a_pin_underflow1, unpin_valid_i[1] && (pin_q[unpin_slot_i[1]] == '0))
   logic unpin_same;  // both unpins name one slot
   assign unpin_same = (unpin_valid_i == 2'b11) && (unpin_slot_i[0] == unpin_slot_i[1]);
-  `AXL_ASSERT_NEVER(a_pin_underflow2, unpin_same && (pin_q[unpin_slot_i[0]] < 2'd2))
+  `AXL_ASSERT_NEVER(a_pin_underflow2, unpin_same && (pin_q[unpin_slot_i[0]] < PinW'(2'd2)))
   `AXL_ASSERT(a_chk_only_tried, chk_valid_i |-> chk_try_i)
   `AXL_ASSERT_KNOWN(a_known, {chk_pass_o, valid_q, pin_q})
   /* verilator lint_on SYNCASYNCNET */

@@ -72,6 +72,7 @@ module axl_fe_wr_asm #(
     output axl_fe_pkg::excl_rec_t excl_chk_o,  // its attributes
     input logic excl_chk_pass_i,  // a slot matches
     input logic [axl_pkg::ExclSlotW-1:0] excl_chk_slot_i,  // that slot
+    input logic excl_chk_room_i,  // the exclusive write may pin its slot now
     output logic excl_drop_o,  // a checked exclusive write ended without its request
     output logic [axl_pkg::ExclSlotW-1:0] excl_drop_slot_o,  // its slot
     // Line requests
@@ -336,7 +337,8 @@ module axl_fe_wr_asm #(
   // The flag ends with its burst (the last beat clears it, also when the next burst loads).
   assign cur_fault_d = cur_finish ? 1'b0 : (cur_fault_q || wl_bad);
   assign amo_alloc_req_o = q_out_valid && needs_rob && !cur_valid_q && ent_avail_i;
-  assign load = q_out_valid && ent_avail_i &&
+  // An exclusive write whose slot cannot be pinned now waits at the head (axl_fe_excl).
+  assign load = q_out_valid && ent_avail_i && (!excl_try || excl_chk_room_i) &&
       (needs_rob ? amo_alloc_gnt_i : (!cur_valid_q || cur_finish));
   assign q_out_ready = load;
   assign ent_alloc_o = load;

@@ -113,6 +113,7 @@ module axl_port_fe #(
   logic excl_chk_valid;
   axl_fe_pkg::excl_rec_t excl_chk;
   logic excl_chk_pass;
+  logic excl_chk_room;
   logic [axl_pkg::ExclSlotW-1:0] excl_chk_slot;
   logic excl_drop;
   logic [axl_pkg::ExclSlotW-1:0] excl_drop_slot;
@@ -247,6 +248,7 @@ module axl_port_fe #(
       .excl_chk_o       (excl_chk),
       .excl_chk_pass_i  (excl_chk_pass),
       .excl_chk_slot_i  (excl_chk_slot),
+      .excl_chk_room_i  (excl_chk_room),
       .excl_drop_o      (excl_drop),
       .excl_drop_slot_o (excl_drop_slot),
       .req_valid_o      (wr_req_valid),
@@ -284,10 +286,43 @@ module axl_port_fe #(
   // ---------------------------------------------------------------------------------------------
   // Exclusive monitor
   // ---------------------------------------------------------------------------------------------
-  // A passing exclusive write keeps its slot pinned until its request is taken here (from then
-  // on it is ordered ahead of any later read toward its bank), or until it ends without one.
-  assign excl_unpin[0] = wr_req_valid && wr_req_ready && wr_req.excl;
-  assign excl_unpin_slot[0] = wr_req.excl_slot;
+  // A passing exclusive write keeps its slot pinned until its bank acknowledges it, or until it
+  // ends without a request. Leaving the front end in order is not enough: the bank orders only
+  // requests to one line, so a later read of another line (another ID given the same slot) can
+  // pass the write's S3 decision while the write is replayed, and overwrite the reservation of
+  // (port, slot) the write is checked against. The slot of each exclusive write request is kept
+  // per write entry (its tag) from the request's issue to its acknowledgement.
+  logic [axl_fe_pkg::WrEntries-1:0] wr_excl_d;
+  logic [axl_fe_pkg::WrEntries-1:0] wr_excl_q;  // entry has an exclusive request at a bank
+  logic [axl_fe_pkg::WrEntries-1:0][axl_pkg::ExclSlotW-1:0] wr_excl_slot_q;  // its slot
+  logic wr_excl_issue;  // an exclusive write request is taken now
+  logic [EntW-1:0] wr_excl_issue_idx;  // its write entry
+  logic [EntW-1:0] wr_ack_idx;  // write entry of an acknowledgement
+
+  assign wr_excl_issue = wr_req_valid && wr_req_ready && wr_req.excl;
+  assign wr_excl_issue_idx = wr_req.tag[EntW-1:0];
+  assign wr_ack_idx = rsp_i.tag[EntW-1:0];
+
+  always_comb begin : p_wr_excl
+    wr_excl_d = wr_excl_q;
+    if (wr_ack_valid) wr_excl_d[wr_ack_idx] = 1'b0;
+    if (wr_excl_issue) wr_excl_d[wr_excl_issue_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wr_excl_q
+    if (!rst_ni) begin
+      wr_excl_q <= '0;
+    end else begin
+      wr_excl_q <= wr_excl_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_wr_excl_slot
+    if (wr_excl_issue) wr_excl_slot_q[wr_excl_issue_idx] <= wr_req.excl_slot;
+  end
+
+  assign excl_unpin[0] = wr_ack_valid && wr_excl_q[wr_ack_idx];
+  assign excl_unpin_slot[0] = wr_excl_slot_q[wr_ack_idx];
   assign excl_unpin[1] = excl_drop;
   assign excl_unpin_slot[1] = excl_drop_slot;
 
@@ -302,6 +337,7 @@ module axl_port_fe #(
       .chk_i        (excl_chk),
       .chk_pass_o   (excl_chk_pass),
       .chk_slot_o   (excl_chk_slot),
+      .chk_room_o   (excl_chk_room),
       .unpin_valid_i(excl_unpin),
       .unpin_slot_i (excl_unpin_slot)
   );
@@ -344,6 +380,8 @@ module axl_port_fe #(
       (rsp_i.op == axl_pkg::AXL_OP_SPM_READ) || (rsp_i.op == axl_pkg::AXL_OP_ATOMIC);
 
   /* verilator lint_off SYNCASYNCNET */
+  // One exclusive request per write entry, acknowledged once.
+  `AXL_ASSERT_NEVER(a_wr_excl_twice, wr_excl_issue && wr_excl_q[wr_excl_issue_idx])
   `AXL_ELAB_CHECK(gen_chk_cfg, axl_pkg::cfg_legal(Cfg), "illegal configuration")
   `AXL_ELAB_CHECK(gen_chk_port, PortIdx < Cfg.NumPorts, "PortIdx beyond NumPorts")
   `AXL_ASSERT(a_rsp_src, rsp_valid_i |-> rsp_i.src == axl_pkg::axl_src_e'(PortIdx))

@@ -139,6 +139,7 @@ module axl_pf #(
   logic           [NumStreams-1:0] stream_alloc;  // entries receiving a new stream now
   logic           [NumStreams-1:0] stream_issue;  // entry that issued a line
   logic           [NumStreams-1:0] stream_idle;  // entries without lines in flight
+  logic           [NumStreams-1:0] stream_hold;  // entries that issue nothing for now
 
   axl_pf_train #(
       .Cfg(Cfg)
@@ -156,7 +157,8 @@ module axl_pf #(
       .idle_i     (stream_idle),
       .table_o    (stream_tab),
       .busy_o     (stream_busy),
-      .alloc_o    (stream_alloc)
+      .alloc_o    (stream_alloc),
+      .hold_o     (stream_hold)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -177,6 +179,7 @@ module axl_pf #(
       .table_i    (stream_tab),
       .busy_i     (stream_busy),
       .alloc_i    (stream_alloc),
+      .hold_i     (stream_hold),
       .issue_o    (stream_issue),
       .idle_o     (stream_idle),
       .req_valid_o(req_valid_o),

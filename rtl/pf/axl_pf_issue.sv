@@ -1,8 +1,9 @@
 // Prefetch issue: eligibility (I1), choice of one line and one budget slot (I2), per-bank
 // credits, re-issue of dropped lines, the request output, and slot release on responses.
 //
-// I1 registers, per stream, whether it may issue its next line (valid, inside its page, its
-// partition enabled, outside the scratchpad window, in_reach its run-ahead) and the line's bank
+// I1 registers, per stream, whether it may issue its next line (valid, not held by the training
+// unit, inside its page, its partition enabled, outside the scratchpad window, in_reach its
+// run-ahead) and the line's bank
 // (crossbar hash). A bank has a credit when this unit's prefetches outstanding there are below
 // NumMshr - reserve and the bank's registered free MSHR count is above the reserve. I2 first
 // re-issues a slot whose prefetch the bank dropped, when its bank has a credit; otherwise it
@@ -39,6 +40,7 @@ module axl_pf_issue #(
     input axl_pf_pkg::axl_pf_stream_t [NumStreams-1:0] table_i,  // entries
     input logic [NumStreams-1:0] busy_i,  // written now
     input logic [NumStreams-1:0] alloc_i,  // new stream now
+    input logic [NumStreams-1:0] hold_i,  // entry issues nothing for now
     output logic [NumStreams-1:0] issue_o,  // line issued
     output logic [NumStreams-1:0] idle_o,  // none in flight
     // Requests to the crossbar
@@ -167,7 +169,7 @@ module axl_pf_issue #(
     // Read in I2 from the bank registered in I1; the line has not changed when the stream is a
     // candidate (see cand).
     assign has_credit[s] = credit[bank_q[s]];
-    assign elig[s] = en_i && table_i[s].valid && !table_i[s].done &&
+    assign elig[s] = en_i && table_i[s].valid && !table_i[s].done && !hold_i[s] &&
         part_en_i[table_i[s].part] && !in_spm && in_reach;
     assign idle_o[s] = (inflight_q[s] == '0);
   end

@@ -13,7 +13,7 @@
 // Latency: an event in evt_i is in U one cycle later and visible in table_o two cycles later.
 // Handshake: evt_valid_i/evt_ready_o, valid/ready; evt_ready_o depends on the event and the U
 // registers. issue_i (from the issue unit) advances an entry's next pointer by its stride; the
-// issue unit never issues from an entry in busy_o.
+// issue unit never issues from an entry in busy_o or hold_o.
 `include "axl_assert.svh"
 
 module axl_pf_train #(
@@ -36,7 +36,8 @@ module axl_pf_train #(
     input logic [NumStreams-1:0] idle_i,  // entry has none in flight
     output axl_pf_pkg::axl_pf_stream_t [NumStreams-1:0] table_o,  // stream table
     output logic [NumStreams-1:0] busy_o,  // entries U writes now
-    output logic [NumStreams-1:0] alloc_o  // entry gets a new stream
+    output logic [NumStreams-1:0] alloc_o,  // entry gets a new stream
+    output logic [NumStreams-1:0] hold_o  // entry issues nothing until it has no line in flight
 );
 
   import axl_pkg::*;
@@ -489,6 +490,39 @@ module axl_pf_train #(
     end
   end
 
+  // Hold. An entry trained again far from its demand pointer while lines are in flight keeps its
+  // prefetch pointer, but those lines may lie anywhere the stream is later confirmed to go: a
+  // descending confirmation moves next below the old pointer, onto the lines that were issued
+  // ascending (the line after the first miss, kept in flight long by a bank drop and re-issue).
+  // Such an entry issues nothing until all its lines are answered (idle_i), so no line of a
+  // stream is issued twice while in flight. Only the stream's own new lines wait; its waiting
+  // re-issues do not. A new stream in the entry starts without the hold.
+  logic [NumStreams-1:0] hold_q;
+  logic [NumStreams-1:0] hold_d;
+
+  always_comb begin : p_hold
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      hold_d[s] = hold_q[s] && !idle_i[s];
+      if (u_valid_q && u_dest_q[s]) begin
+        if (u_alloc) begin
+          hold_d[s] = 1'b0;
+        end else if (u_far && !u_idle) begin
+          hold_d[s] = 1'b1;
+        end
+      end
+      if (!en_i) hold_d[s] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_hold_q
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  assign hold_o  = hold_q;
   assign table_o = tab_q;
   assign busy_o  = u_valid_q ? (u_dest_q | u_lrh_q) : '0;
   assign alloc_o = (u_valid_q && u_alloc) ? u_dest_q : '0;
@@ -580,11 +614,13 @@ module axl_pf_train #(
   `AXL_ASSERT_NEVER(a_steal_no_donor, u_valid_q && take_steal && !donor_ok)
   `AXL_ASSERT_ONEHOT0(a_issue_onehot, issue_i)
   `AXL_ASSERT_NEVER(a_issue_busy, (issue_i & busy_o) != '0)
+  `AXL_ASSERT_NEVER(a_issue_held, (issue_i & hold_q) != '0)
   `AXL_ASSERT_NEVER(a_issue_invalid, (issue_i & ~(valid_q & ~done_q)) != '0)
   `AXL_ASSERT(a_evt_stable,
               evt_valid_i && !evt_ready_o && en_i |=> !en_i || (evt_valid_i && $stable(evt_i)))
   `AXL_ASSERT_KNOWN(a_known_busy, busy_o)
   `AXL_ASSERT_KNOWN(a_known_valid, valid_q)
+  `AXL_ASSERT_KNOWN(a_known_hold, hold_o)
   /* verilator lint_on SYNCASYNCNET */
 
 `ifndef AXL_ASSERT_OFF
