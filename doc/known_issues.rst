@@ -18,10 +18,6 @@ Features not built
 
    * - Feature
      - State and reason
-   * - Early restart and R beats into the MSHR line buffer (memory-side manager)
-     - Designed in ``mem_mgr.rst``, not built: it changes the bank-side fill interface and the
-       request record. Every refill is assembled whole in the manager before the bank sees it,
-       which is why ``perf_miss_latency`` misses its target (below).
    * - Line storage in SRAM macros
      - Not built: the MSHR data, the write-back data, the response data and the replacement
        state are flops behind the RAM wrapper or ``axl_fifo``. (The reorder buffer's line storage
@@ -110,7 +106,7 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
      - ``gateway/perf_hit_bw``. Met.
    * - Miss bandwidth
      - at least 0.9 beats per cycle
-     - 0.951
+     - 0.982
      - ``gateway/perf_miss_bw``. Met.
    * - Atomics
      - at most 4 cycles per atomic
@@ -119,30 +115,30 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
        ones by a cycle: "Failing tests", ``unit/tb_axl_bank_gw``.)
    * - Hit bandwidth under miss
      - at least 0.95
-     - 0.996
-     - ``gateway/perf_hit_under_miss``. Met (Controller 0.730, smoke point 0.971; no target
+     - 0.999
+     - ``gateway/perf_hit_under_miss``. Met (Controller 0.801, smoke point 0.996; no target
        there).
    * - Prefetch: demand reads resident at the banks' S3 decision, eight ascending streams at
        one line per 32 cycles
      - at least 90% (goal 97%)
-     - 90.833%
-     - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``). Met with 0.8 points of
+     - 92.5%
+     - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``). Met with 2.5 points of
        margin; the 97% goal is not reached. Controller and smoke point 0% (no target): the
        test's rate is beyond their MSHR-bound rate (weaknesses, "Prefetcher").
    * - Unloaded read-miss latency, AR handshake to first R handshake
      - at most memory latency + 16 = 116 cycles
-     - 122 cycles
-     - **Missed.** ``gateway/perf_miss_latency`` (100-cycle memory). Early restart is not built
-       (``mem_mgr.rst`` has the design only): the whole line is assembled before the first
-       beat goes back. Smoke point 122, Controller 126 (no target there).
+     - 115 cycles
+     - ``gateway/perf_miss_latency`` (100-cycle memory). Met with one cycle of margin: refill
+       beats go straight into the MSHR line buffer and the primary read is answered from its
+       critical beat (``mem_mgr.rst``, "Early restart"; ``architecture.rst``, "Read-miss
+       latency"). Smoke point 115, Controller 119 (no target there).
    * - Miss bandwidth with every victim dirty
      - at least 0.9 beats per cycle
-     - 0.901
+     - 0.973
      - ``gateway/perf_miss_bw_dirty`` (100-cycle memory; the write-backs share the manager ports
-       with the refills). Met with no margin on seed 1 (ports 0.932 and 0.901; seeds 2 and 3,
-       not in the list, 0.944 and 0.917): a bank's 16 write-back records cover its average of
-       about 12 write-backs in flight, not every burst of misses to one bank (``mem_mgr.rst``,
-       "Throughput"). Smoke point 0.534, Controller 0.264 (no target there).
+       with the refills; ports 0.973 and 0.980). A write-back's data entry frees at the
+       hand-over to the manager and a record of 16 per bank follows it to its acknowledgement
+       (``mem_mgr.rst``, "Throughput"). Smoke point 0.535, Controller 0.272 (no target there).
 
 Failing tests
 -------------
@@ -157,15 +153,6 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
 
    * - Test
      - Reason
-   * - ``smoke/random_amo`` (seed 1)
-     - An exclusive write is answered OKAY (failed) where the exclusive model requires EXOKAY:
-       no write to its line was observed after its reservation (scoreboard mismatch "exclusive
-       write failed (OKAY), expected to pass"). Seeds 1 to 12 were run on the smoke point: with
-       the write-back buffer as built, seeds 1 and 7 fail; on the design whose write-back
-       entries held their data until B, seed 4 fails the same way and seeds 1 and 7 pass. The
-       failure therefore follows the traffic's timing; no input of the bank's reservation table
-       comes from the write-back path. The cause (front-end exclusive slots, the bank's
-       reservation table, or the exclusive model) is not analysed.
    * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
      - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
        "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
@@ -361,7 +348,10 @@ Weaknesses found by review, probes or measurement
        saturate and rely on the banks reporting every install and departure once; they are not
        cleared by ``PMU_CTRL.RESET``.
    * - Gateway whole top, ``make synth``
-     - Against the sign-off targets (``synthesis.rst``, "Results, Gateway"): 1,818,832 cells
+     - Run on the RTL before the early restart, write-back record, tag-word and latency
+       changes (they remove the managers' refill assembly RAMs, about 17,900 flops each, and
+       the Controller's tag flops; not re-run). Against the sign-off targets (``synthesis.rst``,
+       "Results, Gateway"): 1,818,832 cells
        against at most 400,000; standard-cell area 249,930 um2 against at most a third of the
        450,450 um2 of macros (150,150 um2); setup -327.2 ps (13,298 failing endpoints), -277.4 ps
        register to register (the front end's AR queue through the read splitter into the
@@ -369,7 +359,10 @@ Weaknesses found by review, probes or measurement
        wait tables, -120.2 ps in the prefetcher's training table; hold at ``BC`` -1.3 ps on the
        reorder buffers' macro write data (as on Controller), before layout.
    * - Controller whole top, ``make synth``
-     - Against the sign-off targets (``synthesis.rst``, "Results, Controller"): 409,582 cells
+     - Run on the RTL before the early restart, write-back record, tag-word and latency
+       changes (they remove the managers' refill assembly RAMs, about 17,900 flops each, and
+       the Controller's tag flops; not re-run). Against the sign-off targets (``synthesis.rst``,
+       "Results, Controller"): 409,582 cells
        against at most 60,000; setup at ``WC`` -308.1 ps (port AR inputs into the reorder
        buffer's allocation; 1,994 failing endpoints, all in the front ends) and -176.4 ps
        register to register (the AR queue's read pointer through the read splitter into the
@@ -551,6 +544,33 @@ Weaknesses found by review, probes or measurement
        ``axl_wrr_arb`` and ``axl_rr_arb`` (``duplicates --change``); ``axl_wrr_arb`` with its unit
        test and proofs should go, or the QoS cell be built on it. The register offsets package
        ``axl_regs_map_pkg.sv`` is generated and repeats one shape per register by design.
+   * - Coding standard, bank
+     - ``rtl/bank/axl_bank.sv`` holds well over the standard's "about 600 lines of logic" (the
+       stage registers, S4/S5 control, the fill and critical-beat paths and the assertions of
+       the bank in one module); splitting S4-S6 and the fill path into modules of their own is
+       not done.
+   * - Timing, paths added without synthesis
+     - Not synthesized since they were added: the critical-beat decision from the arriving fill
+       beat and the CRIT operation's S1-to-S4 entry (about 600 bits of S4 register select,
+       ``axl_mshr``, ``axl_bank``), the refill accept-register bypass of the memory-side manager
+       (``axl_mem_ar``), the S3 range compare of the filtered maintenance walk (two 34-bit
+       magnitude compares after the tag ECC correction, ``axl_bank_ctl``), and the exclusive
+       slot room check that gates the AW queue head (``axl_fe_wr_asm``). Their timing is argued
+       by gate-level estimates in ``bank.rst``, ``mem_mgr.rst``, ``maint.rst`` and ``fe.rst``
+       only; ``make synth`` of ``synthesis.rst`` predates them.
+   * - Maintenance engine, filtered walk
+     - A filtered (range larger than the cache) set/way request that meets a way reserved by an
+       MSHR waits for the install even when the incoming line lies outside the range.
+   * - Prefetcher, retraining
+     - After an entry is retrained far away with lines still in flight it issues nothing until
+       they complete (``pf.rst``, the hold rule that keeps a line from being issued twice); and
+       an ascending confirmation after such a retraining keeps the stream's pointer ahead of the
+       demand pointer, so the lines between the two are not prefetched.
+   * - Exclusive accesses, failed write
+     - The reference model keeps a reservation after a failed exclusive write, while ``fe.rst``
+       says the front end's check consumes the slot; the documents do not settle which the AXI
+       rules require, and the stimulus does not reach the case (a failed exclusive write
+       followed by a second exclusive write of the same slot without a new exclusive read).
 
 Coverage below target
 ---------------------

@@ -51,9 +51,12 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
 - Banks with a five-stage pipeline (arbitrate, tag read, ECC check and compare, data access,
   respond), same-set hazard replay, a wait table in which requests that wait for an event park
   while requests to other lines pass (order kept per line), write merge buffer with forwarding,
-  write-allocate, 16 MSHRs per bank (Gateway) with four secondary targets each, full-line writes
-  without a fill, tree pseudo-LRU within per-partition way masks, a scratchpad split of ways at
-  run time, an eight-entry write-back buffer per bank matched against new misses.
+  write-allocate, 16 MSHRs per bank (Gateway) with four secondary targets each, refill beats
+  written straight into the MSHR line buffer and the primary read answered from its critical beat
+  (early restart), full-line writes without a fill, tree pseudo-LRU within per-partition way masks, a scratchpad split of ways at
+  run time, an eight-entry write-back buffer per bank matched against new misses (its data
+  entries free at the hand-over to memory; a small record follows each write-back to its
+  acknowledgement), tags of all ways of a set in one SRAM word.
 - SECDED on every 64 data bits and every tag with in-place correction; poison kept per 64-bit
   word (a mark that no further single-bit upset turns into a correctable word), carried to
   memory and back on the manager ports' user signals; reads answer SLVERR on the beats that
@@ -63,7 +66,8 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
 - Stream prefetcher: training on the first miss, start depth from the observed gap, adaptive
   per-stream depth under a global line budget, ascending, descending and strided streams,
   exact per-bank credits, re-issue of dropped prefetches, a page and scratchpad-window rule.
-- Maintenance engine: clean, invalidate, clean-and-invalidate by address range, set and way, way
+- Maintenance engine: clean, invalidate, clean-and-invalidate by address range (a range larger
+  than the cache is walked by set and way with a range filter in the banks), set and way, way
   mask, partition or the whole cache, a SYNC barrier, per-command completion status, a
   four-command queue and a completion interrupt; the scratchpad split is drained by hardware.
 - Memory-side managers with downstream ID allocation, write-backs ordered before refills of the
@@ -102,17 +106,19 @@ one `PERF` line in its log under `build/test/gateway/`):
 |---|---|---|---|
 | Read-hit latency, unloaded, AR handshake to first R beat | at most 9 cycles | 7 cycles (8 to the first R handshake) | `perf_hit_latency` |
 | Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.993 | `perf_hit_bw` |
-| Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.951 | `perf_miss_bw` |
-| 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.0 cycles | `perf_atomic` |
-| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, classified by the banks' own state | at least 90% | 90.8% | `perf_prefetch` |
-| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.6% | `perf_hit_under_miss` |
-| Unloaded read miss, AR handshake to first R handshake | memory latency + 16 = 116 cycles | 122 cycles (missed) | `perf_miss_latency` |
-| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.501 (missed) | `perf_miss_bw_dirty` |
+| Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.982 | `perf_miss_bw` |
+| 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.016 cycles | `perf_atomic` |
+| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
+| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.9% | `perf_hit_under_miss` |
+| Unloaded read miss, AR handshake to first R handshake | memory latency + 16 = 116 cycles | 115 cycles | `perf_miss_latency` |
+| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.973 | `perf_miss_bw_dirty` |
 
-`pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
+`perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
+cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
 direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
 The per-unit synthesis figures of `make synth-units` in `doc/synthesis.rst` predate the current
-RTL. `make synth` (whole top level, ASAP7, before layout): Controller 409,582 cells against
+RTL. `make synth` (whole top level, ASAP7, before layout), run on the RTL before this
+release's early restart, write-back record and tag-word changes: Controller 409,582 cells against
 the 60,000 of the sign-off, setup -308.1 ps at the slow corner; Gateway 1,818,832 cells against
 400,000, standard-cell area 0.55 of the macro area against a third, setup -327.2 ps
 (`doc/synthesis.rst`, `doc/known_issues.rst`). Coverage (`make coverage`),
