@@ -122,9 +122,13 @@ Tag array
   write modifies is the set's current content; "Tag word read-modify-write" under "Request
   window, hazards and replay" gives the argument. The write word goes into a write register
   (``wr_word_q`` of ``axl_bank_tag``) and lands in the array in the next cycle, so that the
-  macro's address, enables and write data come from flops. In the cycle a write lands the S1
-  read is skipped: the front issues no REQ, FILL or SCRUB in it (``tag_blocked``, a register),
-  while a TGT or MRSP, which write no tag and use no tag entry, may issue.
+  macro's address, enables and write data come from flops. In the cycle a write lands the RAM
+  is not read (``tag_blocked``, a register). A REQ of the landing write's set (``tag_land_set``,
+  the write register's set) may still issue in that cycle: the word that lands is its set's
+  current content, so ``axl_bank_tag`` keeps it in a landed-word register (``lnd_word_q`` and
+  its set ``lnd_set_q``, loaded by every landing write) and the operation takes that register
+  at S2 in place of the RAM data. No REQ of another set, no FILL and no SCRUB issues in that
+  cycle; a TGT, CRIT or MRSP, which write no tag and use no tag entry, may issue.
 
 Tag entry (LSB first)
   ``tag[TagW-1:0]``, ``part[2:0]`` (partition that allocated the line, for maintenance by
@@ -169,8 +173,9 @@ error in a line that was never written. ``req_ready_o`` stays low (and no refill
 arrive, no MSHR being allocated) and ``idle_o`` low until the sweep is done: ``req_ready_o`` rises
 in the cycle after the front's last sweep cycle, ``Sets * Ways + 1`` cycles after reset is
 released. The last tag word and data line of the sweep land in that cycle (both arrays write
-through registers, one cycle behind the front), before any operation can reach S1 for a tag read
-(blocked in that cycle) or S4.
+through registers, one cycle behind the front), before any operation can reach S4; a request
+accepted in the first ready cycle issues at S1 in that cycle only if it is of the last swept
+set, and then reads the landed (all-invalid) word.
 
 Pipeline
 --------
@@ -200,11 +205,13 @@ merge buffer drain).
        (ahead of REQ once the step is urgent: see "Errors"). A REQ, FILL, TGT, CRIT or MRSP is issued
        only when the response queue has room for every operation in S2 to S5 plus this one. An
        ATOMIC request is held for one cycle while S2 holds an ATOMIC of the same set (see
-       "Atomics"). A REQ, FILL or SCRUB is not issued in a cycle in which the tag array is
-       written (a tag write of the previous cycle lands). The tag word and replacement state of
-       the operation's set are read. FILL and CRIT read the line address of their MSHR.
+       "Atomics"). In a cycle in which the tag array is written (a tag write of the previous
+       cycle lands) no FILL or SCRUB is issued, and a REQ only if it is of the written set (it
+       takes the landed word; see "Tag array"); an eligible replay of another set holds the
+       window requests too. The tag word and replacement state of the operation's set are
+       read. FILL and CRIT read the line address of their MSHR.
    * - S2
-     - Tag RAM data out, registered. MSHR lookup of the line against every entry in parallel
+     - Tag RAM data out (or the landed word), registered. MSHR lookup of the line against every entry in parallel
        (line match, ways of the same set reserved by an MSHR), write-back buffer lookup (entries
        of the line not yet handed to the memory side); results registered.
    * - S3
@@ -363,9 +370,14 @@ word would undo an older write of another way of the set. The argument that it n
 - The pipeline never stalls, so the operation in S2, S3 or S4 is the one that read at S1 one,
   two or three cycles earlier, and ``axl_bank_tag`` carries its set with its word. A write made
   at S4 in cycle ``c`` sits in the write register in ``c + 1`` and lands at the end of
-  ``c + 1``; no read is performed in a cycle in which a write lands.
-- A read performed at S1 in cycle ``t`` sees every write made at S4 up to ``t - 2`` (a write
-  made at ``t - 1`` lands at ``t`` and would have blocked the read), and misses the writes made
+  ``c + 1``; no RAM read is performed in a cycle in which a write lands.
+- A RAM read performed at S1 in cycle ``t`` sees every write made at S4 up to ``t - 2`` (a write
+  made at ``t - 1`` lands at ``t`` and would have blocked the RAM read). A read in a cycle ``t``
+  in which a write lands is of the landing write's set (the front issues no other operation
+  that needs it) and takes the landed word at ``t + 1``: that word was built at S4 in
+  ``t - 1`` from the set's content after every older write, so it too holds every write made
+  up to ``t - 1`` of the set, and a write of another set made at ``t - 1`` does not concern it.
+  Either read misses the writes made
   at ``t``, ``t + 1`` and ``t + 2``. At ``t + 1`` (S2) the word takes the write register (made
   at ``t``) and this cycle's write (made at ``t + 1``) if they are of its set; at ``t + 2``
   (S3) it takes this cycle's write (made at ``t + 2``). The newest matching write wins. At S4
@@ -373,16 +385,20 @@ word would undo an older write of another way of the set. The argument that it n
   operations: two requests of one set, a FILL behind a request (a FILL is never squashed by the
   set hazard and needs no squash for its tag write), an atomic behind an atomic hit of its line
   (exempt from that set hazard), scrub steps.
-- Every operation that writes a tag reads its set word at S1: REQ, FILL and SCRUB are not issued
-  in a cycle in which a write lands (the front's ``tag_blocked_i``; asserted at S1 as
-  ``a_tag_read_blocked``), and ``axl_bank_tag`` asserts that each write's operation performed
-  its read, of the set it writes (``a_wr_own_read``). TGT and MRSP may issue in such a cycle;
-  they skip the read and never write a tag.
+- Every operation that writes a tag reads its set word at S1: FILL and SCRUB are not issued in
+  a cycle in which a write lands, and a REQ only when it is of the landing set (the front's
+  ``tag_blocked_i`` and ``tag_land_set_i``; asserted at S1 as ``a_tag_read_blocked`` in
+  ``axl_bank`` and ``a_land_fill_scrub``, ``a_land_req_set`` in ``axl_bank_front``).
+  ``axl_bank_tag`` counts a read in a landing cycle as performed only when its set, compared
+  at S2 with the landed word's set, matches, and asserts that each write's operation performed
+  its read, of the set it writes (``a_wr_own_read``). TGT, CRIT and MRSP may issue in such a
+  cycle whatever their set; they use no tag entry and never write a tag.
 - In-place correction writes the corrected entry of one way into that way's slot of the current
   word; the other ways, with any error they hold, are written back as read.
 - The reset sweep writes whole words of every way invalid, one set per cycle, while no
   operation is in the pipeline; its last word lands in the cycle after the sweep, in which the
-  front issues no REQ, FILL or SCRUB.
+  front issues no FILL or SCRUB, and a REQ only of the last swept set, which reads the landed
+  word.
 - An armed error injection flips bits of the written way's entry in the word being written
   (fired only by a write of that way, or of its set and way); the flipped word is what lands,
   and what forwarding hands to younger operations, so array and words in flight agree.
@@ -394,7 +410,8 @@ The set hazard is unchanged and still protects the S3 decision: the S3 view incl
 made up to the cycle before, not the one of the operation in S4 in the same cycle. A simulation
 check, ``a_wr_word_current``, compares the word each S4 write modifies with a shadow of every
 landing write (a set whose array word was changed from outside is not checked until it is
-written again).
+written again); ``a_lnd_word_current`` compares the landed word read at S2 with the same
+shadow.
 
 Merge-buffer ordering is handled without a squash: the buffer is read at S5 and written at S5
 (write merge) or S6 (atomic result, corrected line), so every older write to the line is in it
@@ -585,29 +602,38 @@ Back-to-back atomics to one line (forwarding)
   forwarding path is therefore S6 (ALU result) into the merge buffer, read at S5 by the next
   atomic: no array round trip and no replay. The S4 stage is never exempt, since the first
   atomic's result does not exist yet when the second one would read it at S5. The second
-  atomic's tag read at S1 predates the first one's dirty-bit write at S4; it writes the same
-  entry again, which is harmless. A write merge (WR_HIT, SPM_WRITE) decided at S3 while an
-  atomic is in S4 is squashed: both would write the merge buffer in the same cycle.
+  atomic's tag read at S1 predates the first one's dirty-bit write at S4; its word takes that
+  write at S2 (set-word forwarding), so it finds the line dirty and writes no tag. A write
+  merge (WR_HIT, SPM_WRITE) decided at S3 while an atomic is in S4 is squashed: both would
+  write the merge buffer in the same cycle.
 
-  Cycle diagram, atomics A1, A2, A3 to one line (``h``: held at S1; ``mb``: the merge buffer
-  holds the result written at the end of the cycle marked ``w``):
+  Cycle diagram, atomics A1, A2, A3 to one clean line (``h``: held at S1; ``mb``: the merge
+  buffer holds the result written at the end of the cycle marked ``w``; ``t``: A1's dirty-bit
+  tag write, made at S4 and landing from the tag write register in the next cycle, ``L``; ``f``:
+  A3's tag read in that cycle, taken from the landed-word register at S2):
 
   ::
 
      cycle   0    1    2    3    4    5    6    7    8
-     A1      S1   S2   S3   S4   S5   S6w
+     A1      S1   S2   S3   S4t  S5L  S6w
      A2           S1h  S1   S2   S3   S4   S5   S6w
-     A3                     S1h  S1   S2   S3   S4   S5   S6w
+     A3                     S1h  S1f  S2   S3   S4   S5   S6w
                                            ^ cycle 6: A2 reads A1's result (mb) at S5
-                                 ^ cycle 4: A2 at S3 with A1 in S5, not squashed
+                                 ^ cycle 4: A2 at S3 with A1 in S5, not squashed; A1's tag
+                                   write lands, A3 (same set) issues and reads the landed word
 
   One atomic passes S3 every two cycles and one is answered every two cycles. The bank thus
   sustains one atomic per two cycles to one line, within the specification's one per four
   cycles for 64 AtomicLoad-adds to one address, measured at the top level (front end and
   crossbar included). On a clean line the first atomic sets the dirty bit: its tag write lands
-  in cycle 4, the third atomic's issue cycle, which moves the third and every later atomic one
-  cycle later (16 atomics take 31 cycles from the first answer to the last, not 30; the bank
-  unit bench's burst check fails on it, ``known_issues.rst``, "Failing tests").
+  in cycle 4, the third atomic's issue cycle. The third atomic is of the landing write's set,
+  so it issues in that cycle and takes the landed word (see "Tag array"); a request of another
+  set would wait a cycle. The bank unit benches' burst check (16 atomics to one line answered
+  within 30 cycles from the first answer to the last) measures 30 cycles on
+  ``unit/tb_axl_bank_gw`` and ``unit/tb_axl_bank_ctl``, seeds 1 and 2, and on
+  ``unit/tb_axl_bank_smoke`` seed 1 (``make BUILD=... COVERAGE=0
+  .../test/unit/tb_axl_bank_<cfg>.<seed>.res``); seed 2 of the smoke bench stops earlier, in a
+  stimulus deadlock of its drain (``known_issues.rst``, "Failing tests").
 
 Write merge buffer
 ------------------
@@ -1039,6 +1065,19 @@ adds a two-input select per bit in front of the S2 and S3 word registers (the RA
 write register, the word being written), with a set compare of registered sets; the
 replacement state has the same forwarding on 15 bits.
 
+Landed-word read. In a cycle in which a tag write lands, the front may issue a request of the
+landing set. Its S1 condition is a compare of the candidate's set with ``tag_land_set`` (the
+write register's set, a flop), built like the atomic hold's compare with the set in S2 and
+evaluated in parallel with it, so the S1 arbitration gains one AND input and no level of
+depth. At S2 the word register's input gains one more two-input select, in front of the
+set-word forwarding: the RAM output or the landed-word register (``lnd_word_q``, one word of
+``Ways * RamW`` flops, 624 on Gateway, loaded by every landing write), selected by a flag
+flop (the S1 read was made while a write landed). The RAM data path thus gains one mux level
+behind the macro's access time; the compare of the landed word's set with the S2 set (two
+registers, 8 bits on Gateway) only feeds the read-done flag and selects no data. S3 is
+unchanged: it decodes the registered S3 word as before. Not yet synthesized with this
+change: the figures below are of the RTL without the landed-word read.
+
 Measured with ``make synth-units SYNTH_UNITS=bank`` (Gateway bank 0 alone, ASAP7 slow corner
 for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``):
 
@@ -1137,8 +1176,12 @@ read from the array names every word the decode found uncorrectable in ``rsp.poi
 most four records. Tag array (``axl_bank_tag``): each tag write's operation performed its S1
 read, of the set it writes (``a_wr_own_read``); the word an S4 write modifies equals the set's
 content in the array (``a_wr_word_current``, against a shadow of the landing writes; see "Tag
-word read-modify-write"); no REQ, FILL or SCRUB is issued while a tag write lands
-(``a_tag_read_blocked`` in ``axl_bank``); a FILL's record line is its MSHR's line
+word read-modify-write"); while a tag write lands, the only operation issued that needs its
+tag read is a REQ of the landing set (``a_tag_read_blocked`` in ``axl_bank``,
+``a_land_fill_scrub`` and ``a_land_req_set`` in ``axl_bank_front``), and a read of the landed
+word gets its set's array content (``a_lnd_word_current``, against the same shadow) from a
+register loaded by the landing write of that set (``a_lnd_set``); a FILL's record line is its
+MSHR's line
 (``a_fill_line``). Replacement: the update modifies the state of its own set
 (``a_upd_own_set``). Data array: the registered port is the S4 operation's access
 (``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``) and request

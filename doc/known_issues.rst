@@ -180,14 +180,14 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        smoke-point tag arrays are single-port too (one set word per RAM word, on the
        platform's macros), so a read with an in-place tag correction is followed by a cycle in
        which no request issues, and the stimulus no longer overflows the queue of four.
-   * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
-     - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
-       "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
-       write lands from the tag write register in the cycle in which the third atomic would
-       issue, which then issues a cycle later (the later atomics write no tag). Every other
-       check passes. The specification's top-level figure (one per four cycles) is not
-       affected. A fix not built: let an S1 request of the landing write's set issue in that
-       cycle and take the landed word by forwarding (a register of the last landed word).
+   * - ``unit/tb_axl_bank_smoke`` (seed 2; seed 1 passes)
+     - Deadlock in the drain before the error phase ("deadlock in drain before errors: 7
+       requests unanswered"): the random phase's last profile was a short stall of the refill
+       channel (``refill_pct`` 0 at the drain's start, printed by a copy of the bench), and
+       ``wait_answered`` keeps the profile, so the bank's refill request is never taken. A
+       stimulus fault: the same seed passes every check, the atomic burst included, on a copy of
+       the bench that sets the quiet profile before the drain. Seed 2 reached the drain with
+       that profile once the atomic burst no longer lost a cycle (the traffic's timing changed).
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -490,7 +490,8 @@ Weaknesses found by review, probes or measurement
        whose (set, way) is never written again stays armed until the next command.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
-       which a tag write lands no request, FILL or scrub step is issued at S1. A bit upset in the
+       which a tag write lands no FILL or scrub step, and no request of another set than the
+       written one, is issued at S1. A bit upset in the
        array between an operation's tag read of that set and its tag write is overwritten by that
        write (``bank.rst``, "Tag word read-modify-write"). The data macros' address register is
        not replicated per macro column in the RTL (the flow's buffering drives the fanout).

@@ -196,6 +196,7 @@ module axl_bank #(
   logic            [          WaySelW-1:0] t_err_way;
   logic            [                  7:0] t_err_syn;
   logic                                    tag_blocked;
+  logic            [             SetW-1:0] tag_land_set;
   // MSHR
   logic            [          NumMshr-1:0] m_lk_hit;
   logic            [             Ways-1:0] m_lk_resv;
@@ -299,6 +300,7 @@ module axl_bank #(
       .mrsp_take_o(wb_mrsp_take),
       .force_bubble_i(32'(wmb_count) >= WmbDepth - 1),
       .tag_blocked_i(tag_blocked),
+      .tag_land_set_i(tag_land_set),
       .s2_amo_i(s2_valid_q && (s2_op_q.kind == AXL_BK_REQ) && (s2_op_q.req.op == AXL_OP_ATOMIC)),
       .s2_set_i(set_of(s2_op_q.req.addr)),
       .rp_valid_i(rp_valid),
@@ -421,28 +423,29 @@ module axl_bank #(
   axl_bank_tag #(
       .Cfg(Cfg)
   ) u_tag (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .rd_en_i     (s1_valid),
-      .rd_set_i    (s1_set),
-      .rd_blocked_o(tag_blocked),
-      .wr_en_i     (tag_we),
-      .wr_way_i    (tag_way[WaySelW-1:0]),
-      .wr_set_i    (s4_set),
-      .wr_entry_i  (tag_entry),
-      .sweep_en_i  (sweep_en),
-      .sweep_set_i (sweep_set),
-      .inj_i       (inj_bank),
-      .inj_done_o  (inj_done_tag),
-      .s3_line_i   (line_of(s3_op_q.req.addr)),
-      .s3_ent_o    (t_ent),
-      .s3_hit_o    (t_hit),
-      .s3_hit_way_o(t_hit_way),
-      .s3_hit_any_o(t_hit_any),
-      .s3_uncorr_o (t_uncorr),
-      .s3_err_any_o(t_err_any),
-      .s3_err_way_o(t_err_way),
-      .s3_err_syn_o(t_err_syn)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_en_i      (s1_valid),
+      .rd_set_i     (s1_set),
+      .rd_blocked_o (tag_blocked),
+      .rd_land_set_o(tag_land_set),
+      .wr_en_i      (tag_we),
+      .wr_way_i     (tag_way[WaySelW-1:0]),
+      .wr_set_i     (s4_set),
+      .wr_entry_i   (tag_entry),
+      .sweep_en_i   (sweep_en),
+      .sweep_set_i  (sweep_set),
+      .inj_i        (inj_bank),
+      .inj_done_o   (inj_done_tag),
+      .s3_line_i    (line_of(s3_op_q.req.addr)),
+      .s3_ent_o     (t_ent),
+      .s3_hit_o     (t_hit),
+      .s3_hit_way_o (t_hit_way),
+      .s3_hit_any_o (t_hit_any),
+      .s3_uncorr_o  (t_uncorr),
+      .s3_err_any_o (t_err_any),
+      .s3_err_way_o (t_err_way),
+      .s3_err_syn_o (t_err_syn)
   );
 
   axl_repl #(
@@ -1655,20 +1658,24 @@ module axl_bank #(
   `AXL_ASSERT(a_s3_oldest, chk_s3_win |-> (s3_op_q.win == u_front.head_q))
   `AXL_ASSERT_NEVER(a_hit_and_mshr,
                     s3_valid_q && (s3_op_q.kind == AXL_BK_REQ) && (|t_hit) && (|m_lk_hit))
-  // Operations that write tags (REQ, FILL, SCRUB) read their set word at S1: none is issued in a
-  // cycle in which the tag array is written. The data array's registered port is the S4
-  // operation's access.
+  // Operations that write tags (REQ, FILL, SCRUB) read their set word at S1: in a cycle in which
+  // the tag array is written only a REQ of the written set is issued (it reads the landed word).
+  // The data array's registered port is the S4 operation's access.
 `ifndef AXL_ASSERT_OFF
   logic chk_s1_tag_rd;  // the S1 operation needs its tag read
+  logic chk_s1_land;  // the S1 operation may read the landed tag word: a request of its set
   logic chk_port_s4;  // the data array's port matches the S4 operation
   assign chk_s1_tag_rd = (s1_op.kind == AXL_BK_REQ) || (s1_op.kind == AXL_BK_FILL) ||
                          (s1_op.kind == AXL_BK_SCRUB);
+  assign chk_s1_land = (s1_op.kind == AXL_BK_REQ) && (s1_set == tag_land_set);
   assign chk_port_s4 = (u_data.rd_q == (s4_valid_q && s4_dec_q.data_rd)) &&
                        (u_data.fill_q == s4_fill_ok) &&
                        (!(u_data.rd_q || u_data.fill_q) ||
                         (u_data.addr_q == {s4_set, s4_way[WaySelW-1:0]}));
 `endif
-  `AXL_ASSERT_NEVER(a_tag_read_blocked, s1_valid && tag_blocked && chk_s1_tag_rd)
+  // While a tag write lands, an operation that needs its tag read is a request of the landing
+  // set, which takes the landed word (axl_bank_tag).
+  `AXL_ASSERT(a_tag_read_blocked, (s1_valid && tag_blocked && chk_s1_tag_rd) |-> chk_s1_land)
   `AXL_ASSERT_NEVER(a_data_port_conflict, s4_valid_q && s4_dec_q.data_rd && s4_fill_ok)
   `AXL_ASSERT(a_data_port_s4, chk_port_s4)
   // The FILL's line in its record is its MSHR's line (the tag write takes the record's).

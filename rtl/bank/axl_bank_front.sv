@@ -17,6 +17,8 @@
 // S1 priority: reset sweep, TGT, CRIT, FILL (fill queue head, else an MSHR without refill), MRSP,
 // forced bubble, replay, request, scrub step (ahead of requests when urgent). An atomic is held
 // at S1 for one cycle while an atomic to its set is in S2 (see the set hazard of axl_bank_ctl).
+// While a tag write lands (tag_blocked_i) no FILL or SCRUB is issued, and a request only if its
+// set is the landing set (tag_land_set_i), whose word the tag array forwards.
 // The reset sweep runs Sets * Ways cycles after reset, one {set, way} per cycle (tags of the
 // set, the data line of {set, way}); nothing is issued meanwhile.
 `include "axl_assert.svh"
@@ -53,7 +55,8 @@ module axl_bank_front #(
     input axl_bank_pkg::axl_bk_mrsp_t mrsp_i,  // its tag and operation
     output logic mrsp_take_o,  // issued now as MRSP
     input logic force_bubble_i,  // merge buffer nearly full
-    input logic tag_blocked_i,  // tag RAM port busy writing: no REQ, FILL or SCRUB
+    input logic tag_blocked_i,  // tag RAM port busy writing: no FILL or SCRUB
+    input logic [SetW-1:0] tag_land_set_i,  // set written: a REQ of it may issue (forwarded)
     input logic s2_amo_i,  // S2 holds an atomic request
     input logic [SetW-1:0] s2_set_i,  // its set
     // Replays from the wait table
@@ -146,6 +149,8 @@ module axl_bank_front #(
   logic                   issue_win;  // request from the window or req_i
   logic                   issue_rp;  // replay from the wait table
   logic                   rp_amo_hold;
+  logic                   land_hold;  // cand may not read its tags: a write of another set lands
+  logic                   rp_land_hold;  // the same for the replay
   logic                   req_slot;  // S1 may issue a request this cycle
 
   assign req_ready_o = !sweeping_q && (cnt_q < WinCntW'(WinDepth));
@@ -159,6 +164,9 @@ module axl_bank_front #(
                        (cand.addr[OffW+SetLo+:SetW] == s2_set_i);
   assign rp_amo_hold = (rp_req_i.op == AXL_OP_ATOMIC) && s2_amo_i &&
                        (rp_req_i.addr[OffW+SetLo+:SetW] == s2_set_i);
+  // Same shape as the atomic hold: a set compare against a register, in parallel with it.
+  assign land_hold = tag_blocked_i && (cand.addr[OffW+SetLo+:SetW] != tag_land_set_i);
+  assign rp_land_hold = tag_blocked_i && (rp_req_i.addr[OffW+SetLo+:SetW] != tag_land_set_i);
 
   always_comb begin : p_win_next
     head_d = head_q;
@@ -262,11 +270,14 @@ module axl_bank_front #(
   // completion of a clean (and its write-back entry, which stays taken until this issue).
   assign issue_mrsp = !sweeping_q && !issue_tgt && !issue_crit && !issue_fill && mrsp_valid_i &&
                       rsp_room_i;
-  // A replay goes ahead of new requests; it is not held by the window's wait.
+  // A replay goes ahead of new requests; it is not held by the window's wait. A replay held by
+  // a landing tag write of another set holds the window requests too, so that a window request
+  // never passes an eligible replay for want of a tag read.
   assign req_slot   = !sweeping_q && !issue_tgt && !issue_crit && !issue_fill && !issue_mrsp &&
-                      !force_bubble_i && rsp_room_i && !tag_blocked_i && !scrub_urgent_i;
-  assign issue_rp = req_slot && rp_valid_i && !rp_amo_hold;
-  assign issue_win = req_slot && !issue_rp && !wait_q && req_avail && !amo_hold;
+                      !force_bubble_i && rsp_room_i && !scrub_urgent_i;
+  assign issue_rp = req_slot && rp_valid_i && !rp_amo_hold && !rp_land_hold;
+  assign issue_win = req_slot && !issue_rp && !(rp_valid_i && rp_land_hold) && !wait_q &&
+                     req_avail && !amo_hold && !land_hold;
   assign issue_req = issue_rp || issue_win;
   assign rp_take_o = issue_rp;
   assign issue_scrub = !sweeping_q && !issue_tgt && !issue_crit && !issue_fill && !issue_mrsp &&
@@ -344,6 +355,11 @@ module axl_bank_front #(
   `AXL_ASSERT_ONEHOT0(a_issue_onehot, {issue_tgt, issue_crit, issue_fill, issue_mrsp, issue_req,
                                        issue_scrub})
   `AXL_ASSERT_NEVER(a_fill_crit_owed, issue_fq && fq_crit_pend_i)
+  // While a tag write lands, the only operations that read their tags are requests of its set.
+  `AXL_ASSERT_NEVER(a_land_fill_scrub, tag_blocked_i && (issue_fill || issue_scrub))
+  `AXL_ASSERT(
+      a_land_req_set,
+      (tag_blocked_i && issue_req) |-> (s1_op_o.req.addr[OffW+SetLo+:SetW] == tag_land_set_i))
   `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_i, req_ready_o, req_i)
   `AXL_ASSERT_KNOWN(a_known, {req_ready_o, s1_valid_o, sweep_en_o})
   /* verilator lint_on SYNCASYNCNET */

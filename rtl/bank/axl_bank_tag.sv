@@ -5,8 +5,9 @@
 // of one way at S4 writes the whole set word, built from the word of the operation's own read,
 // which forwarding keeps current: the words in S2 and S3 take every newer write of their set.
 // The write word is registered (write register, landing the cycle after S4); in the cycle it
-// lands the S1 read is blocked (rd_blocked_o, a register). The reset sweep writes one set word
-// (every way invalid) per cycle through the same register.
+// lands the RAM is not read (rd_blocked_o, a register): only a read of the landing set
+// (rd_land_set_o) may be made, and it takes the landed word from the landed-word register at S2.
+// The reset sweep writes one set word (every way invalid) per cycle through the same register.
 // Latency: read at S1, RAM data at S2, registered; S3 decodes every way, rebuilds each line
 // address from tag and set, and compares with the line of the operation in S3 (hit_o, one-hot).
 // A way with an uncorrectable tag error is reported and neither hits nor counts as valid.
@@ -28,7 +29,8 @@ module axl_bank_tag #(
     // S1 read
     input logic rd_en_i,  // read every way of rd_set_i
     input logic [SetW-1:0] rd_set_i,  // set
-    output logic rd_blocked_o,  // the array is written in this cycle: no read
+    output logic rd_blocked_o,  // the array is written in this cycle: no RAM read
+    output logic [SetW-1:0] rd_land_set_o,  // set written in this cycle: may be read (forwarded)
     // S4 write and reset sweep
     input logic wr_en_i,  // write wr_entry_i (S4; lands the next cycle)
     input logic [WayW-1:0] wr_way_i,  // way
@@ -134,15 +136,24 @@ module axl_bank_tag #(
   // ---------------------------------------------------------------------------------------------
   // Set words in flight. The pipeline never stalls: the operation in S2 is the one that read at
   // S1 a cycle earlier, and so on, so each stage's word and set follow its operation.
-  // rd_done: the S1 read was performed (it is skipped while a write lands).
+  // ram_rd: the S1 read was made at the RAM (no write landing). lnd_rd: the S1 read was made in a
+  // cycle in which a write landed; it is a read of the landed word if its set is the landing set
+  // (lnd_hit at S2). rd_done: the read was made, at the RAM or from the landed word.
   // ---------------------------------------------------------------------------------------------
   logic [WordW-1:0] rd_word;  // RAM data, valid at S2
   logic [SetW-1:0] s2_set_q;
   logic [SetW-1:0] s3_set_q;
   logic [SetW-1:0] s4_set_q;
-  logic s2_rd_done_q;
+  logic s2_ram_rd_q;
+  logic s2_lnd_rd_q;
+  logic s2_lnd_hit;
+  logic s2_rd_done;
   logic s3_rd_done_q;
   logic s4_rd_done_q;
+  logic [WordW-1:0] s2_word;  // the S2 operation's word as read (RAM, or the landed word)
+  // Landed-word register: the word that landed in the previous cycle and its set.
+  logic [SetW-1:0] lnd_set_q;
+  logic [WordW-1:0] lnd_word_q;
   logic [WordW-1:0] s3_word_q;  // current word of the S3 operation's set
   logic [WordW-1:0] s4_word_q;  // current word of the S4 operation's set
   logic [WordW-1:0] s3_word_d;
@@ -157,20 +168,36 @@ module axl_bank_tag #(
   logic [WordW-1:0] wr_word_d;
   logic rd_do;
 
-  // The read yields to a landing write; the front issues no operation that needs the read in
-  // that cycle (rd_blocked_o).
+  // The RAM read yields to a landing write. In that cycle the front issues an operation that
+  // needs its read only if its set is the landing set (rd_land_set_o, a register, like
+  // rd_blocked_o); the word that lands is the set's content after every older write, so that
+  // operation takes it from the landed-word register instead of the RAM.
   assign rd_do = rd_en_i && !wr_valid_q;
   assign rd_blocked_o = wr_valid_q;
+  assign rd_land_set_o = wr_set_q;
+
+  // Registered sets only: the compare runs beside the RAM access and selects no data.
+  assign s2_lnd_hit = s2_lnd_rd_q && (lnd_set_q == s2_set_q);
+  assign s2_rd_done = s2_ram_rd_q || s2_lnd_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_rd_done
     if (!rst_ni) begin
-      s2_rd_done_q <= 1'b0;
+      s2_ram_rd_q  <= 1'b0;
+      s2_lnd_rd_q  <= 1'b0;
       s3_rd_done_q <= 1'b0;
       s4_rd_done_q <= 1'b0;
     end else begin
-      s2_rd_done_q <= rd_do;
-      s3_rd_done_q <= s2_rd_done_q;
+      s2_ram_rd_q  <= rd_do;
+      s2_lnd_rd_q  <= rd_en_i && wr_valid_q;
+      s3_rd_done_q <= s2_rd_done;
       s4_rd_done_q <= s3_rd_done_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_lnd_word
+    if (wr_valid_q) begin
+      lnd_set_q  <= wr_set_q;
+      lnd_word_q <= wr_word_q;
     end
   end
 
@@ -181,12 +208,17 @@ module axl_bank_tag #(
     s4_set_q <= s3_set_q;
   end
 
-  // Forwarding. A read at S1 in cycle t sees every write landed before t (no write lands at t).
-  // It misses the writes of the operations in S4 at t, t+1 and t+2: the first lands at t+1 (the
-  // write register while this operation is in S2), the second is this cycle's write while it is
-  // in S2, the third this cycle's write while it is in S3. The newest matching write wins.
+  // Forwarding. A RAM read at S1 in cycle t sees every write landed before t (no write lands at
+  // t); a read of the landed word at t sees the write landing at t, which was built from the
+  // set's content after every older write. Either misses the writes of the operations in S4 at
+  // t, t+1 and t+2: the first lands at t+1 (the write register while this operation is in S2),
+  // the second is this cycle's write while it is in S2, the third this cycle's write while it
+  // is in S3. The newest matching write wins. The landed-word select is driven by a flag
+  // register; the word of an operation that needs no read is not used.
+  assign s2_word = s2_lnd_rd_q ? lnd_word_q : rd_word;
+
   always_comb begin : p_fwd
-    s3_word_d = rd_word;
+    s3_word_d = s2_word;
     if (wr_valid_q && (wr_set_q == s2_set_q)) s3_word_d = wr_word_q;
     if (wr_valid_d && (wr_set_d == s2_set_q)) s3_word_d = wr_word_d;
     s4_word_d = s3_word_q;
@@ -344,13 +376,14 @@ module axl_bank_tag #(
   logic [Sets-1:0] chk_ext_q;
   logic [WordW-1:0] chk_cur;
   logic chk_on;
+  logic chk_lnd_on;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_flags
     if (!rst_ni) begin
       chk_known_q <= '0;
       chk_ext_q   <= '0;
     end else begin
-      if (s2_rd_done_q && chk_known_q[s2_set_q] && (rd_word != chk_shadow_q[s2_set_q])) begin
+      if (s2_ram_rd_q && chk_known_q[s2_set_q] && (rd_word != chk_shadow_q[s2_set_q])) begin
         chk_ext_q[s2_set_q] <= 1'b1;
       end
       if (wr_valid_q) begin
@@ -361,14 +394,21 @@ module axl_bank_tag #(
   end
 
   always_ff @(posedge clk_i) begin : p_chk_shadow
-    if (s2_rd_done_q && chk_known_q[s2_set_q]) chk_shadow_q[s2_set_q] <= rd_word;
+    if (s2_ram_rd_q && chk_known_q[s2_set_q]) chk_shadow_q[s2_set_q] <= rd_word;
     if (wr_valid_q) chk_shadow_q[wr_set_q] <= wr_word_q;
   end
 
   assign chk_cur = (wr_valid_q && (wr_set_q == s4_set_q)) ? wr_word_q : chk_shadow_q[s4_set_q];
-  assign chk_on  = wr_en_i && chk_known_q[s4_set_q] && !chk_ext_q[s4_set_q];
+  assign chk_on = wr_en_i && chk_known_q[s4_set_q] && !chk_ext_q[s4_set_q];
+  assign chk_lnd_on = s2_lnd_hit && chk_known_q[s2_set_q] && !chk_ext_q[s2_set_q];
 `endif
   `AXL_ASSERT(a_wr_word_current, chk_on |-> (s4_word_q == chk_cur))
+  // A read of the landed word gets the array content of its set, as a RAM read would have in
+  // the cycle after the write landed.
+  `AXL_ASSERT(a_lnd_word_current, chk_lnd_on |-> (lnd_word_q == chk_shadow_q[s2_set_q]))
+  // The landed-word register is loaded by every landing write: a read of it in the cycle after
+  // a landing finds that write's set.
+  `AXL_ASSERT(a_lnd_set, s2_lnd_rd_q |-> (lnd_set_q == $past(wr_set_q)))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
