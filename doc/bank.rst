@@ -128,7 +128,11 @@ Tag array
   current content, so ``axl_bank_tag`` keeps it in a landed-word register (``lnd_word_q`` and
   its set ``lnd_set_q``, loaded by every landing write) and the operation takes that register
   at S2 in place of the RAM data. No REQ of another set, no FILL and no SCRUB issues in that
-  cycle; a TGT, CRIT or MRSP, which write no tag and use no tag entry, may issue.
+  cycle; a TGT, CRIT or MRSP, which write no tag and use no tag entry, may issue. A FILL that
+  could issue but for the landing write holds the REQ of the landing set too: an operation
+  that writes a tag lands four cycles after its issue, so while the FILL waits no new write
+  is started and the landings stop within four cycles; without this hold, requests of the
+  landing sets could keep a write landing in every cycle and the FILL out.
 
 Tag entry (LSB first)
   ``tag[TagW-1:0]``, ``part[2:0]`` (partition that allocated the line, for maintenance by
@@ -207,13 +211,14 @@ merge buffer drain).
        ATOMIC request is held for one cycle while S2 holds an ATOMIC of the same set (see
        "Atomics"). In a cycle in which the tag array is written (a tag write of the previous
        cycle lands) no FILL or SCRUB is issued, and a REQ only if it is of the written set (it
-       takes the landed word; see "Tag array"); an eligible replay of another set holds the
-       window requests too. The tag word and replacement state of the operation's set are
-       read. FILL and CRIT read the line address of their MSHR.
+       takes the landed word; see "Tag array") and no FILL waits for the write; an eligible
+       replay held so holds the window requests too. The tag word and replacement state of
+       the operation's set are read. FILL and CRIT read the line address of their MSHR.
    * - S2
-     - Tag RAM data out (or the landed word), registered. MSHR lookup of the line against every entry in parallel
-       (line match, ways of the same set reserved by an MSHR), write-back buffer lookup (entries
-       of the line not yet handed to the memory side); results registered.
+     - Tag RAM data out (or the landed word), registered. MSHR lookup of the line against
+       every entry in parallel (line match, ways of the same set reserved by an MSHR),
+       write-back buffer lookup (entries of the line not yet handed to the memory side);
+       results registered.
    * - S3
      - SECDED decode of every way's tag entry, tag compare (hit vector, one-hot), hit way
        encode. Victim choice. Decision (the action, below): hazard check, resource checks,
@@ -630,10 +635,10 @@ Back-to-back atomics to one line (forwarding)
   so it issues in that cycle and takes the landed word (see "Tag array"); a request of another
   set would wait a cycle. The bank unit benches' burst check (16 atomics to one line answered
   within 30 cycles from the first answer to the last) measures 30 cycles on
-  ``unit/tb_axl_bank_gw`` and ``unit/tb_axl_bank_ctl``, seeds 1 and 2, and on
-  ``unit/tb_axl_bank_smoke`` seed 1 (``make BUILD=... COVERAGE=0
-  .../test/unit/tb_axl_bank_<cfg>.<seed>.res``); seed 2 of the smoke bench stops earlier, in a
-  stimulus deadlock of its drain (``known_issues.rst``, "Failing tests").
+  ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl`` and ``unit/tb_axl_bank_smoke``, seeds 1
+  and 2 (``make BUILD=... COVERAGE=0 .../test/unit/tb_axl_bank_<cfg>.<seed>.res``). While a
+  FILL waits only for the landing write, the request is held as well (see "Tag array"), and
+  the burst loses that cycle.
 
 Write merge buffer
 ------------------
@@ -1068,15 +1073,16 @@ replacement state has the same forwarding on 15 bits.
 Landed-word read. In a cycle in which a tag write lands, the front may issue a request of the
 landing set. Its S1 condition is a compare of the candidate's set with ``tag_land_set`` (the
 write register's set, a flop), built like the atomic hold's compare with the set in S2 and
-evaluated in parallel with it, so the S1 arbitration gains one AND input and no level of
-depth. At S2 the word register's input gains one more two-input select, in front of the
-set-word forwarding: the RAM output or the landed-word register (``lnd_word_q``, one word of
-``Ways * RamW`` flops, 624 on Gateway, loaded by every landing write), selected by a flag
-flop (the S1 read was made while a write landed). The RAM data path thus gains one mux level
-behind the macro's access time; the compare of the landed word's set with the S2 set (two
-registers, 8 bits on Gateway) only feeds the read-done flag and selects no data. S3 is
-unchanged: it decodes the registered S3 word as before. Not yet synthesized with this
-change: the figures below are of the RTL without the landed-word read.
+evaluated in parallel with it, ORed with the FILL's own issue condition less the landing
+(computed for the FILL's arbitration anyway), so the request's issue term gains one AND-OR input
+and about one level behind the window's candidate select. At S2 the word register's input gains
+one more two-input select, in front of the set-word forwarding: the RAM output or the
+landed-word register (``lnd_word_q``, one word of ``Ways * RamW`` flops, 624 on Gateway, loaded
+by every landing write), selected by a flag flop (the S1 read was made while a write landed).
+The RAM data path thus gains one mux level behind the macro's access time; the compare of the
+landed word's set with the S2 set (two registers, 8 bits on Gateway) only feeds the read-done
+flag and selects no data. S3 is unchanged: it decodes the registered S3 word as before. Not yet
+synthesized with this change: the figures below are of the RTL without the landed-word read.
 
 Measured with ``make synth-units SYNTH_UNITS=bank`` (Gateway bank 0 alone, ASAP7 slow corner
 for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``):

@@ -180,14 +180,6 @@ failed in the full ``make test`` (``.res`` files of every list and every unit te
        smoke-point tag arrays are single-port too (one set word per RAM word, on the
        platform's macros), so a read with an in-place tag correction is followed by a cycle in
        which no request issues, and the stimulus no longer overflows the queue of four.
-   * - ``unit/tb_axl_bank_smoke`` (seed 2; seed 1 passes)
-     - Deadlock in the drain before the error phase ("deadlock in drain before errors: 7
-       requests unanswered"): the random phase's last profile was a short stall of the refill
-       channel (``refill_pct`` 0 at the drain's start, printed by a copy of the bench), and
-       ``wait_answered`` keeps the profile, so the bank's refill request is never taken. A
-       stimulus fault: the same seed passes every check, the atomic burst included, on a copy of
-       the bench that sets the quiet profile before the drain. Seed 2 reached the drain with
-       that profile once the atomic burst no longer lost a cycle (the traffic's timing changed).
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -488,6 +480,14 @@ Weaknesses found by review, probes or measurement
    * - Bank, error injection
      - An injection armed while the bank writes nothing stays armed; an ``at_setway`` injection
        whose (set, way) is never written again stays armed until the next command.
+   * - Bank unit benches, drain
+     - ``wait_answered`` (``tb_axl_bank_body.sv``) keeps the last random profile, which may be a
+       short stall of one channel: a drain that starts with ``refill_pct`` 0 never has its
+       refill request taken and reports "deadlock in drain before errors". Seen once on
+       ``unit/tb_axl_bank_smoke`` seed 2 (a copy of the bench printed ``refill_pct`` 0 at the
+       drain's start; a copy that sets the quiet profile before the drain passed every check);
+       that seed passes with the RTL as it is now, whose timing leads to another profile. A
+       stimulus fault, not an RTL one; the bench is not changed.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
        which a tag write lands no FILL or scrub step, and no request of another set than the

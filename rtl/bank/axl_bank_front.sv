@@ -151,6 +151,7 @@ module axl_bank_front #(
   logic                   rp_amo_hold;
   logic                   land_hold;  // cand may not read its tags: a write of another set lands
   logic                   rp_land_hold;  // the same for the replay
+  logic                   fill_want;  // a FILL could issue but for a landing tag write
   logic                   req_slot;  // S1 may issue a request this cycle
 
   assign req_ready_o = !sweeping_q && (cnt_q < WinCntW'(WinDepth));
@@ -164,9 +165,15 @@ module axl_bank_front #(
                        (cand.addr[OffW+SetLo+:SetW] == s2_set_i);
   assign rp_amo_hold = (rp_req_i.op == AXL_OP_ATOMIC) && s2_amo_i &&
                        (rp_req_i.addr[OffW+SetLo+:SetW] == s2_set_i);
-  // Same shape as the atomic hold: a set compare against a register, in parallel with it.
-  assign land_hold = tag_blocked_i && (cand.addr[OffW+SetLo+:SetW] != tag_land_set_i);
-  assign rp_land_hold = tag_blocked_i && (rp_req_i.addr[OffW+SetLo+:SetW] != tag_land_set_i);
+  // Same shape as the atomic hold: a set compare against a register, in parallel with it. A
+  // FILL that waits only for a landing write holds the requests too, so that no operation that
+  // writes a tag issues while it waits: a write issued at S1 in cycle c lands in c + 4, so the
+  // landings stop within four cycles and the FILL issues; requests of the landing set cannot
+  // keep the tag array written in every cycle and the FILL out.
+  assign land_hold = tag_blocked_i &&
+                     (fill_want || (cand.addr[OffW+SetLo+:SetW] != tag_land_set_i));
+  assign rp_land_hold = tag_blocked_i &&
+                        (fill_want || (rp_req_i.addr[OffW+SetLo+:SetW] != tag_land_set_i));
 
   always_comb begin : p_win_next
     head_d = head_q;
@@ -258,9 +265,10 @@ module axl_bank_front #(
   // The head's MSHR answers its primary read first (CRIT).
   assign fq_ok = fq_valid_i && !fq_crit_pend_i;
   // A FILL writes its tag entry into the set word it reads at S1: no FILL while the tag array is
-  // written (tag_blocked_i), as for requests and scrub steps.
-  assign fill_ok = !fill_busy_i && !tq_pend && rsp_room_i && !tag_blocked_i &&
-                   (fq_ok || (!fq_valid_i && si_valid_i));
+  // written (tag_blocked_i), as for scrub steps and requests of other sets.
+  assign fill_want = !fill_busy_i && !tq_pend && rsp_room_i &&
+                     (fq_ok || (!fq_valid_i && si_valid_i));
+  assign fill_ok = fill_want && !tag_blocked_i;
   assign issue_tgt = !sweeping_q && tq_pend && rsp_room_i;
   assign issue_crit = !sweeping_q && !issue_tgt && crit_valid_i && rsp_room_i;
   assign issue_fill = !sweeping_q && !issue_tgt && !issue_crit && fill_ok;
