@@ -488,6 +488,13 @@ Weaknesses found by review, probes or measurement
        drain's start; a copy that sets the quiet profile before the drain passed every check);
        that seed passes with the RTL as it is now, whose timing leads to another profile. A
        stimulus fault, not an RTL one; the bench is not changed.
+   * - Bank unit bench, failed refill
+     - ``unit/tb_axl_bank_ctl`` seed 4 (not in the list, which runs seeds 1 and 2) fails the
+       failed-refill check "failed refill without pending bytes: critical beat SLVERR: 1
+       write-backs (0 of line 200002f67, 0 partial), expected 0", on this RTL and on the RTL
+       before the landed-word tag read alike; seeds 3 and 4 of ``unit/tb_axl_bank_gw`` and
+       ``unit/tb_axl_bank_smoke`` and seed 3 of Controller pass. Cause (bench or RTL) not
+       analysed.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
        which a tag write lands no FILL or scrub step, and no request of another set than the
