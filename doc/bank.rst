@@ -378,18 +378,17 @@ word would undo an older write of another way of the set. The argument that it n
   ``c + 1``; no RAM read is performed in a cycle in which a write lands.
 - A RAM read performed at S1 in cycle ``t`` sees every write made at S4 up to ``t - 2`` (a write
   made at ``t - 1`` lands at ``t`` and would have blocked the RAM read). A read in a cycle ``t``
-  in which a write lands is of the landing write's set (the front issues no other operation
-  that needs it) and takes the landed word at ``t + 1``: that word was built at S4 in
-  ``t - 1`` from the set's content after every older write, so it too holds every write made
-  up to ``t - 1`` of the set, and a write of another set made at ``t - 1`` does not concern it.
-  Either read misses the writes made
-  at ``t``, ``t + 1`` and ``t + 2``. At ``t + 1`` (S2) the word takes the write register (made
-  at ``t``) and this cycle's write (made at ``t + 1``) if they are of its set; at ``t + 2``
-  (S3) it takes this cycle's write (made at ``t + 2``). The newest matching write wins. At S4
-  (``t + 3``) the word is the set's content after every older write, whatever the kinds of the
-  operations: two requests of one set, a FILL behind a request (a FILL is never squashed by the
-  set hazard and needs no squash for its tag write), an atomic behind an atomic hit of its line
-  (exempt from that set hazard), scrub steps.
+  in which a write lands is of the landing write's set (the front issues no other operation that
+  needs it) and takes the landed word at ``t + 1``: that word was built at S4 in ``t - 1`` from
+  the set's content after every older write, so it holds every write of the set made up to
+  ``t - 1`` (the landing write is the only write made at ``t - 1``). Either read misses
+  the writes made at ``t``, ``t + 1`` and ``t + 2``. At ``t + 1`` (S2) the word takes the write
+  register (made at ``t``) and this cycle's write (made at ``t + 1``) if they are of its set; at
+  ``t + 2`` (S3) it takes this cycle's write (made at ``t + 2``). The newest matching write
+  wins. At S4 (``t + 3``) the word is the set's content after every older write, whatever the
+  kinds of the operations: two requests of one set, a FILL behind a request (a FILL is never
+  squashed by the set hazard and needs no squash for its tag write), an atomic behind an atomic
+  hit of its line (exempt from that set hazard), scrub steps.
 - Every operation that writes a tag reads its set word at S1: FILL and SCRUB are not issued in
   a cycle in which a write lands, and a REQ only when it is of the landing set (the front's
   ``tag_blocked_i`` and ``tag_land_set_i``; asserted at S1 as ``a_tag_read_blocked`` in
@@ -1186,8 +1185,10 @@ word read-modify-write"); while a tag write lands, the only operation issued tha
 tag read is a REQ of the landing set (``a_tag_read_blocked`` in ``axl_bank``,
 ``a_land_fill_scrub`` and ``a_land_req_set`` in ``axl_bank_front``), and a read of the landed
 word gets its set's array content (``a_lnd_word_current``, against the same shadow) from a
-register loaded by the landing write of that set (``a_lnd_set``); a FILL's record line is its
-MSHR's line
+register loaded by the landing write of that set (``a_lnd_set``; two faults planted on a copy
+of the RTL, the S2 select tied to the RAM data and the front's landing-set compare removed,
+failed ``unit/tb_axl_bank_ctl`` seed 1 on ``a_wr_word_current`` and ``a_tag_read_blocked``);
+a FILL's record line is its MSHR's line
 (``a_fill_line``). Replacement: the update modifies the state of its own set
 (``a_upd_own_set``). Data array: the registered port is the S4 operation's access
 (``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``) and request
