@@ -114,9 +114,8 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
      - ``gateway/perf_miss_bw``. Met.
    * - Atomics
      - at most 4 cycles per atomic
-     - 2.016
-     - ``gateway/perf_atomic``. Met. (The first atomic's dirty-bit tag write delays the later
-       ones by a cycle: "Failing tests", ``unit/tb_axl_bank_gw``.)
+     - 2.000
+     - ``gateway/perf_atomic``. Met.
    * - Hit bandwidth under miss
      - at least 0.95
      - 0.996
