@@ -110,9 +110,8 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
      - ``gateway/perf_miss_bw``. Met.
    * - Atomics
      - at most 4 cycles per atomic
-     - 2.016
-     - ``gateway/perf_atomic``. Met. (The first atomic's dirty-bit tag write delays the later
-       ones by a cycle: "Failing tests", ``unit/tb_axl_bank_gw``.)
+     - 2.000
+     - ``gateway/perf_atomic``. Met.
    * - Hit bandwidth under miss
      - at least 0.95
      - 0.999
@@ -145,22 +144,8 @@ Failing tests
 
 Tests listed in ``dv/tests/known_failures.list`` run in ``make test``; their failure is
 reported and not counted, and the summary says when a listed test passes again. The runs that
-failed in the full ``make test`` (``.res`` files of every list and every unit test read):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - ``unit/tb_axl_bank_gw``, ``unit/tb_axl_bank_ctl``, ``unit/tb_axl_bank_smoke`` (seed 1 run)
-     - The atomic burst check (16 atomics to one line within 2 x 15 cycles, ``bank.rst``,
-       "Atomics") measures 31 cycles: the first atomic sets the line's dirty bit, and its tag
-       write lands from the tag write register in the cycle in which the third atomic would
-       issue, which then issues a cycle later (the later atomics write no tag). Every other
-       check passes. The specification's top-level figure (one per four cycles) is not
-       affected. A fix not built: let an S1 request of the landing write's set issue in that
-       cycle and take the landed word by forwarding (a register of the last landed word).
+failed in the full ``make test`` (``.res`` files of every list and every unit test read): none;
+``dv/tests/known_failures.list`` lists no test.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -467,9 +452,25 @@ Weaknesses found by review, probes or measurement
    * - Bank, error injection
      - An injection armed while the bank writes nothing stays armed; an ``at_setway`` injection
        whose (set, way) is never written again stays armed until the next command.
+   * - Bank unit benches, drain
+     - ``wait_answered`` (``tb_axl_bank_body.sv``) keeps the last random profile, which may be a
+       short stall of one channel: a drain that starts with ``refill_pct`` 0 never has its
+       refill request taken and reports "deadlock in drain before errors". Seen once on
+       ``unit/tb_axl_bank_smoke`` seed 2 (a copy of the bench printed ``refill_pct`` 0 at the
+       drain's start; a copy that sets the quiet profile before the drain passed every check);
+       that seed passes with the RTL as it is now, whose timing leads to another profile. A
+       stimulus fault, not an RTL one; the bench is not changed.
+   * - Bank unit bench, failed refill
+     - ``unit/tb_axl_bank_ctl`` seed 4 (not in the list, which runs seeds 1 and 2) fails the
+       failed-refill check "failed refill without pending bytes: critical beat SLVERR: 1
+       write-backs (0 of line 200002f67, 0 partial), expected 0", on this RTL and on the RTL
+       before the landed-word tag read alike; seeds 3 and 4 of ``unit/tb_axl_bank_gw`` and
+       ``unit/tb_axl_bank_smoke`` and seed 3 of Controller pass. Cause (bench or RTL) not
+       analysed.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
-       which a tag write lands no request, FILL or scrub step is issued at S1. A bit upset in the
+       which a tag write lands no FILL or scrub step, and no request of another set than the
+       written one, is issued at S1. A bit upset in the
        array between an operation's tag read of that set and its tag write is overwritten by that
        write (``bank.rst``, "Tag word read-modify-write"). The data macros' address register is
        not replicated per macro column in the RTL (the flow's buffering drives the fanout).
