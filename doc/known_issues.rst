@@ -56,20 +56,21 @@ Features not built
        response is always dropped). The two waivers are unobservable by argument only: no
        ``eqy`` or ``mcy`` proof was run for them (``m05`` differs from the design in the first
        cycle after reset, ``m25`` after an APB-domain reset: sequential equivalence from reset,
-       not the combinational proof of ``m26``). The ``m26`` proof
-       (``dv/formal/mutant_m26.eqy``, run by ``make mutants`` through
-       ``dv/scripts/mutant_eqy.sh``) covers the Controller top with every unit but the port
-       front ends' read path as a black box (16,231 partitions, all proved); on the loaded
-       8-core machine it took 25 minutes with three eqy jobs run alone, and the row took 1125 s
-       in ``mutants.sh`` (two builds, the ``pmu`` runs and the proof with two eqy jobs), which
-       adds about that much to ``make mutants``. The same template with ARQOS instead of
-       ARCACHE zeroed (a field that reaches the crossbar and the refill) was run by hand as a
-       control on two of its partitions: the read split's queue output bit of the field is not
-       equivalent, the queue entry bit is undecided at depth 2. This session ran ``make
-       mutants``'s script for three rows only: ``dv/scripts/mutants.sh dv/mutants/mutants.tsv
-       build/dvprobe/mutants m26`` (``PROVED EQUIVALENT``) and the same with ``m05 m25`` (both
-       survive ``controller/reset.1`` and are ``WAIVED``: two waivers); the other 27 rows
-       were not run again on the current RTL. One whole run
+       not the combinational proof of ``m26``). The ``m26`` proof (``dv/formal/mutant_m26.eqy``, run
+       by ``make mutants`` through ``dv/scripts/mutant_eqy.sh``) covers the Controller top with
+       every unit but the port front ends' read path as a black box, with the bits of each matched
+       net joined into one partition (394 partitions, all proved). With ``EQY_JOBS=2`` the row took
+       186 s in ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two builds through a warm
+       compiler cache, the ``pmu`` runs and the proof; the proof alone 70 s), against 1125 s with
+       16,138 single-bit partitions; with one eqy job the proof took 113 s
+       (``dv/scripts/mutant_eqy.sh`` on the mutant's copy), on the loaded 8-core machine. The same
+       template run on a copy with ARQOS instead of ARCACHE zeroed (a field that reaches the
+       crossbar and the refill), as a control, fails: the read split's queue output of each port is
+       not equivalent and the 64 queue entries are undecided at depth 2 (328 of 394 partitions
+       proved, eqy exit 2). ``make mutants``'s script was last run for three rows
+       only: ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (``PROVED EQUIVALENT``) and
+       the same with ``m05 m25`` (both survive ``controller/reset.1`` and are ``WAIVED``: two
+       waivers); the other 27 rows were not run again on the current RTL. One whole run
        of the first table took 1183 s with four mutants at a time; a complete run of the final
        table has not been timed outside CI.
    * - Formal proofs

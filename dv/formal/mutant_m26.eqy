@@ -15,10 +15,14 @@
 # box lies in the fan-out of ARCACHE. The wires that still carry the field after that (the
 # request structure on its way into the read split) hold ARCACHE in gold and zero in the
 # mutant and drive nothing; they are not matched. Every other net is matched, and every output
-# port and black-box input is proved equal (about 16,000 partitions on Controller, each by
-# Yosys' SAT-based temporal induction; the partitions could not be merged, since eqy's
-# partitioner crashed on a merge rule). The scope-information cells of the flattened modules
-# are deleted (they hold no logic).
+# port and black-box input is proved equal, each by Yosys' SAT-based temporal induction. The
+# [collect] rule joins the bits of each matched net into one partition (394 partitions on
+# Controller instead of 16,138 single-bit ones; a partition proves all its bits from the
+# matched nets that drive it, so the proof is the same, with fewer and larger problems). The
+# scope-information cells of the flattened modules are deleted (they hold no logic).
+# Measured on Controller with EQY_JOBS=2 (dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT
+# m26): the proof 70 s, the row 186 s (two builds, the test runs and the proof), against
+# 1,125 s for the row with single-bit partitions.
 
 [gold]
 read_slang --keep-hierarchy -D SYNTHESIS -f @GOLD_F@ --top axl_l2c @PARAMS@
@@ -61,6 +65,9 @@ delete t:$scopeinfo
 [match axl_l2c]
 gold-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
 gate-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
+
+[collect *]
+join *
 
 [strategy sat]
 use sat

@@ -5,8 +5,9 @@
 # from it in exactly one file. The template (a .eqy
 # file of dv/formal/) names the flat file lists @GOLD_F@ and @GATE_F@ and the parameters
 # @PARAMS@ of configuration CONFIG (its CFG_<config> line of cfg.mk); this script writes them
-# under OUT_DIR and runs eqy there. Prints PASS when eqy proved the designs equivalent, else
-# FAIL with the reason (a failed or unknown partition, an error or a time-out is never a pass).
+# under OUT_DIR and runs eqy there. Prints PASS when eqy proved the designs equivalent and its
+# log has a proof line for every partition it listed, else FAIL with the reason (a failed or
+# unknown partition, an error or a time-out is never a pass).
 # Environment: EQY_JOBS (default 2), EQY_TIMEOUT (seconds, default 3600).
 set -u -o pipefail
 tmpl=${1:?usage: mutant_eqy.sh EQY_TEMPLATE CONFIG GOLD_ROOT GATE_ROOT OUT_DIR}
@@ -62,7 +63,14 @@ elif [ $rc -ne 0 ]; then
   echo "FAIL eqy exit $rc: $(grep -m 1 -E 'ERROR|FAIL|UNKNOWN|Could not' "$out/eqy.log" | cut -c 1-100)"
 elif grep -q 'Successfully proved designs equivalent' "$out/eqy.log" \
   && ! grep -qE 'Could not prove|FAIL|UNKNOWN|ERROR' "$out/eqy.log"; then
-  echo "PASS eqy proved the designs equivalent ($out/eqy.log)"
+  # Every partition that eqy listed must have its own proof line.
+  nparts=$(grep -c . "$out/work/partition.list" 2> /dev/null)
+  nproved=$(grep -c 'Proved equivalence of partition' "$out/eqy.log")
+  if [ -n "$nparts" ] && [ "$nparts" -gt 0 ] && [ "$nparts" = "$nproved" ]; then
+    echo "PASS eqy proved the designs equivalent ($nparts partitions, $out/eqy.log)"
+  else
+    echo "FAIL eqy proved $nproved of ${nparts:-no} partitions ($out/eqy.log)"
+  fi
 else
   echo "FAIL eqy did not report a proof ($out/eqy.log)"
 fi
