@@ -62,15 +62,16 @@ Features not built
        net joined into one partition (394 partitions, all proved). With ``EQY_JOBS=2`` the row took
        186 s in ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two builds through a warm
        compiler cache, the ``pmu`` runs and the proof; the proof alone 70 s), against 1125 s with
-       16,138 single-bit partitions; with one eqy job the proof took 113 s
+       16,138 single-bit partitions, whose proof alone took 1079 s on the same machine
+       (``dv/scripts/mutant_eqy.sh``, ``EQY_JOBS=2``); with one eqy job the proof took 113 s
        (``dv/scripts/mutant_eqy.sh`` on the mutant's copy), on the loaded 8-core machine. The same
        template run on a copy with ARQOS instead of ARCACHE zeroed (a field that reaches the
        crossbar and the refill), as a control, fails: the read split's queue output of each port is
        not equivalent and the 64 queue entries are undecided at depth 2 (328 of 394 partitions
-       proved, eqy exit 2). ``make mutants``'s script was last run for three rows
-       only: ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (``PROVED EQUIVALENT``) and
-       the same with ``m05 m25`` (both survive ``controller/reset.1`` and are ``WAIVED``: two
-       waivers); the other 27 rows were not run again on the current RTL. One whole run
+       proved, eqy exit 2). ``make mutants``'s script was last run for three rows only:
+       ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (``PROVED EQUIVALENT``) and the same
+       with ``m05 m25`` (both survive ``controller/reset.1`` and are ``WAIVED``: two waivers); the
+       other 27 rows were not run again on the current RTL. One whole run
        of the first table took 1183 s with four mutants at a time; a complete run of the final
        table has not been timed outside CI.
    * - Formal proofs

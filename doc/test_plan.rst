@@ -324,26 +324,26 @@ must report the fault, waiver reason (empty, at most two rows), note.
   ``test`` (the test's own ``CHECK FAILED``). A build error, a wall-clock time-out, a crash or
   a report by another checker is no kill. A survivor gets a new test, or is shown equivalent
   (``eqy`` or ``mcy``), or is waived with its reason; more than two waivers fail the target.
-- A row whose waiver field reads ``eqy:<template> <reason>`` names an equivalence proof: when
-  the mutant survives its test, ``dv/scripts/mutant_eqy.sh`` checks that the copy differs from
-  ``rtl/`` in the mutated file only, fills the template (``dv/formal/mutant_<id>.eqy``) with
-  flat file lists of both trees and the row's configuration parameters from ``cfg.mk``, and
-  runs ``eqy`` (``EQY_JOBS``, default 2; ``EQY_TIMEOUT``, default 3600 s). The row is
-  ``PROVED EQUIVALENT`` only when eqy reports the designs equivalent and every partition that
-  it listed has its own proof line; a failed or unknown partition, an error or a time-out fails
-  the target. Such a row is not a waiver. ``m26``
-  (ARCACHE into the read request) is such a row: ``dv/formal/mutant_m26.eqy`` proves the
-  Controller top with the mutant equivalent to the design (the request path through the port
-  front ends and their read split flattened and mapped to single-bit cells, every other unit
-  a black box whose inputs are proved equal; Yosys asserts first that no output port and no
-  black box is in the fan-out of ARCACHE). Its ``[collect]`` rule joins the bits of each
-  matched net into one partition: 394 partitions on Controller, each proved by SAT-based
-  temporal induction at depth 2, instead of 16,138 single-bit ones. With ``EQY_JOBS=2`` the
-  row took 186 s in ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two testbench
-  builds through a warm compiler cache, the two ``pmu`` runs and the proof; the proof alone
-  70 s), against 1,125 s for the row with single-bit partitions. A control, the same template
-  on a copy with ARQOS instead of ARCACHE zeroed (a field that reaches the crossbar and the
-  refill), fails (results in ``known_issues.rst``, "Mutation sign-off").
+- A row whose waiver field reads ``eqy:<template> <reason>`` names an equivalence proof: when the
+  mutant survives its test, ``dv/scripts/mutant_eqy.sh`` checks that the copy differs from ``rtl/``
+  in the mutated file only, fills the template (``dv/formal/mutant_<id>.eqy``) with flat file lists
+  of both trees and the row's configuration parameters from ``cfg.mk``, and runs ``eqy``
+  (``EQY_JOBS``, default 2; ``EQY_TIMEOUT``, default 3600 s). The row is ``PROVED EQUIVALENT`` only
+  when eqy reports the designs equivalent and every partition that it listed has its own proof line;
+  a failed or unknown partition, an error or a time-out fails the target. Such a row is not a
+  waiver. ``m26`` (ARCACHE into the read request) is such a row: ``dv/formal/mutant_m26.eqy`` proves
+  the Controller top with the mutant equivalent to the design (the request path through the port
+  front ends and their read split flattened and mapped to single-bit cells, every other unit a black
+  box whose inputs are proved equal; Yosys asserts first that no output port and no black box is in
+  the fan-out of ARCACHE). Its ``[collect]`` rule joins the bits of each matched net into one
+  partition: 394 partitions on Controller, each proved by SAT-based temporal induction at depth 2,
+  instead of 16,138 single-bit ones. With ``EQY_JOBS=2`` the row took 186 s in
+  ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two testbench builds through a warm
+  compiler cache, the two ``pmu`` runs and the proof; the proof alone 70 s), against 1,125 s for the
+  row with single-bit partitions, whose proof alone took 1,079 s on the same machine
+  (``dv/scripts/mutant_eqy.sh``, ``EQY_JOBS=2``). A control, the same template on a copy with ARQOS
+  instead of ARCACHE zeroed (a field that reaches the crossbar and the refill), fails (results in
+  ``known_issues.rst``, "Mutation sign-off").
 - The configuration is the smallest that holds the line (Controller, then the smoke point,
   then Gateway), from the coverage data of ``make coverage``: the smallest configuration whose
   runs reached a coverage point on the line. A configuration ``unit:<unit>/<tb>`` names a unit

@@ -22,7 +22,8 @@
 # scope-information cells of the flattened modules are deleted (they hold no logic).
 # Measured on Controller with EQY_JOBS=2 (dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT
 # m26): the proof 70 s, the row 186 s (two builds, the test runs and the proof), against
-# 1,125 s for the row with single-bit partitions.
+# 1,125 s for the row and 1,079 s for the proof alone (dv/scripts/mutant_eqy.sh) with
+# single-bit partitions.
 
 [gold]
 read_slang --keep-hierarchy -D SYNTHESIS -f @GOLD_F@ --top axl_l2c @PARAMS@
