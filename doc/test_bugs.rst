@@ -145,7 +145,7 @@ reports that row as not run until its old line in ``dv/mutants/test_bugs.tsv`` m
 source again; the other five old lines each occur exactly once as a whole line.
 
 The six rows from ``b_order_same_id`` on were run on the current RTL with
-``JOBS=3 dv/scripts/test_bugs.sh build/dvprobe/test_bugs b_order_same_id mshr_match_alias
+``JOBS=3 dv/scripts/test_bugs.sh build/test_bugs b_order_same_id mshr_match_alias
 mshr_match_stale poison_partial_clear poison_wr_hit_clear maint_one_line_empty``: the unmodified
 copy passed ``id_order``, ``mshr_reuse``, ``poison_partial`` and ``maint_line`` (smoke point,
 seed 1), and every bug was caught ("6 deliberate test bugs, 6 caught"):
