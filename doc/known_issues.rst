@@ -596,13 +596,6 @@ figure below the target, and on a row that is no longer a miss.
        it, so no run reaches those lines.
    * - ``line repl controller``
      - 80.0% (8 of 10), as ``line repl gateway``.
-   * - ``branch ecc controller``
-     - 85.0% (17 of 20): three branches of the patrol scrubber (``axl_scrub``) that no
-       top-level run reaches on Controller: ``interval_i == 0`` (the register refuses
-       ``SCRUB_INTERVAL`` = 0), the saturation of the interval counter (unreachable: a step is
-       due before the count saturates) and the saturation of a step's age (a step held at S1 at
-       the age limit; ``scrub`` phase 6 reaches it on Gateway, seed 1, where ``ecc`` branches
-       therefore meet the target at 18 of 20, but not on Controller).
    * - ``branch pkg gateway``
      - 50.0% (1 of 2): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
        in one configuration (always true on Gateway, always false on Controller); both
