@@ -538,7 +538,10 @@ Weaknesses found by review, probes or measurement
        buffer is served from there.
    * - Code duplication
      - The synthesis wrappers in ``syn/wrap/`` repeat the same configuration parameter block,
-       which should move into one shared include. The manager-port interface
+       which should move into one shared include. The ASAP7 two-port RAM wrapper (``axl_ram_2p_asap7``)
+       repeats the width and depth tiling of the one-port one (``axl_ram_1p_asap7``), and the
+       register-file macro model repeats the array of the fakeram model; the three
+       ``fakeregfile_*`` black boxes share one port list (the macros' fixed names and widths). The manager-port interface
        ``axl_axi_dram_if`` repeats most of ``axl_axi_if`` because slang rejects a signal that is
        both a clocking-block output and continuously assigned.
    * - Code duplication, arbiters

@@ -1065,12 +1065,10 @@ Not run: the seeds of the lists beyond those above, and coverage builds.
 Runs of the full suite
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make test`` of the integrated design (every list, every unit test, coverage builds),
-Verilator 5.052, on a shared 8-core machine: every finished run passes except ``wlast_chk``
-(three configurations), ``race_uncorr`` (Gateway) and the unit test ``tb_axl_bank_ecc_gw``
-(seeds 1 and 2), listed with their reasons in ``known_issues.rst`` ("Failing tests"); the runs
-of ``race_uncorr`` on Controller and the smoke point and of the unit test ``tb_axl_regs`` had
-not finished when this was written; the performance figures
-of that run are in ``known_issues.rst`` ("Performance targets"). Race 1 and race 3 are not
-hit on Controller (``victim_remiss`` and ``clean_wr_hit`` 0 there): only Gateway and the smoke
-point count them.
+``make test`` of the integrated design (every list of the five configurations, every unit test;
+``make BUILD=... COVERAGE=0 test``, Verilator 5.052, on a shared 8-core machine): 197 runs
+passed and none failed; ``dv/tests/known_failures.list`` lists no test. The bank unit benches
+and a subset of the top-level lists were run again after the last change of the bank's tag
+array (landed-word forwarding): every run passed. The performance figures of that run are in
+``known_issues.rst`` ("Performance targets"). Race counts over the lists are in the race table
+above.
