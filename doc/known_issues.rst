@@ -469,6 +469,15 @@ Weaknesses found by review, probes or measurement
        before the landed-word tag read alike; seeds 3 and 4 of ``unit/tb_axl_bank_gw`` and
        ``unit/tb_axl_bank_smoke`` and seed 3 of Controller pass. Cause (bench or RTL) not
        analysed.
+   * - Bank, parked atomics
+     - An atomic miss that parks because the atomic unit tracks another atomic miss is woken by
+       every FILL of its bank and parks again while that miss is in flight. Counted with
+       temporary counters (not in the repository) in ``gateway/perf_hit_under_miss``, bank 0,
+       cycles 3,500 to 5,000 of seed 1: all 302 repeated parks were such atomics, about one S1
+       slot in six; a further 27% of bank 0's S1 slots were lost to landing tag writes. The test
+       still meets its target (0.999). A wake-up on the atomic unit becoming free instead of on
+       any FILL was tried and measured (0.935 to 0.976 on an earlier integration, no measurable
+       change on this RTL) but is not in this RTL.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
        which a tag write lands no FILL or scrub step, and no request of another set than the
