@@ -1039,8 +1039,11 @@ without a state change.
 Known limitations
 -----------------
 
-- With the wait table full, a request that must wait holds the request window (every request
-  behind it in the bank waits too); the table size was not tuned by measurement. Parked entries of
+- Capacity fallback: with the wait table full, a request that must wait holds the request
+  window (every request behind it in the bank waits too) until an entry frees. In the busy phase
+  of ``gateway/perf_hit_under_miss`` (atomic misses, stores behind misses and more misses than
+  MSHRs in one bank) temporary counters saw no cycle of it in 1,000; the table size was not
+  otherwise tuned by measurement. Parked entries of
   different lines replay lowest entry first, without an age order across lines.
 - Error records are queued four deep: more than four records arriving faster than one per
   cycle lose the newest ones (the next record leaving has ``ovf``). An uncorrectable tag or
