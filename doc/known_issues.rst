@@ -602,12 +602,13 @@ figure below the target, and on a row that is no longer a miss.
    * - Figure
      - Measured (``make coverage``) and reason
    * - ``line repl gateway``
-     - 80.0% (8 of 10): the replacement state split into several arrays of at most 4,096 bits
+     - 85.7% (12 of 14): the replacement state split into several arrays of at most 4,096 bits
        (``gen_ram_chunks`` of ``axl_repl``) is built only where the state of a bank exceeds 4,096
-       bits (for example one bank of 16 ways at 1 MiB); no shipped or test configuration has
-       it, so no run reaches those lines.
+       bits; of the configurations only the test-only ``bank1m`` (one bank of 16 ways, 1 MiB;
+       ``cfg.mk``, ``dv/tests/tests_bank1m.list``) has it, and its runs pass, but the gate counts
+       the runs of Gateway and Controller only, whose banks build one array.
    * - ``line repl controller``
-     - 80.0% (8 of 10), as ``line repl gateway``.
+     - 85.7% (12 of 14), as ``line repl gateway``.
    * - ``branch pkg gateway``
      - 50.0% (1 of 2): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
        in one configuration (always true on Gateway, always false on Controller); both
