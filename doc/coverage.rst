@@ -93,45 +93,23 @@ merges.
 Measured figures
 ----------------
 
-The figures below predate the current RTL: they were measured before the hardware scratchpad
-drain, per-word poison, the crossbar's per-bank queues and the bank's wait table were merged,
-and ``make coverage`` has not been run on the current RTL.
+Last run: ``.ci/run`` on a clean clone of the integrated design (``make test`` then ``make
+coverage``; Verilator 5.052, 8-core machine shared with other builds). After the exclusions:
 
-Last run: ``make BUILD=... coverage`` right after ``make test`` in the same folder (Verilator
-5.052, a shared 8-core machine under heavy load from other builds): the report itself took 8 s,
-since every run was fresh. ``make test`` took 46 minutes there (the three coverage builds of the
-top level 7 to 32 minutes each). Every unit on every group, after the exclusions:
-
-- Gateway: lines 96.6% (547/566), branches 96.0% (770/802); Controller: 96.1% (544/566),
-  95.8% (768/802); smoke point 96.6%, 96.4%; unit tests 98.8%, 97.8%; all runs 97.9% (561/573),
-  97.9% (787/804).
-- Below 90% on Gateway and Controller: ``ecc`` (71.4% lines and branches), ``regs`` (88.8% of
-  lines), ``pkg`` (one of two branches) and ``xbar`` (7 of 8 branches): ``known_issues.rst``,
-  "Coverage below target". The target fails on them.
-- Covergroups: 125 of 142 bins hit; the 17 not hit are all listed in ``known_issues.rst``,
-  "Cover points not hit". Race bins (``cg_race``) over the whole run: ``victim_remiss`` 106
-  (Gateway 92, smoke point 14, Controller 0), ``merge_fill`` 120 (40 in each configuration's
-  ``races``) plus those of the random tests, ``clean_wr_hit`` over 3,300 (none on Controller),
-  ``spm_drain_dirty`` and ``wb_uncorr`` 0 (their tests failed on that RTL, which had neither
-  the hardware scratchpad drain nor per-word poison).
-
-Since that run, ``reg_map`` (every register over APB) was added. ``dv/scripts/coverage.sh`` on
-its runs alone (with ``pmu_events`` and ``race_uncorr`` on Gateway, seed 1) gives ``regs`` lines
-90.4% on Gateway (160/177) and Controller (161/178), so the two ``line regs`` rows left the
-known misses; the whole ``make coverage`` has not been run again since.
-
-Race counts after the race stimulus and monitor changes, from the ``RACE EVENTS`` lines of the
-race tests alone (seed 1; ``dv/scripts/run_test.sh`` on the test builds, not a full ``make
-test``): ``victim_remiss`` 106 (``races``: Gateway 92, smoke point 14, Controller 0: there the
-memory side tracks as many write-backs as the bank has entries), ``victim_remiss_wb`` 385 (``races``: 235, 107, 43),
-``merge_fill`` 360 (120 in each configuration's ``races``), ``clean_wr_hit`` 2,134 (``races``:
-1,738, 363, 33), ``spm_drain_dirty`` 336 (``race_spm``: 256, 64, 16), ``wb_uncorr`` 40 in each
-configuration's ``race_uncorr`` (120 over the three configurations).
-Over every run of ``tests_gateway.list``, ``tests_controller.list`` and ``tests_smoke.list``
-(145 runs, ``make BUILD=... COVERAGE=1`` on their ``.res`` targets, every one passed; the
-``spm2k`` list and the unit tests were not run, and ``make coverage`` was not run on them):
-``victim_remiss`` 121 (Gateway 104, Controller 1, smoke point 16), ``victim_remiss_wb`` 1,348,
-``merge_fill`` 401, ``clean_wr_hit`` 2,242, ``spm_drain_dirty`` 370, ``wb_uncorr`` 133.
+- Gateway: lines 97.1% (824/849), branches 97.3% (1,253/1,288); Controller: 96.5% (821/851),
+  96.8% (1,247/1,288); smoke point 96.9%, 97.3%; unit tests 96.1%, 97.1%; all runs 97.2%
+  (839/863), 98.5% (1,289/1,308). The test-only configurations ``spm2k`` and ``bank1m`` run a
+  few tests each (88.1%/87.0% and 87.7%/85.5%) and are not gated.
+- Below 90% on Gateway and Controller: ``repl`` lines (85.7%, the split replacement arrays are
+  built on ``bank1m`` only) and ``pkg`` branches (one of two, constant per configuration):
+  ``known_issues.rst``, "Coverage below target". Every other unit meets 90% of lines and of
+  branches on both.
+- Covergroups: 130 of 143 bins hit (90.9%); the bins not hit are listed in
+  ``known_issues.rst``, "Cover points not hit". Race bins (``cg_race``) over every run (all,
+  Gateway, Controller, smoke point): ``victim_remiss`` 650 (464, 43, 143), ``victim_remiss_wb``
+  1,665, ``merge_fill`` 855 (243, 364, 240), ``clean_wr_hit`` 4,006 (3,122, 154, 708),
+  ``spm_drain_dirty`` 382 (276, 20, 78), ``wb_uncorr`` 133 (42, 42, 49), ``mshr_full`` 736,116
+  cycles.
 
 What was not run or not measured
 --------------------------------
