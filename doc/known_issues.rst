@@ -264,14 +264,6 @@ Weaknesses found by review, probes or measurement
        only through the page-crossing rule. Timing of the start-depth thermometer and the
        run-ahead product at 500 MHz has not been measured.
    * - Maintenance engine
-     - A whole-cache clean of a cache full of dirty lines runs at the banks' write-back buffer
-       rate, not at the manager ports' write rate: 58,448 cycles on Gateway (0.280 lines per
-       cycle against the ports' 0.5, which would take 32,768 cycles; ``make COVERAGE=0
-       <build>/test/gateway/perf_maint.1.res``, seed 1, run on the maintenance branch before
-       integration). Each write-back entry is held from its push until the write's B response,
-       and eight entries per bank cover about 0.29 lines per cycle with the 100-cycle memory;
-       the engine's credits are not the limit (``maint.rst``, "Measured maintenance times").
-   * - Maintenance engine
      - A range of more lines than the cache is walked by set and way with a range compare in the
        bank at S3 (two 34-bit magnitude compares after the tag's ECC correction and the way
        select); that path has not been timed. A filtered range request on a way reserved by an

@@ -493,7 +493,8 @@ Measured maintenance times
   by one per command, the DRAM model holds the reference model's content of every line in the
   scope of each clean, and every line reads back the model's data.
 
-  Figures of ``make BUILD=<dir> COVERAGE=0 <dir>/test/<cfg>/perf_maint.1.res`` (seed 1):
+  Figures of ``make test`` of the integrated design (``<build>/test/<cfg>/perf_maint.1.log``,
+  seed 1):
 
   .. list-table::
      :header-rows: 1
@@ -503,30 +504,30 @@ Measured maintenance times
        - ``maint_range_64m``
        - ``maint_range_cache``
      * - Gateway
-       - 58,448 cycles: 16,384 lines at 0.280 lines per cycle, 0.562 W beats per cycle on each
-         manager port; the manager ports' rate (0.5 lines per cycle) would take 32,768 cycles
-       - 16,413 cycles
+       - 32,898 cycles for 16,384 lines; the manager ports' rate (0.5 lines per cycle) would
+         take 32,768 cycles
+       - 16,414 cycles
        - 16,404 cycles
      * - Controller
-       - 15,128 cycles: 256 lines at 0.017 lines per cycle, 0.137 W beats per cycle; the manager
-         port's rate (0.125 lines per cycle) would take 2,048 cycles
-       - 3,873 cycles: the 64 dirty lines are a quarter of this cache, and its two write-back
-         entries set the time
-       - 273 cycles
+       - 7,592 cycles for 256 lines; the manager port's rate (0.125 lines per cycle) would take
+         2,048 cycles
+       - 2,004 cycles
+       - 274 cycles
      * - Smoke point
-       - 14,637 cycles: 1,024 lines at 0.070 lines per cycle, 0.282 W beats per cycle; the manager
-         port's rate (0.25 lines per cycle) would take 4,096 cycles
-       - 1,662 cycles
-       - 1,042 cycles
+       - 7,373 cycles for 1,024 lines; the manager port's rate (0.25 lines per cycle) would
+         take 4,096 cycles
+       - 1,293 cycles
+       - 1,043 cycles
 
-  The whole-cache clean of a dirty cache does not run at the manager ports' write rate on any
-  configuration: it runs at the rate of the banks' write-back buffers, as estimated above (each
-  entry is held from the push until the write's B response, about 110 cycles with the
-  100-cycle memory model, and the specification's eight entries per bank hold 0.29 lines per
-  cycle on Gateway against the ports' 0.5). The engine's credits are not the limit. The 64 MiB
-  range costs what a walk of the cache costs (16,413 cycles on Gateway against at least
-  1,048,576 for a walk by line, which was not run), and the filtered walk of the whole cache
-  costs about as much as the walk by line of the largest range walked by line.
+  On Gateway the whole-cache clean of a dirty cache runs at the manager ports' write rate: a
+  write-back's data entry frees at the hand-over to the manager and a record follows it to
+  its B (``mem_mgr.rst``), so the eight data entries per bank are no longer held for the
+  round trip. Controller and the smoke point stay below their ports' rate: their two and four
+  data entries and four and eight records per bank are the limit there (not analysed
+  further). Before that change the Gateway figure was 58,448 cycles (0.280 lines per cycle).
+  The 64 MiB range costs what a walk of the cache costs (16,414 cycles on Gateway against at
+  least 1,048,576 for a walk by line, which was not run), and the filtered walk of the whole
+  cache costs about as much as the walk by line of the largest range walked by line.
 
 Large ranges
 ------------
@@ -640,8 +641,8 @@ and set indices fit the command record. Concurrent (Verilator with ``--assert``)
 What was run
 ------------
 
-- On the engine and bank with the filtered range walk (this document), on the maintenance
-  branch before integration, Verilator 5.052, ``COVERAGE=0``, seed 1: the top-level tests
+- On the engine and bank with the filtered range walk (this document), before the
+  write-back record change, Verilator 5.052, ``COVERAGE=0``, seed 1: the top-level tests
   ``perf_maint``, ``maint``, ``race_spm``, ``reg_features``, ``smoke`` and ``random`` in
   Gateway, the controller configuration and the smoke point (``make BUILD=<dir> COVERAGE=0
   <dir>/test/<cfg>/<test>.1.res``): all passed; the figures of "Measured maintenance times"

@@ -103,7 +103,8 @@ synth`` with ``BUILD=build/synth/..``; ``NUM_CORES=2``), 2026-12-19, on the RTL 
 ``8e7a796``. The run read that RTL but for one declaration in ``axl_ram_2p`` (the flop array's
 scope, moved after the run started; no logic); commit ``d987ee8`` changes the reorder buffer's
 text only (an explicit cast, no logic). The bank, the memory side and every unit other than the
-front end's line storage are those of this branch, not the reworked ones of other branches.
+front end's line storage are those before the early restart, write-back record and tag-word
+changes of the same day.
 Its first timing step stopped on the SDC's ``-datapath_only``; the timing and the tables were
 run again on the same netlist with ``-k``.
 Yosys 0.69: 16 min 39 s, 0.83 GB peak; OpenSTA: about 11 min for setup and 2 min for hold on
@@ -573,7 +574,7 @@ position would be 32 x 128 bits on Gateway, 4,096 bits, and stay in flops.
 
 Effect on the front end, measured with the per-unit flow on the Controller configuration
 (``AXL_CFG=controller NUM_CORES=1 syn/synth_unit.sh -o OUT -j 1 port_fe``, 2026-12-19), on
-this branch (commit ``d987ee8``) and on its parent commit ``da8c9c7`` (line storage in flops,
+commit ``d987ee8`` and on its parent commit ``da8c9c7`` (line storage in flops,
 eight arrays of 32 x 64 bits):
 
 .. list-table::

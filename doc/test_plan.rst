@@ -630,7 +630,7 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run on this branch, before the bank, front-end, ECC and register units of the revision landed
+Run before the bank, front-end, ECC and register units of the revision landed
 (testbench built per configuration with the Makefile's test options, ``make
 BUILD=... build/.../test/<cfg>/<test>.<seed>.res`` or ``dv/scripts/run_test.sh`` on the same
 binary), seed 1 of every line of ``tests_smoke.list``, ``tests_controller.list`` and
