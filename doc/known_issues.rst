@@ -193,7 +193,9 @@ Verification gaps
    * - CI time on two cores
      - ``.ci/run`` has been timed on an 8-core machine only: on a clean clone with a cold
        compiler cache, shared with other builds, lint 19 s, test 578 s, elab 36 s, coverage 7 s,
-       formal 26 s, mutants 472 s, test-bugs 667 s (30 minutes in all), 6,218 s of user and
+       formal 26 s, mutants 472 s, test-bugs 667 s (30 minutes in all; in that run the last four
+       deliberate test bugs failed to build when the machine's disk filled, and were run again
+       alone with ``dv/scripts/test_bugs.sh``: all four caught), 6,218 s of user and
        347 s of system CPU time (``/usr/bin/time``). Its time on a 2-core machine (limit two
        hours) has not been measured; the CPU time alone gives at least 55 minutes there.
    * - Coverage
