@@ -4,7 +4,7 @@
 // next read; a write leaves rdata_o unchanged (no write-through). No reset: nothing may rely on
 // the content of an unwritten word. In simulation the array starts with random content
 // ($urandom) unless the plusarg +axl_ram_zero is given, which zero-fills it.
-// Technology: with AXL_ASAP7 defined, an array over MaxFlopBits bits is tiled in width and
+// Technology: with AXL_ASAP7 defined, an array over FlopMaxBits bits is tiled in width and
 // depth onto one type of the platform's single-port fakeram macros (axl_ram_1p_asap7: the type
 // with the least footprint for this shape); smaller arrays stay as flops. A depth-tiled array
 // registers the row of the last read to select the output macro.
@@ -15,6 +15,9 @@
 module axl_ram_1p #(
     parameter int unsigned Width = 32,  // word width in bits
     parameter int unsigned Depth = 256,  // words, 1 or more
+    // Largest array (Width * Depth bits) kept in flops with AXL_ASAP7; a larger one goes onto
+    // macros. The flow's limit (4,096) by default; 0 puts any array onto macros.
+    parameter int unsigned FlopMaxBits = 4096,
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
     input  logic             clk_i,    // clock
@@ -26,8 +29,7 @@ module axl_ram_1p #(
 );
 
 `ifdef AXL_ASAP7
-  localparam int unsigned MaxFlopBits = 4096;  // larger arrays need a macro on ASAP7
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit UseMacro = (Width * Depth) > FlopMaxBits;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -87,6 +89,8 @@ module axl_ram_1p #(
   // ---------------------------------------------------------------------------------------------
   `AXL_ELAB_CHECK(gen_chk_depth, Depth >= 1, "Depth must be at least 1")
   `AXL_ELAB_CHECK(gen_chk_width, Width >= 1, "Width must be at least 1")
+  `AXL_ELAB_CHECK(gen_chk_flop_max, FlopMaxBits <= 4096,
+                  "FlopMaxBits must not exceed the flow's 4,096-bit flop array limit")
 
   `AXL_ASSERT(a_known_req, req_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
 

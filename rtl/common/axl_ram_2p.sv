@@ -5,7 +5,7 @@
 // address written in the same cycle returns the old data. No reset: nothing may rely on the
 // content of an unwritten word. In simulation the array starts with random content ($urandom)
 // unless the plusarg +axl_ram_zero is given, which zero-fills it.
-// Technology: with AXL_ASAP7 defined, an array over MaxFlopBits bits is tiled in width and
+// Technology: with AXL_ASAP7 defined, an array over FlopMaxBits bits is tiled in width and
 // depth onto one type of the platform's one-read-one-write fakeregfile macros
 // (axl_ram_2p_asap7: the type with the least footprint for this shape); smaller arrays stay as
 // flops. A depth-tiled array registers the row of the last read to select the output macro.
@@ -16,6 +16,9 @@
 module axl_ram_2p #(
     parameter int unsigned Width = 32,  // word width in bits
     parameter int unsigned Depth = 64,  // words, 1 or more
+    // Largest array (Width * Depth bits) kept in flops with AXL_ASAP7; a larger one goes onto
+    // macros. The flow's limit (4,096) by default; 0 puts any array onto macros.
+    parameter int unsigned FlopMaxBits = 4096,
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
     input  logic             clk_i,    // clock
@@ -30,8 +33,7 @@ module axl_ram_2p #(
 );
 
 `ifdef AXL_ASAP7
-  localparam int unsigned MaxFlopBits = 4096;  // larger arrays need a macro on ASAP7
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit UseMacro = (Width * Depth) > FlopMaxBits;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -98,6 +100,8 @@ module axl_ram_2p #(
   // ---------------------------------------------------------------------------------------------
   `AXL_ELAB_CHECK(gen_chk_depth, Depth >= 1, "Depth must be at least 1")
   `AXL_ELAB_CHECK(gen_chk_width, Width >= 1, "Width must be at least 1")
+  `AXL_ELAB_CHECK(gen_chk_flop_max, FlopMaxBits <= 4096,
+                  "FlopMaxBits must not exceed the flow's 4,096-bit flop array limit")
 
   `AXL_ASSERT(a_known_wr, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
   `AXL_ASSERT(a_known_rd, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)

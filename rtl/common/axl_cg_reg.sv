@@ -1,0 +1,61 @@
+// Clock-gated register group: Width datapath flops that load d_i at a rising edge of clk_i in a
+// cycle with en_i high and hold otherwise, clocked through one axl_clk_gate.
+//
+// The flops have no reset and no enable multiplexer: the gate passes the clock edge only in an
+// enabled cycle, so the group costs one clock gate instead of Width two-input multiplexers.
+// Control state (anything that must reset) does not belong in this cell. A group narrower than
+// MinGateW bits is built as plain flops with an enable, where the gate would cost more than the
+// multiplexers it saves.
+// Formal builds (FORMAL defined) use the enable form for every width: the proof tools time one
+// clock only, and both forms load and hold in the same cycles.
+// Latency: q_o shows d_i from the edge that loaded it. No handshake.
+`include "axl_assert.svh"
+
+module axl_cg_reg #(
+    parameter int unsigned Width = 64,  // flops in the group
+    parameter int unsigned MinGateW = 4  // narrowest group built with a clock gate
+) (
+    input  logic             clk_i,  // clock
+    input  logic             en_i,   // load d_i at this cycle's rising edge
+    input  logic [Width-1:0] d_i,    // next value
+    output logic [Width-1:0] q_o     // register value
+);
+
+`ifdef FORMAL
+  localparam bit Gate = 1'b0;
+`else
+  localparam bit Gate = Width >= MinGateW;
+`endif
+
+  logic [Width-1:0] q_q;
+
+  if (Gate) begin : gen_gated
+    logic clk_gated;  // clk_i in enabled cycles only
+
+    axl_clk_gate u_cg (
+        .clk_i    (clk_i),
+        .en_i     (en_i),
+        .test_en_i(1'b0),      // the design has no scan chain
+        .clk_o    (clk_gated)
+    );
+
+    always_ff @(posedge clk_gated) begin : p_q
+      q_q <= d_i;
+    end
+  end else begin : gen_enable
+    always_ff @(posedge clk_i) begin : p_q
+      if (en_i) begin
+        q_q <= d_i;
+      end
+    end
+  end
+
+  assign q_o = q_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions (no reset port)
+  // ---------------------------------------------------------------------------------------------
+  `AXL_ELAB_CHECK(gen_chk_width, Width >= 1, "Width must be at least 1")
+  `AXL_ASSERT(a_known_en, !$isunknown(en_i), clk_i, 1'b1)
+
+endmodule
