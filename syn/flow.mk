@@ -37,6 +37,10 @@ export ABC_CLOCK_PERIOD_IN_PS = 2000
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Hierarchical optimization (Yosys synth -hieropt): constants and unused outputs propagate across
+# the module boundaries that the hierarchy keeps, as they would in a flat run (a field that a
+# requester drives constant, a response field that a requester never reads).
+export SYNTH_OPT_HIER = 1
 export ADDER_MAP_FILE =
 
 # Slow corner for mapping and setup; the fast corner for hold.
