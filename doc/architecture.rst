@@ -594,6 +594,43 @@ Prefetch (90% of demand hits after each stream's first four lines, eight ascendi
   or more (``pf.rst``). The prefetch test states its demand rate; at higher rates the budget, not
   the mechanism, limits the figure.
 
+Record widths and where they are stored
+---------------------------------------
+
+A record between units is as wide as the interface it crosses; what a unit stores of it is only
+what that unit uses. The widths that the throughput arguments above need:
+
+Requests
+  The command part of ``axl_req_t`` (operation, address, requester, tag, attributes, atomic
+  fields, ``need_words``; about 150 bits) crosses every hop. Write data, strobes and the atomic
+  compare value (640 bits) exist only for WRITE, ATOMIC and SPM_WRITE: the crossbar stores them
+  in a data slot per requester and bank only for such requests (``xbar.rst``), and the bank keeps
+  them from acceptance to their last use at S5 in its write data store, a RAM indexed by an entry
+  number that the request carries through the window, the pipeline and the wait table
+  (``bank.rst``, "Write data store"); the prefetcher and the maintenance engine store no write
+  data at all. One request per bank per cycle, with or without data, is what the hit-bandwidth
+  argument needs; nothing narrower than a line of write data per write is possible while a write
+  line request is one transfer.
+
+Responses
+  The read data of ``axl_rsp_t`` is one whole line per transfer. By the hit-bandwidth argument
+  the ports of Gateway drain four 128-bit beats per cycle in all, a quarter of what four banks
+  can answer at a line per cycle each; a response path of half a line per cycle (two transfers
+  per line) would still give each bank twice the average rate its share of the ports needs, and
+  each port link twice its R channel. The response path is not narrowed in this release: the
+  bank, the crossbar and the reorder buffer move a whole line per transfer, the bank's response
+  queue and the crossbar's response stages store whole lines (the response stages of the
+  prefetcher and the maintenance engine store no data), and the reorder buffer writes a line
+  into its RAM in one cycle (``known_issues.rst``).
+
+Storage
+  Line-wide storage sits in RAM through ``axl_ram_1p``/``axl_ram_2p`` where its access pattern
+  allows one read and one write per cycle (tag and data arrays, reorder-buffer lines, the
+  bank's write data store, queues built on ``axl_fifo_ram``); the rest is flops, with every
+  register group that shares an enable clocked through one clock gate (``axl_cg_reg`` and the
+  storage of the FIFOs, spill registers and flop RAMs, ``common_cells.rst``). Which array is on
+  which macro on ASAP7 is listed in ``synthesis.rst``.
+
 Unit documents
 --------------
 
