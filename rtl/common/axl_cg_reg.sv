@@ -3,9 +3,12 @@
 //
 // The flops have no reset and no enable multiplexer: the gate passes the clock edge only in an
 // enabled cycle, so the group costs one clock gate instead of Width two-input multiplexers.
-// Control state (anything that must reset) does not belong in this cell. A group narrower than
-// MinGateW bits is built as plain flops with an enable, where the gate would cost more than the
-// multiplexers it saves.
+// Control state (anything that must reset) does not belong in this cell. The gate's enable is
+// timed like a flop's data input (the gate's setup check to the rising edge of clk_i).
+// MinGateW: a group narrower than this is built as plain flops with an enable. On ASAP7 the
+// gate (ICGx1, 0.26 um2) costs about two enable multiplexers (AO22x1, 0.13 um2 each); the
+// default of 4 bits keeps a saving of about one gate's area for the clock buffer that the gated
+// net gets in clock-tree synthesis, and keeps single-bit and two-bit fields off the clock tree.
 // Formal builds (FORMAL defined) use the enable form for every width: the proof tools time one
 // clock only, and both forms load and hold in the same cycles.
 // Latency: q_o shows d_i from the edge that loaded it. No handshake.
@@ -13,7 +16,7 @@
 
 module axl_cg_reg #(
     parameter int unsigned Width = 64,  // flops in the group
-    parameter int unsigned MinGateW = 4  // narrowest group built with a clock gate
+    parameter int unsigned MinGateW = 4  // narrowest group built with a clock gate (0: any)
 ) (
     input  logic             clk_i,  // clock
     input  logic             en_i,   // load d_i at this cycle's rising edge

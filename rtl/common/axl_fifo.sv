@@ -8,8 +8,8 @@
 //
 // Handshakes: valid/ready on both sides. flush_i empties the FIFO at the next clock edge and
 // takes priority over a push or a pop in the same cycle. count_o is the number of entries held.
-// Storage is flops and is not reset; only pointers and the count are. Units with deep FIFOs
-// build them on axl_ram_2p.
+// Storage: a clock-gated register group per entry (axl_cg_reg), loaded by a write to it and not
+// reset; only pointers and the count are reset. Units with deep FIFOs build them on RAM.
 `include "axl_assert.svh"
 
 module axl_fifo #(
@@ -118,11 +118,24 @@ module axl_fifo #(
     end
   end
 
-  // Payload storage, written only under its enable and not reset.
-  always_ff @(posedge clk_i) begin : p_mem
-    if (write && !flush_i) begin
-      mem_q[wr_ptr_q] <= in_data_i;
-    end
+  // Payload storage: one clock-gated register group per entry, loaded by a write to that entry
+  // and not reset. The gate's enable (write pointer decode and push handshake) is timed by the
+  // gate's setup check to the rising edge, like the data input of a flop.
+  logic [Depth-1:0] entry_we;  // entry e takes in_data_i at the next edge
+
+  for (genvar e = 0; e < Depth; e++) begin : gen_entry
+    localparam logic [PtrW-1:0] EntryPtr = PtrW'(unsigned'(e));
+
+    assign entry_we[e] = write && !flush_i && (wr_ptr_q == EntryPtr);
+
+    axl_cg_reg #(
+        .Width(Width)
+    ) u_entry (
+        .clk_i(clk_i),
+        .en_i (entry_we[e]),
+        .d_i  (in_data_i),
+        .q_o  (mem_q[e])
+    );
   end
 
   assign count_o = count_q;
@@ -141,6 +154,7 @@ module axl_fifo #(
   end
   `AXL_ASSERT_NEVER(a_push_full, write && full && !read)
   `AXL_ASSERT_NEVER(a_pop_empty, read && empty)
+  `AXL_ASSERT_ONEHOT0(a_entry_we_onehot, entry_we)
   `AXL_ASSERT(a_count_empty, (count_q == '0) == (rd_ptr_q == wr_ptr_q) || full)
   `AXL_ASSERT(a_out_stable, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable
                             (out_data_o))

@@ -9,6 +9,9 @@
 // depth onto one type of the platform's one-read-one-write fakeregfile macros
 // (axl_ram_2p_asap7: the type with the least footprint for this shape); smaller arrays stay as
 // flops. A depth-tiled array registers the row of the last read to select the output macro.
+// Flop form: each word is a clock-gated group (one axl_clk_gate, enabled by a write of that
+// word) and the read data register a group gated by re_i; plain enable flops under FORMAL or
+// for words narrower than 4 bits.
 // Handshake: none; a read and a write are performed in the cycle they are presented. Addresses
 // must be below Depth (an out-of-range write is dropped by the model).
 `include "axl_assert.svh"
@@ -37,11 +40,23 @@ module axl_ram_2p #(
 `else
   localparam bit UseMacro = 1'b0;
 `endif
+  // Words of the flop form get a clock gate from axl_cg_reg's default width up (the reason is in
+  // that cell's header); proofs (FORMAL) time one clock and take the enable form, as that cell.
+  localparam int unsigned MinGateW = 4;
+`ifdef FORMAL
+  localparam bit GateWords = 1'b0;
+`else
+  localparam bit GateWords = Width >= MinGateW;
+`endif
 
   // The flop array is declared at module scope, where a testbench's error injection reaches it
-  // (u_ram.mem); with macros it is left unused and synthesis drops it.
+  // (u_ram.mem); with macros it is left unused and synthesis drops it. Each word is written by
+  // its own always block on its own gated clock: one driver per element, which Verilator's
+  // MULTIDRIVEN check (per variable, not per element) reports; the simulation is not affected.
   /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off MULTIDRIVEN */
   logic [Width-1:0] mem[Depth];
+  /* verilator lint_on MULTIDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (UseMacro) begin : gen_macro
@@ -58,23 +73,52 @@ module axl_ram_2p #(
         .rdata_o(rdata_o)
     );
   end else begin : gen_flops
-    logic [Width-1:0] rdata_q;
+    logic [Width-1:0] rdata_d;
+    logic [Depth-1:0] word_we;  // word w takes wdata_i at the next edge
 
-    // Plain always rather than always_ff: the simulation-only fill below also writes the array.
-    always @(posedge clk_i) begin : p_write
-      if (we_i) begin
-        mem[waddr_i] <= wdata_i;
+    // One clock-gated group per word, each written by its own always block (one element of mem
+    // each, so no element has two drivers); plain always rather than always_ff because the
+    // simulation-only fill below also writes the array. An out-of-range write enables no word.
+    for (genvar w = 0; w < Depth; w++) begin : gen_word
+      localparam logic [AddrW-1:0] WordAddr = AddrW'(unsigned'(w));
+
+      assign word_we[w] = we_i && (waddr_i == WordAddr);
+
+      if (!GateWords) begin : gen_enable
+        always @(posedge clk_i) begin : p_word
+          if (word_we[w]) begin
+            mem[w] <= wdata_i;
+          end
+        end
+      end else begin : gen_gated
+        logic clk_word;  // clk_i in cycles that write this word
+
+        axl_clk_gate u_cg (
+            .clk_i    (clk_i),
+            .en_i     (word_we[w]),
+            .test_en_i(1'b0),        // the design has no scan chain
+            .clk_o    (clk_word)
+        );
+
+        always @(posedge clk_word) begin : p_word
+          mem[w] <= wdata_i;
+        end
       end
     end
 
-    // The read samples the array before the write of the same edge lands: old data.
-    always_ff @(posedge clk_i) begin : p_read
-      if (re_i) begin
-        rdata_q <= mem[raddr_i];
-      end
-    end
+    // The read samples the array before the write of the same edge lands: old data. The read
+    // data register is a clock-gated group loaded by re_i.
+    assign rdata_d = mem[raddr_i];
 
-    assign rdata_o = rdata_q;
+    axl_cg_reg #(
+        .Width   (Width),
+        .MinGateW(MinGateW)
+    ) u_rdata (
+        .clk_i(clk_i),
+        .en_i (re_i),
+        .d_i  (rdata_d),
+        .q_o  (rdata_o)
+    );
 
 `ifndef SYNTHESIS
     initial begin : p_fill
@@ -105,5 +149,8 @@ module axl_ram_2p #(
 
   `AXL_ASSERT(a_known_wr, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
   `AXL_ASSERT(a_known_rd, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
+  if (!UseMacro) begin : gen_chk_flops
+    `AXL_ASSERT_ONEHOT0(a_word_we_onehot, gen_flops.word_we, clk_i, 1'b1)
+  end
 
 endmodule

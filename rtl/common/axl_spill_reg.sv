@@ -5,7 +5,8 @@
 // straight from flops. The output entry (A) feeds out_data_o; the skid entry (B) catches the one
 // payload that arrives in the cycle the output stalls, and in_ready_o falls while B is full.
 // Handshakes: valid/ready on both sides. Order is kept: B always drains into A before a new
-// input is accepted.
+// input is accepted. Each entry's payload is a clock-gated register group (axl_cg_reg), not
+// reset; only the two occupancy flags are reset.
 `include "axl_assert.svh"
 
 module axl_spill_reg #(
@@ -25,6 +26,7 @@ module axl_spill_reg #(
 
   logic a_full_d, a_full_q;  // output entry occupied
   logic b_full_d, b_full_q;  // skid entry occupied
+  logic [Width-1:0] a_data_d;
   logic [Width-1:0] a_data_q;
   logic [Width-1:0] b_data_q;
   logic in_fire;
@@ -66,17 +68,26 @@ module axl_spill_reg #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_a_data
-    if (a_load) begin
-      a_data_q <= a_from_b ? b_data_q : in_data_i;
-    end
-  end
+  // Payload entries: clock-gated register groups, loaded only in the cycle they take a payload.
+  assign a_data_d = a_from_b ? b_data_q : in_data_i;
 
-  always_ff @(posedge clk_i) begin : p_b_data
-    if (b_load) begin
-      b_data_q <= in_data_i;
-    end
-  end
+  axl_cg_reg #(
+      .Width(Width)
+  ) u_a_data (
+      .clk_i(clk_i),
+      .en_i (a_load),
+      .d_i  (a_data_d),
+      .q_o  (a_data_q)
+  );
+
+  axl_cg_reg #(
+      .Width(Width)
+  ) u_b_data (
+      .clk_i(clk_i),
+      .en_i (b_load),
+      .d_i  (in_data_i),
+      .q_o  (b_data_q)
+  );
 
   assign in_ready_o  = !b_full_q;
   assign out_valid_o = a_full_q;
@@ -90,6 +101,7 @@ module axl_spill_reg #(
   `AXL_ELAB_CHECK(gen_chk_width, Width >= 1, "Width must be at least 1")
 
   `AXL_ASSERT_NEVER(a_b_without_a, b_full_q && !a_full_q)
+  `AXL_ASSERT_NEVER(a_load_both, a_load && b_load)
   `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o, out_ready_i, out_data_o)
   `AXL_ASSERT_KNOWN(a_known_ctrl, {in_ready_o, out_valid_o})
   /* verilator lint_on SYNCASYNCNET */

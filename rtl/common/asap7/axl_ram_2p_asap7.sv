@@ -99,12 +99,16 @@ module axl_ram_2p_asap7 #(
     assign wdata_pad = wdata_i;
   end
 
-  // Output select register; datapath only, written on a read.
-  always_ff @(posedge clk_i) begin : p_rd_row
-    if (re_i) begin
-      rd_row_q <= rrow;
-    end
-  end
+  // Output select register; datapath only, written on a read (a clock-gated group from
+  // axl_cg_reg's minimum width up, enable flops below it).
+  axl_cg_reg #(
+      .Width(RowW)
+  ) u_rd_row (
+      .clk_i(clk_i),
+      .en_i (re_i),
+      .d_i  (rrow),
+      .q_o  (rd_row_q)
+  );
 
   for (genvar r = 0; r < TilesD; r++) begin : gen_row
     localparam logic [RowW-1:0] RowIdx = RowW'(unsigned'(r));
