@@ -37,6 +37,7 @@ memory_map
 axl_assert.svh ../../rtl/include/axl_assert.svh
 axl_pkg.sv ../../rtl/pkg/axl_pkg.sv
 axl_fifo.sv ../../rtl/common/axl_fifo.sv
+axl_cg_reg.sv ../../rtl/common/axl_cg_reg.sv
 axl_fv.svh
 axl_fifo_prop.sv
 axl_fifo_prop.f

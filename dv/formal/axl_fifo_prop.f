@@ -5,5 +5,6 @@
 -I .
 axl_pkg.sv
 axl_fifo.sv
+axl_cg_reg.sv
 axl_fifo_prop.sv
 --top axl_fifo_prop

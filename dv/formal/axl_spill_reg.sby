@@ -24,6 +24,7 @@ prep -top axl_spill_reg_prop
 axl_assert.svh ../../rtl/include/axl_assert.svh
 axl_pkg.sv ../../rtl/pkg/axl_pkg.sv
 axl_spill_reg.sv ../../rtl/common/axl_spill_reg.sv
+axl_cg_reg.sv ../../rtl/common/axl_cg_reg.sv
 axl_fv.svh
 axl_spill_reg_prop.sv
 axl_spill_reg_prop.f

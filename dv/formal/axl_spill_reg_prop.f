@@ -5,5 +5,6 @@
 -I .
 axl_pkg.sv
 axl_spill_reg.sv
+axl_cg_reg.sv
 axl_spill_reg_prop.sv
 --top axl_spill_reg_prop

@@ -34,11 +34,13 @@ run_sby() {
 }
 
 # run_comb TOP FILE PARAM LOG: PASS when no input port reaches an output port through
-# combinational cells only, FAIL when one does, ERROR when the cell does not elaborate.
+# combinational cells only, FAIL when one does, ERROR when the cell does not elaborate. The
+# cells' payload registers are axl_cg_reg groups (the clock gate a black box here).
 run_comb() {
   local g=""
   [ "$3" = - ] || g="-G $3"
   if yosys -q -l "$4" -p "read_slang -D SYNTHESIS -I $root/rtl/include $root/rtl/pkg/axl_pkg.sv \
+      $root/rtl/common/axl_cg_reg.sv $root/rtl/common/axl_clk_gate.sv \
       $2 --top $1 $g; hierarchy -check -top $1; proc; opt_clean; \
       select -assert-none i:* %coe* o:* %i" > /dev/null 2>&1; then
     echo PASS
