@@ -7,7 +7,9 @@ unit of the design instantiates (below). The port lists below are the contract b
 cells and the units. Every cell has the header, the assertion section and the naming of the house
 style (``clk_i``, ``rst_ni`` active-low asynchronous reset, ``_i``/``_o`` ports, ``_d``/``_q``
 registers). Cells with state reset their control state; payload storage is not reset and is
-written only under an enable.
+written only under an enable. In ``axl_fifo``, ``axl_spill_reg`` and the flop form of
+``axl_ram_2p`` that enable gates the storage's clock (``axl_cg_reg``, ``axl_clk_gate``) instead
+of feeding a multiplexer per bit.
 
 Valid/ready handshake rule used throughout: a transfer happens in a cycle in which both
 ``valid`` and ``ready`` are high; a valid that is not accepted stays high with a stable payload;
@@ -26,13 +28,15 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        (synchronous clear), ``in_valid_i``, ``in_ready_o``, ``in_data_i[Width]``,
        ``out_valid_o``, ``out_ready_i``, ``out_data_o[Width]``, ``count_o`` (entries held, width
        ``$clog2(Depth+1)``). ``in_ready_o`` is low only when full; a full FIFO accepts no push in
-       the cycle it is popped unless ``FallThrough`` is set. Assertions: no push when full, no
-       pop when empty, count within bounds, handshake stability on the output.
+       the cycle it is popped unless ``FallThrough`` is set. Each entry is a clock-gated register
+       group. Assertions: no push when full, no pop when empty, count within bounds, at most one
+       entry written per cycle, handshake stability on the output.
    * - ``axl_spill_reg``
      - Two-entry skid buffer that cuts every combinational path between its sides (valid, ready
        and data) at full throughput. Parameter ``Width``. Ports ``clk_i``, ``rst_ni``,
        ``in_valid_i``, ``in_ready_o``, ``in_data_i``, ``out_valid_o``, ``out_ready_i``,
-       ``out_data_o``. ``in_ready_o`` and ``out_valid_o`` come from flops.
+       ``out_data_o``. ``in_ready_o`` and ``out_valid_o`` come from flops. Each entry's payload
+       is a clock-gated register group.
    * - ``axl_rr_arb``
      - Round-robin arbiter. Parameter ``N`` (1 or more). Ports ``clk_i``, ``rst_ni``,
        ``req_i[N]``, ``advance_i`` (the grant was used this cycle: move the priority pointer past
@@ -106,14 +110,21 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        ``AXL_ASAP7`` defined, arrays over 4,096 bits map onto the platform's fakeram macros
        (tiled in width and depth).
    * - ``axl_ram_2p``
-     - One write port and one read port, same clock. Parameters ``Width``, ``Depth``. Ports
+     - One write port and one read port, same clock. Parameters ``Width``, ``Depth``,
+       ``FlopMaxBits`` (default 4,096, at most 4,096; 0 puts any array on macros). Ports
        ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``re_i``, ``raddr_i``, ``rdata_o``. A read
        of the address being written in the same cycle returns the old data. With ``AXL_ASAP7``
-       defined, arrays over 4,096 bits map onto the platform's one-read-one-write fakeregfile
-       macros (tiled in width and depth).
+       defined, arrays over ``FlopMaxBits`` bits map onto the platform's one-read-one-write
+       fakeregfile macros (tiled in width and depth); the flop form gates the clock of each word
+       and of the read data register.
    * - ``axl_clk_gate``
      - Clock gate wrapper (latch-based in the behavioural model, kept as a black box in
        Yosys elaboration). Ports ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
+   * - ``axl_cg_reg``
+     - Clock-gated register group for datapath storage with one common enable. Parameters
+       ``Width``, ``MinGateW`` (default 4; narrower groups are enable flops). Ports ``clk_i``,
+       ``en_i``, ``d_i[Width]``, ``q_o[Width]``. ``q_o`` takes ``d_i`` at a rising edge with
+       ``en_i`` high and holds otherwise. No reset: never for control state.
 
 Implementation notes
 --------------------
@@ -126,21 +137,26 @@ are an indication, not a timing sign-off. Every concurrent assertion is named ``
 checks are ``gen_chk_*`` blocks.
 
 ``axl_fifo``
-  Flop storage with read and write pointers that wrap at ``Depth`` by compare (no modulo) and a
+  Storage of one ``axl_cg_reg`` group per entry, whose gate enable is the decoded write
+  pointer and the push handshake (``entry_we``, at most one bit set), with read and write
+  pointers that wrap at ``Depth`` by compare (no modulo) and a
   separate count register; ``full`` and ``empty`` are compares of the count. With
   ``FallThrough = 0`` ``out_data_o`` is a read mux on the storage flops and there is no path from
   ``in_*`` to ``out_*``. With ``FallThrough = 1`` an empty FIFO drives ``in_data_i`` to the output,
   and a bypassed entry popped in the same cycle is never written. ``flush_i`` clears pointers and
   count at the next edge and drops a push or pop of the same cycle. Deep FIFOs belong on
   ``axl_ram_2p``. Assertions: ``a_count_bound`` (only where the count register can exceed
-  ``Depth``), ``a_push_full``, ``a_pop_empty``, ``a_count_empty`` (count and pointers agree),
+  ``Depth``), ``a_push_full``, ``a_pop_empty``, ``a_entry_we_onehot``, ``a_count_empty`` (count
+  and pointers agree),
   ``a_out_stable`` (output handshake stability, except across a flush), ``a_known_ctrl``.
 
 ``axl_spill_reg``
   Output entry A drives the output; skid entry B takes the one payload that arrives while A
   stalls; ``in_ready_o = !b_full``, ``out_valid_o = a_full``. One cycle from input to output; full
-  throughput. Assertions: ``a_b_without_a`` (B is never full while A is empty), ``a_out_stable``,
-  ``a_known_ctrl``.
+  throughput. A and B are ``axl_cg_reg`` groups enabled by their loads (A from B or from the
+  input, B from the input while A stalls); only the two occupancy flags are reset. Assertions:
+  ``a_b_without_a`` (B is never full while A is empty), ``a_load_both`` (A and B never load in
+  one cycle), ``a_out_stable``, ``a_known_ctrl``.
 
 ``axl_rr_arb``
   Priority mask of the requesters above the last advanced grant; grant is the lowest masked
@@ -242,6 +258,21 @@ checks are ``gen_chk_*`` blocks.
   of the behavioural ``axl_ram_2p`` is declared at module scope (``u_ram.mem``), where the
   testbench's error injection writes it; with a macro it is unused and synthesis drops it.
 
+  Clock gating of the ``axl_ram_2p`` flop form (the form that serves simulation and the arrays
+  of at most ``FlopMaxBits`` bits on ASAP7): a generate loop over the words (``gen_word[w]``)
+  holds, per word, the decoded write enable ``word_we[w]``, one ``axl_clk_gate`` on it and one
+  plain ``always @(posedge clk_word)`` block that writes ``mem[w]`` only. Each element of ``mem``
+  thus has one driver, and ``mem`` stays the module-scope array that the testbenches and the
+  ``initial`` fill write. slang ``-Weverything`` accepts this form (the ``always`` blocks are not
+  ``always_ff``, and each writes a distinct constant element); Verilator's ``MULTIDRIVEN``
+  check works per variable and reports it, so the declaration of ``mem`` carries a
+  ``lint_off MULTIDRIVEN`` with that reason (Verilator documents the warning as a possible
+  slowdown, not a wrong result). The read data register is an ``axl_cg_reg`` enabled by
+  ``re_i``. Words narrower than 4 bits and ``FORMAL`` builds take plain enable flops, as
+  ``axl_cg_reg``. Assertion ``a_word_we_onehot`` (at most one word written per cycle). In
+  ``axl_ram_2p_asap7`` the registered row select is an ``axl_cg_reg`` (enable flops below 4
+  bits, which is every shipped shape).
+
   Arrays of the shipped configurations with ``AXL_ASAP7`` (widths from the units' parameters):
 
   .. list-table::
@@ -281,9 +312,49 @@ checks are ``gen_chk_*`` blocks.
 
 ``axl_clk_gate``
   Simulation: latch on the low phase of ``clk_i``, ``clk_o = clk_i & latched (en_i | test_en_i)``.
-  Under ``SYNTHESIS`` with ``AXL_ASAP7``: the flow's ``OPENROAD_CLKGATE`` cell (the flow maps it
-  onto the platform's ICG only when ``OPENROAD_CLKGATE`` is defined in ``VERILOG_DEFINES``;
-  otherwise that cell passes the clock through ungated). Under ``SYNTHESIS`` without
+  Under ``SYNTHESIS`` with ``AXL_ASAP7``: the flow's ``OPENROAD_CLKGATE`` cell, which the
+  flow's map file makes an ``ICGx1_ASAP7_75t_R`` only when ``OPENROAD_CLKGATE`` is defined;
+  ``syn/flow.mk`` defines it in ``VERILOG_DEFINES``. Without the define the map file passes the
+  clock through ungated: every gated group then loads in every cycle, and synthesis merges the
+  FIFO entries that share a data input (seen on the maintenance engine: 552 flops instead of
+  835, no ICG). Under ``SYNTHESIS`` without
   ``AXL_ASAP7``: an empty ``(* blackbox *)`` module, so Yosys elaboration sees no latch.
   Assertion: ``a_gate_high_phase`` (sampled on the falling edge, vacuous while the latched enable
-  is unknown).
+  is unknown, off at time zero: there the falling edge of the clock's initialization ends no
+  high phase, and Verilator sampled ``clk_o`` before its first evaluation, which failed the
+  check in ``tb_axl_formal`` seed 2 once FIFOs held gates).
+
+``axl_cg_reg``
+  ``Width`` flops without reset or enable multiplexer, clocked by one ``axl_clk_gate`` whose
+  enable is ``en_i``: the flops see a clock edge only in an enabled cycle. A group narrower than
+  ``MinGateW`` is built as flops with an enable instead (``gen_enable``). The default of 4 bits
+  comes from the ASAP7 cells: the gate (``ICGx1_ASAP7_75t_R``, 0.26 um2) costs about two enable
+  multiplexers (``AO22x1_ASAP7_75t_R``, 0.13 um2 each), so a 4-bit group saves about one gate's
+  area, which is left for the clock buffer that the gated net gets in clock-tree synthesis;
+  single-bit and two-bit fields stay off the clock tree. Under ``FORMAL`` every width takes the
+  enable form, since the proof tools time one clock; both forms load and hold in the same
+  cycles. The enable is timed like a data input: the gate's Liberty setup and hold checks to the
+  rising edge of ``clk_i`` (clock gating checks in OpenSTA, about 52 ps setup at the slow
+  corner). Assertion: ``a_known_en`` (no reset port, so it checks from time zero). The cell has
+  no unit test of its own in this revision; it runs inside the tests of the cells above.
+
+  Users in ``rtl/common``: each ``axl_fifo`` entry, both ``axl_spill_reg`` slots, the read data
+  register of ``axl_ram_2p`` and the row select of ``axl_ram_2p_asap7``; the word registers of
+  the ``axl_ram_2p`` flop form use ``axl_clk_gate`` directly (reason above).
+
+  Measured (``make synth-units SYNTH_UNITS=maint NUM_CORES=2``, the maintenance engine with its
+  four-entry command queue and output spill register, Gateway configuration, 2026-12-19): before
+  the gating 5,971 cells, 835 flops, 775 um2, worst setup slack 900.5 ps (register to register
+  1,183.1 ps), worst hold slack 37.1 ps; with it 4,829 cells, 835 flops, 669 um2, 884.7 ps
+  (1,173.9 ps), 31.1 ps, and six ``ICGx1_ASAP7_75t_R`` in the netlist (four entries, two
+  slots). OpenSTA (``syn/sta.tcl`` and a check run by hand on that netlist) reports the gated
+  flops as ``core_clk`` registers and each gate's ``ENA`` as a clock gating-check endpoint, at
+  the slow corner for setup and the fast corner for hold; ``check_setup`` lists no unclocked
+  register.
+
+  Simulation cost, Verilator 5.052, Gateway testbench (``make COVERAGE=0
+  build/test/gateway/<test>.1.res``), ``Verilator: cpu`` line of the log, two runs each,
+  interleaved, on a loaded machine: ``perf_hit_bw`` 1.71 and 1.66 s before, 2.13 and 2.07 s
+  after (about +24%); ``random`` 3.93 and 4.15 s before, 4.88 and 4.69 s after (about +18%).
+  These gates are only those of the FIFOs, spill registers and two-port RAMs; more gated
+  groups in the units add to the cost.

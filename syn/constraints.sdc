@@ -30,6 +30,16 @@
 # The bound is a data-path delay from the launching edge: clock latency is left out
 # (-ignore_clock_latency, OpenSTA's form of a datapath-only maximum delay), since the clocks'
 # edges have no relation to subtract.
+#
+# Gated clocks: the storage register groups (rtl/common/axl_cg_reg.sv and the word registers of
+# the two-port RAM's flop form) are clocked through axl_clk_gate, which synthesis maps onto the
+# platform's integrated clock gate (ICGx1, a latch_posedge_precontrol cell). The SDC declares no
+# clock on a gate output: core_clk propagates through the gate's CLK to GCLK arc, so the gated
+# flops are timed as core_clk registers (ideal clock before clock-tree synthesis; the layout flow
+# then propagates the clock, with the gate's delay inside the tree that it balances). The gate's
+# enable setup and hold checks to the rising edge come from the Liberty cell, which OpenSTA
+# reports as clock gating-check endpoints (about 52 ps setup at the slow corner); no
+# set_clock_gating_check is given, since it would only repeat or loosen the cell's own figures.
 
 set CORE_PERIOD 2000.0
 set APB_PERIOD 10000.0
