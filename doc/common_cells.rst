@@ -350,7 +350,9 @@ checks are ``gen_chk_*`` blocks.
   slots). OpenSTA (``syn/sta.tcl`` and a check run by hand on that netlist) reports the gated
   flops as ``core_clk`` registers and each gate's ``ENA`` as a clock gating-check endpoint, at
   the slow corner for setup and the fast corner for hold; ``check_setup`` lists no unclocked
-  register.
+  register. The memory-side manager (``SYNTH_UNITS=mem_mgr``, three spill registers and the
+  write-back line FIFO): 21,737 cells, 3,645 flops, 3,002 um2, 689.1 ps before; 18,789 cells,
+  3,645 flops, 2,743 um2, 759.7 ps with eight ``ICGx1_ASAP7_75t_R``.
 
   Simulation cost, Verilator 5.052, Gateway testbench (``make COVERAGE=0
   build/test/gateway/<test>.1.res``), ``Verilator: cpu`` line of the log, two runs each,
