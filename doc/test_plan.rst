@@ -167,6 +167,13 @@ the coverage data file when the build has ``--coverage-user``; none of them is a
    * - Prefetch over stream count, rate, length, placement, direction and stride
      - pf_table
      - printed table ``PFTABLE``, no target; fails only when a row cannot be measured
+   * - Wait table: requests parked and replayed, parks behind a parked request of the line,
+       the table full (the window held), parked writes acknowledged with the bytes they carried
+       (bank document, "Wait table")
+     - wr_park
+     - scoreboard: every read, atomic return and exclusive outcome; the test fails unless the
+       stressed bank's ``obs_park``, ``obs_park_behind`` and ``obs_hold`` (table full) each
+       fired at least once (counted by ``axl_bank_race_mon`` into ``axl_bank_evt_log``)
    * - The testbench itself: reference-model arithmetic, every scoreboard rule (plain, atomic and
        exclusive records made up to pass and to fail), the storage error injector
      - selftest
@@ -238,9 +245,12 @@ file and counts the exact event; every run prints the counts as ``RACE EVENTS`` 
      - ``wb_uncorr``: an error record of kind ``AXL_ERR_WB_UNCORR``
 
 The same monitor counts ``mshr_full`` (a request offered while no MSHR is free). Write-back
-buffer full, target list full and parked requests have no observation point on the bank's
-ports and are not counted by the monitor; ``pmu_events`` makes parked requests happen by
-construction and counts them exactly through the performance counters.
+buffer full and target list full have no observation point on the bank's ports and are not
+counted by the monitor; ``pmu_events`` makes parked requests happen by construction and counts
+them exactly through the performance counters. The monitor also passes the bank's wait-table
+observation points (``obs_park``, ``obs_park_behind``, ``obs_park_again``, ``obs_hold``) to
+``axl_bank_evt_log``, where ``wr_park`` reads them (below); they are counts, not bins of
+``cg_race``.
 ``race_spm`` and ``race_uncorr`` are written from the architecture (hardware drain, per-word
 poison, poison in the DRAM model and the scoreboard); ``race_uncorr`` uses the testbench's
 storage injector, not the register-based error injection (``axl_inj_t``).
@@ -626,6 +636,22 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        clean and invalidate (DRAM holds the data; a later DRAM change behind the cache is read
        back), invalidate of a clean line whose DRAM content changed (the new content is read
        back); each command waited for through ``MNT_STATUS`` (``BUSY``, ``DONE_COUNT``).
+   * - ``wr_park``
+     - Wait-table stress (``bank.rst``, "Wait table"): every line of the test in two sets of one
+       bank (bank ``seed mod NumBanks``; bank hash with the default masks and set index of the
+       reference model's address map), ``1.5 NumWays + 2`` lines per set; DRAM latency 100 to
+       250 cycles, reordered. Random traffic of every port over those lines only (150
+       transactions per port: reads and writes of every size, INCR and WRAP within a line,
+       random and single-lane strobes, 80% allocating writes, 8% atomics of every kind, 8%
+       exclusive sequences), then 24 storm rounds: on three lines at once, every port sends
+       without waiting a whole-line read, a write (random size, INCR or WRAP, full, random or
+       single-lane strobes), an AtomicLoad ADD, a second write, an AtomicSwap and a second
+       read per line, and port 0 first sends the exclusive write of an exclusive read it
+       completed just before; then a read of every line. Data, atomic returns and exclusive
+       outcomes checked by the scoreboard. Fails unless the stressed bank's ``obs_park``,
+       ``obs_park_behind`` and ``obs_hold`` (a request that had to wait found the table full)
+       each fired (``axl_bank_race_mon`` counts them into ``axl_bank_evt_log``); prints the
+       counts and ``obs_park_again``.
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -761,6 +787,33 @@ The runs are the lines of ``dv/unit/unit_tests.list`` (``make test``; one run is
 ``build/<build>/test/unit/<tb>.<seed>.res``). Each bench has one top per configuration
 (``_gw``, ``_ctl``, ``_smoke``) around a shared body; the expected values come from the bench's
 own models written from the unit documents, never from the design.
+
+Clock-gated register group (``tb_axl_cg_reg``, ``dv/unit/common/``)
+  Four instances of ``axl_cg_reg``: 77 bits and 8 bits with ``MinGateW`` 8 (gated form), 3 bits
+  and 1 bit (enable form, below ``MinGateW``). Each has its own random ``en_i`` and ``d_i``,
+  changed 3 or 7 steps into either half period, so that changes while the clock is high are
+  exercised. A model takes ``en_i`` and ``d_i`` as they stand at the rising edge; ``q_o`` is
+  compared with it at every time step away from the clock and input edges once the instance
+  has loaded a value (no reset). Loads and holds are counted per instance and must each be at
+  least a fifth of the 10,000 cycles. Shown on copies of the cell (seed 1, not in
+  ``dv/mutants/``): a gate without the enable latch (``clk & en``), an enable form that ignores
+  ``en_i`` and a gated form that loads on the falling edge each fail the bench.
+
+RAM-backed FIFO (``tb_axl_fifo_ram``, ``dv/unit/common/``)
+  Four instances of ``axl_fifo_ram`` (``Width`` x ``Depth``: 16 x 2, 70 x 5, 9 x 16, 32 x 100)
+  against a queue model, every cycle: ``count_o``, ``out_valid_o = count != 0``, ``in_ready_o
+  = count < Depth`` (no push when full, even in the cycle of a pop), the head equal to the
+  oldest entry whenever ``out_valid_o`` is high and kept while it is not popped, a push into an
+  empty FIFO not visible in its own cycle. Inside each cycle ``in_valid_i`` and ``out_ready_i``
+  are first driven low and then to their values; no output may change. Phases of random length
+  (up to ``3 Depth + 200`` cycles, so the deep instance stays full and empty for long runs):
+  fill, drain, balanced, saturated, stalled, starved; a flush at random (0.4% of the cycles,
+  also with a push and with a pop in the cycle, dropping both); four asynchronous resets under
+  traffic. In a saturated phase (``in_valid_i`` and ``out_ready_i`` high) every cycle after the
+  first must push and pop. The run fails unless each instance popped at least 10,000 entries,
+  had 1,000 saturated cycles, pushed and popped together at every fill level from 1 to
+  ``Depth - 1``, pushed into an empty and popped a full FIFO, and flushed with a push and with
+  a pop. 80,000 cycles.
 
 Bank (``tb_axl_bank_*``, ``dv/unit/bank/tb_axl_bank_body.sv``)
   Both bank benches share the instance (``tb_axl_bank_dut.svh``) and the memory side

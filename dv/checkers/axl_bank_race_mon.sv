@@ -38,7 +38,10 @@
 // RACE EVENTS lines.
 // For the performance-event test the monitor also records, in axl_tb_pkg::axl_bank_evt_log,
 // the requests the bank accepts (all, and those of the prefetcher), the write-backs it hands to
-// the memory side and the cycles of its last request and first fill (its ports only).
+// the memory side and the cycles of its last request and first fill (its ports only), and for
+// the wait-table stress test (wr_park) the bank's wait-table observation points: park in a new
+// entry, park behind a parked request of the line, replay parked again, hold of the window
+// with the table full.
 module axl_bank_race_mon #(
     parameter int unsigned BankIdx = 0,  // bank index, for the printed counts
     parameter int unsigned NumWb   = 16  // write-back records of the bank (cfg_wb_out)
@@ -69,7 +72,11 @@ module axl_bank_race_mon #(
     // Observation points
     input logic                                          obs_wb_wait_i,   // race 1
     input logic                                          obs_maint_i,     // maint. at S5
-    input logic                                          obs_maint_wb_i   // pushed a line
+    input logic                                          obs_maint_wb_i,  // pushed a line
+    input logic                                          obs_park_i,      // new entry
+    input logic                                          obs_behind_i,    // behind its line
+    input logic                                          obs_again_i,     // replay parked
+    input logic                                          obs_hold_i       // table full
 );
 
   localparam longint unsigned CleanWin = 2048;
@@ -197,6 +204,9 @@ module axl_bank_race_mon #(
       if (wb_valid_i === 1'b1 && wb_ready_i === 1'b1)
         axl_tb_pkg::axl_bank_evt_log::wb(int'(BankIdx));
       if (fill_valid_i === 1'b1) axl_tb_pkg::axl_bank_evt_log::fill(int'(BankIdx), longint'(cyc));
+      axl_tb_pkg::axl_bank_evt_log::wait_evt(int'(BankIdx), obs_park_i === 1'b1,
+                                             obs_behind_i === 1'b1, obs_again_i === 1'b1,
+                                             obs_hold_i === 1'b1);
       // Race 1
       if (obs_wb_wait_i === 1'b1) hit(EvVictimRemiss);
       // Race 2: the merge is checked against the fills presented before this edge and in it.

@@ -77,7 +77,11 @@ bind axl_bank axl_bank_race_mon #(
     .inst_idx_i    (u_mshr.inst_idx_i),
     .obs_wb_wait_i (obs_wb_wait),
     .obs_maint_i   (obs_maint),
-    .obs_maint_wb_i(obs_maint_wb)
+    .obs_maint_wb_i(obs_maint_wb),
+    .obs_park_i    (obs_park),
+    .obs_behind_i  (obs_park_behind),
+    .obs_again_i   (obs_park_again),
+    .obs_hold_i    (obs_hold)
 );
 
 // Demand-read classification monitor of every bank (prefetch tests), on the bank's S3 state.

@@ -35,6 +35,7 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_maint_line maint_line;
   axl_test_mshr_reuse mshr_reuse;
   axl_test_poison_partial poison_partial;
+  axl_test_wr_park wr_park;
   case (name)
     "races": begin
       races = new(cfg);
@@ -171,6 +172,10 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "reg_map": begin
       reg_map = new(cfg);
       return reg_map;
+    end
+    "wr_park": begin
+      wr_park = new(cfg);
+      return wr_park;
     end
     default: return null;
   endcase

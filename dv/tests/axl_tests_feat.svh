@@ -40,3 +40,4 @@
 `include "axl_test_maint_line.svh"
 `include "axl_test_mshr_reuse.svh"
 `include "axl_test_poison_partial.svh"
+`include "axl_test_wr_park.svh"
