@@ -651,7 +651,14 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        outcomes checked by the scoreboard. Fails unless the stressed bank's ``obs_park``,
        ``obs_park_behind`` and ``obs_hold`` (a request that had to wait found the table full)
        each fired (``axl_bank_race_mon`` counts them into ``axl_bank_evt_log``); prints the
-       counts and ``obs_park_again``.
+       counts and ``obs_park_again``. Runs of this revision (``make BUILD=... COVERAGE=0
+       build/.../test/<cfg>/wr_park.<seed>.res``, seeds 1 and 2, all passed; new-entry parks,
+       of them behind a parked request, parked again, cycles held with the table full):
+       Controller 189/52/69/276 and 171/29/85/288 (about 3 s each), smoke point 385/203/139/253
+       and 375/204/116/215 (6 to 7 s), Gateway 555/355/171/132 and 537/347/236/142 (7 to 9 s).
+       On a copy of the RTL whose wait table stores the inverted write data in its last entry
+       (Controller, seed 1, not in ``dv/mutants/test_bugs.tsv``) ``wr_park`` fails with data
+       mismatches (so do ``random`` and ``random_amo``; ``pmu_events`` passes).
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
