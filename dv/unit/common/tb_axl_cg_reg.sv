@@ -19,7 +19,7 @@ module tb_axl_cg_reg;
   localparam int unsigned Cycles = 10000;
   localparam time HalfPeriod = 10;
 
-  logic clk;
+  logic clk = 1'b0;
   int unsigned errors;
   int unsigned loads[NumDut];
   int unsigned holds[NumDut];
@@ -31,8 +31,10 @@ module tb_axl_cg_reg;
     $error("%s", msg);
   endfunction
 
+  // The clock starts low from its declaration, so that no clock edge happens at time zero
+  // (a driven start value would make an edge whenever the random initial value was 1, which
+  // the clock gates' assertions sample before any flop has settled).
   initial begin
-    clk = 1'b0;
     forever #(HalfPeriod) clk = ~clk;
   end
 

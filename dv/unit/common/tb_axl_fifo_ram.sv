@@ -38,7 +38,7 @@ module tb_axl_fifo_ram;
     PhStarved
   } phase_e;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n;
   int unsigned cycle;
   int unsigned errors;
@@ -56,8 +56,10 @@ module tb_axl_fifo_ram;
     $error("%s", msg);
   endfunction
 
+  // The clock starts low from its declaration, so that no clock edge happens at time zero
+  // (a driven start value would make an edge whenever the random initial value was 1, which
+  // the clock gates' assertions sample before any flop has settled).
   initial begin
-    clk = 1'b0;
     forever #(HalfPeriod) clk = ~clk;
   end
 
