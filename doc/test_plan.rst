@@ -249,8 +249,8 @@ buffer full and target list full have no observation point on the bank's ports a
 counted by the monitor; ``pmu_events`` makes parked requests happen by construction and counts
 them exactly through the performance counters. The monitor also passes the bank's wait-table
 observation points (``obs_park``, ``obs_park_behind``, ``obs_park_again``, ``obs_hold``) to
-``axl_bank_evt_log``, where ``wr_park`` reads them (below); they are counts, not bins of
-``cg_race``.
+``axl_bank_evt_log``, where ``wr_park`` reads them (below), and prints their totals at the end
+of every run as ``WAIT EVENTS`` lines; they are counts, not bins of ``cg_race``.
 ``race_spm`` and ``race_uncorr`` are written from the architecture (hardware drain, per-word
 poison, poison in the DRAM model and the scoreboard); ``race_uncorr`` uses the testbench's
 storage injector, not the register-based error injection (``axl_inj_t``).

@@ -41,7 +41,7 @@
 // the memory side and the cycles of its last request and first fill (its ports only), and for
 // the wait-table stress test (wr_park) the bank's wait-table observation points: park in a new
 // entry, park behind a parked request of the line, replay parked again, hold of the window
-// with the table full.
+// with the table full; the run's totals of these are printed as WAIT EVENTS lines.
 module axl_bank_race_mon #(
     parameter int unsigned BankIdx = 0,  // bank index, for the printed counts
     parameter int unsigned NumWb   = 16  // write-back records of the bank (cfg_wb_out)
@@ -110,6 +110,11 @@ module axl_bank_race_mon #(
   longint unsigned n_wb_uncorr;
   longint unsigned n_mshr_full;
   longint unsigned n_victim_remiss_wb;
+  // Wait-table observation points (counts only, printed as WAIT EVENTS)
+  longint unsigned n_park;
+  longint unsigned n_park_behind;
+  longint unsigned n_park_again;
+  longint unsigned n_hold;
   line_t victim_wb_line[MaxWbE];  // line of a victim's write-back handed over, per entry
   logic [MaxWbE-1:0] victim_wb_pend;
 
@@ -181,6 +186,10 @@ module axl_bank_race_mon #(
     n_mshr_full = 0;
     n_victim_remiss_wb = 0;
     victim_wb_pend = '0;
+    n_park = 0;
+    n_park_behind = 0;
+    n_park_again = 0;
+    n_hold = 0;
   end
 
   always @(posedge clk_i) begin
@@ -207,6 +216,10 @@ module axl_bank_race_mon #(
       axl_tb_pkg::axl_bank_evt_log::wait_evt(int'(BankIdx), obs_park_i === 1'b1,
                                              obs_behind_i === 1'b1, obs_again_i === 1'b1,
                                              obs_hold_i === 1'b1);
+      if (obs_park_i === 1'b1) n_park++;
+      if (obs_behind_i === 1'b1) n_park_behind++;
+      if (obs_again_i === 1'b1) n_park_again++;
+      if (obs_hold_i === 1'b1) n_hold++;
       // Race 1
       if (obs_wb_wait_i === 1'b1) hit(EvVictimRemiss);
       // Race 2: the merge is checked against the fills presented before this edge and in it.
@@ -296,6 +309,8 @@ module axl_bank_race_mon #(
     $display("RACE EVENTS bank %0d: spm_drain_dirty %0d wb_uncorr %0d mshr_full %0d", BankIdx,
              n_spm_drain_dirty, n_wb_uncorr, n_mshr_full);
     $display("RACE EVENTS bank %0d: victim_remiss_wb %0d", BankIdx, n_victim_remiss_wb);
+    $display("WAIT EVENTS bank %0d: park %0d park_behind %0d park_again %0d hold %0d", BankIdx,
+             n_park, n_park_behind, n_park_again, n_hold);
   end
 
 endmodule
