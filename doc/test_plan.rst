@@ -655,10 +655,16 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        build/.../test/<cfg>/wr_park.<seed>.res``, seeds 1 and 2, all passed; new-entry parks,
        of them behind a parked request, parked again, cycles held with the table full):
        Controller 189/52/69/276 and 171/29/85/288 (about 3 s each), smoke point 385/203/139/253
-       and 375/204/116/215 (6 to 7 s), Gateway 555/355/171/132 and 537/347/236/142 (7 to 9 s).
-       On a copy of the RTL whose wait table stores the inverted write data in its last entry
-       (Controller, seed 1, not in ``dv/mutants/test_bugs.tsv``) ``wr_park`` fails with data
-       mismatches (so do ``random`` and ``random_amo``; ``pmu_events`` passes).
+       and 375/204/116/215 (6 to 7 s), Gateway 555/355/171/132 and 537/347/236/142 (7 to 16 s
+       on a loaded machine).
+       For comparison (``WAIT EVENTS`` lines, seed 1, same builds): Gateway ``random`` 3 to 12
+       parks behind per bank and 6 to 29 hold cycles, ``backpressure`` 5 to 19 and 33 to 86;
+       on Controller ``random`` already holds the two-entry table 1,209 cycles (29 parks
+       behind). On a copy of the RTL whose wait table stores the inverted write data in its
+       last entry (seed 1, not in ``dv/mutants/test_bugs.tsv``) ``wr_park`` fails with data
+       mismatches on Controller and the smoke point; so do ``random`` and ``random_amo`` (and
+       ``backpressure`` on the smoke point), while ``pmu_events`` (Controller) passes: the
+       fault is not one that only this test finds.
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
