@@ -287,3 +287,79 @@ checks are ``gen_chk_*`` blocks.
   ``AXL_ASAP7``: an empty ``(* blackbox *)`` module, so Yosys elaboration sees no latch.
   Assertion: ``a_gate_high_phase`` (sampled on the falling edge, vacuous while the latched enable
   is unknown).
+
+RAM-backed FIFO: ``axl_fifo_ram``
+---------------------------------
+
+A FIFO whose entries beyond the first two are held in an ``axl_ram_2p`` instead of flops, for
+wide or deep queues. At its ports it behaves as ``axl_fifo`` with ``FallThrough = 0``, cycle for
+cycle; a unit swaps one for the other by changing the module name of the instance.
+
+Parameters
+  ``Width`` (1 or more), ``Depth`` (2 or more, any value), ``FlopMaxBits`` (passed to the
+  ``axl_ram_2p`` instance, at most 4,096; default 0, so that with ``AXL_ASAP7`` the RAM part is
+  on the platform's macros whatever its size). ``CountW = $clog2(Depth + 1)`` (local parameter),
+  as in ``axl_fifo``.
+
+Ports
+  Those of ``axl_fifo``, with the same names, directions and widths: ``clk_i``, ``rst_ni``,
+  ``flush_i``, ``in_valid_i``, ``in_ready_o``, ``in_data_i[Width]``, ``out_valid_o``,
+  ``out_ready_i``, ``out_data_o[Width]``, ``count_o[CountW]``.
+
+Behaviour (the contract a test checks)
+  - A push is ``in_valid_i && in_ready_o``, a pop ``out_valid_o && out_ready_i``. ``count_o`` is
+    the number of entries held; at each rising edge it becomes ``count_o + push - pop``, or 0
+    when ``flush_i`` is high.
+  - ``in_ready_o`` is ``count_o < Depth`` and ``out_valid_o`` is ``count_o != 0``; both depend on
+    state only. A full FIFO accepts no push in the cycle it is popped.
+  - ``out_data_o`` is the oldest entry held; entries leave in the order they arrived. A push
+    into an empty FIFO is at the output in the next cycle.
+  - One push and one pop are accepted in every cycle at every fill level, also while the
+    entries pass through the RAM: with ``in_valid_i`` and ``out_ready_i`` held high the FIFO
+    never deasserts ``in_ready_o`` (unless full) nor ``out_valid_o`` (unless empty).
+  - ``flush_i`` empties the FIFO at the next edge and drops the push and the pop of its cycle.
+  - While ``out_valid_o && !out_ready_i && !flush_i``, ``out_valid_o`` stays high and
+    ``out_data_o`` keeps its value in the next cycle.
+  - There is no combinational path from ``in_valid_i`` or ``in_data_i`` to any output, nor from
+    ``out_ready_i`` to any output; ``out_data_o`` is driven by a register only.
+  - The payload is not reset: after reset or a flush no output depends on what the RAM or the
+    payload registers held before, and the RAM's initial content is never read.
+
+Structure
+  The entries, oldest first, are in the head register ``H`` (drives ``out_data_o``), the
+  prefetch register ``P``, the RAM read in flight (issued in the previous cycle, its data on the
+  RAM's read port), and the RAM, a circular buffer of ``Depth - 2`` words with a write pointer,
+  a read pointer and an occupancy count (no RAM when ``Depth`` is 2). An entry is in the RAM
+  only while ``H`` and one of ``P`` or the read in flight are occupied, so the next entry after
+  the head is always in a register or on the RAM's read port, and the oldest RAM entry is read
+  in the cycle the head is popped: the pop after a pop finds its entry in ``H``. A push goes
+  into ``H`` or ``P`` directly (not through the RAM) when the RAM holds nothing and ``H`` and
+  ``P`` have room after the cycle's pop and the landing of the read in flight; otherwise it is
+  written into the RAM. Landing order at an edge: the entry kept from ``H`` or ``P``, then the
+  read in flight, then the push. ``H`` loads from ``P``, the RAM's read data or ``in_data_i``;
+  ``P`` from the RAM's read data or ``in_data_i``; both are ``axl_cg_reg`` groups loaded only
+  when their entry changes. The RAM never reads and writes one address in the same cycle (a
+  read needs an entry in the RAM, and a write into a full RAM would need a full FIFO), so the
+  wrapper's rule for that case is never used.
+
+Latency and timing
+  Push to ``out_valid_o``: one cycle into an empty FIFO, as ``axl_fifo``. The RAM's read data
+  reaches ``H`` and ``P`` through a 3-to-1 and a 2-to-1 multiplexer (on ASAP7 the macro's access
+  time, about 220 ps, plus the multiplexer, within one cycle); ``out_data_o`` leaves from the
+  flops of ``H``. ``out_ready_i`` drives, through a few gates, the RAM's read enable, its write
+  enable, the read pointer and the clock-gate enables of ``H`` and ``P``: the consumer's ready
+  must arrive early enough for a macro pin (50 ps setup) and a clock-gate enable.
+
+Cost
+  ``2 * Width`` payload flops (clock-gated), an ``axl_ram_2p`` of ``Width x (Depth - 2)`` bits,
+  and about ``4 * $clog2(Depth)`` control flops (count, RAM count, two pointers, three valids).
+
+Assertions
+  ``a_count_bound`` (where the count register can encode more than ``Depth``), ``a_push_full``,
+  ``a_pop_empty``, ``a_out_stable`` (except across a flush), ``a_known_ctrl``, and on the
+  structure: ``a_count_sum`` (``count_o`` equals the entries in ``H``, ``P``, the read in
+  flight and the RAM), ``a_head_valid`` (``H`` occupied exactly when the FIFO is not empty),
+  ``a_stage_order`` (``P`` or a read in flight only behind an occupied ``H``, never both at
+  once: the two output registers are the two slots a read lands in), ``a_ram_behind_stage``
+  (RAM entries only while ``H`` and ``P`` or the read in flight are occupied), ``a_ram_bound``
+  and ``a_ram_rw_distinct`` (no read and write of one address in one cycle).

@@ -2,6 +2,7 @@ rtl/common/axl_cdc_handshake.sv
 rtl/common/axl_clk_gate.sv
 rtl/common/axl_cg_reg.sv
 rtl/common/axl_fifo.sv
+rtl/common/axl_fifo_ram.sv
 rtl/common/axl_lzc.sv
 rtl/common/axl_onehot_enc.sv
 rtl/common/axl_prio_enc.sv
