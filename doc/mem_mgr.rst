@@ -28,15 +28,15 @@ Files and parameters
    * - ``rtl/mem/axl_mem_fill.sv``
      - R handshake, per-ID beat position and response, fill beat register
    * - ``rtl/mem/axl_mem_wb.sv``
-     - write-back arbitration, tracking table, AW register, line buffer and W streaming, B
-       register, acknowledgements
+     - write-back arbitration, tracking table, AW register, line buffer (a two-port RAM) and W
+       streaming, B register, acknowledgements
    * - ``rtl/mem/mem.f``
      - file list (package first; the shared package, ``+incdir+rtl/include`` and the common
        cells come from the top-level list)
 
 Parameters: ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``axl_pkg::CfgGateway``) and ``MemIdx``
 (manager port index, 0 or 1, default 0). Common cells used: ``axl_rr_arb``, ``axl_spill_reg``,
-``axl_fifo``, ``axl_prio_enc``.
+``axl_prio_enc``, ``axl_ram_2p`` (the line buffer), ``axl_cg_reg`` (payload registers, below).
 
 Served banks
   ``NumLocal = NumBanks / NumMemPorts`` banks. With one manager port the manager serves every
@@ -318,8 +318,24 @@ AW register
   zero. ``aw_valid_o`` one cycle after the write-back handshake.
 
 Line buffer and W
-  A two-line ``axl_fifo`` of ``{data, strb, poison}`` (584 bits per line). The head line
-  streams one beat per cycle into the W register (``axl_spill_reg``): data, strobes and poison
+  Two lines of ``{data, strb, poison}`` (584 bits per line), held as the two words of an
+  ``axl_ram_2p`` (``FlopMaxBits = 0``: with ``AXL_ASAP7`` on macros, 13 ``fakeregfile_32x46``
+  side by side) with a write pointer, a head pointer and a count of lines (0 to 2); the
+  buffer has room when the count is below 2, as the flop FIFO it replaces. A line is written
+  into the RAM at its acceptance. The head line's word is read in the cycle before the line
+  becomes the head (the cycle in which its predecessor sends its last beat to the W register)
+  and stays on the RAM's read port while its beats stream (``axl_ram_2p`` holds read data until
+  the next read). A line accepted while the buffer is empty, or in the cycle its only line sends
+  its last beat, is the head in the next cycle, before the RAM can return it: its first beat is
+  also loaded from ``wb_i`` into the first-beat register (``MemDataW + MemDataW / 8 +
+  MemDataW / 64`` bits, 146 on Gateway, 73 on Controller), which feeds the W register in the
+  line's first cycle as the head, and its word is read in that cycle, in time for the second
+  beat. The W register's input is therefore the first-beat register or one beat of the RAM's
+  read data (a ``Beats``-to-1 multiplexer on the beat counter, then a 2-to-1 multiplexer), and
+  the W channel has the cycle timing of the flop buffer before it. No word is read and written
+  in one cycle (a read in the cycle of a write is of the head line, which is in the other
+  word), so the wrapper's rule for that case is not used (``a_buf_rw_distinct``). The head
+  line streams one beat per cycle into the W register (``axl_spill_reg``): data, strobes and poison
   flags of the beat (``w_poison_o[i]`` is ``wb.poison`` of the beat's ``i``-th 64-bit word, word
   ``b * MemDataW / 64 + i`` of the line for beat ``b``, as AMBA 5 Poison signalling carries it
   on WUSER), ``w_last_o`` on the last beat; the head is popped with its last beat and the next line
@@ -386,7 +402,7 @@ Queues, backpressure, deadlock
    * - tracking table
      - ``TblDepth``
      - no ``wb_ready_o``
-   * - line buffer (``axl_fifo``)
+   * - line buffer (``axl_ram_2p`` and the first-beat register)
      - 2 lines
      - no ``wb_ready_o``
    * - AW register, W register (``axl_spill_reg``)
@@ -404,7 +420,8 @@ already queued and progress without any read. The banks take every refill beat w
 the R channel never waits for a bank.
 
 Reset: the accept register's and the wait table's valid and match bits, the AR, AW and W registers'
-occupancy, the fill beat valids, the tracking table's valid bits, the W beat counter, the B
+occupancy, the fill beat valids, the tracking table's valid bits, the line buffer's pointers,
+count and first-beat and read flags, the W beat counter, the B
 register's valid, ``r_ready_o`` and ``b_ready_o``, the acknowledgement valids and the arbiters'
 masks are reset. Slot positions and responses, table lines and IDs and payload registers are
 written before they are read and are not reset. ``r_ready_o`` and

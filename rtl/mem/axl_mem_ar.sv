@@ -173,11 +173,14 @@ module axl_mem_ar #(
 
   // Loaded on every acceptance (also a bypassed one, whose copy is not used): the enable does
   // not wait for the same-line compare.
-  always_ff @(posedge clk_i) begin : p_hold_data
-    if (accept) begin
-      hold_q <= winner_pend;
-    end
-  end
+  axl_cg_reg #(
+      .Width($bits(pend_t))
+  ) u_hold_data (
+      .clk_i(clk_i),
+      .en_i (accept),
+      .d_i  (winner_pend),
+      .q_o  (hold_q)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Wait table: refills that wait for write-backs of their own line
@@ -227,11 +230,14 @@ module axl_mem_ar #(
       end
     end
 
-    always_ff @(posedge clk_i) begin : p_wait_data
-      if (wait_alloc[e]) begin
-        wait_q[e] <= hold_q;
-      end
-    end
+    axl_cg_reg #(
+        .Width($bits(pend_t))
+    ) u_wait_data (
+        .clk_i(clk_i),
+        .en_i (wait_alloc[e]),
+        .d_i  (hold_q),
+        .q_o  (wait_q[e])
+    );
   end
 
   axl_rr_arb #(

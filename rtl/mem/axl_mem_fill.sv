@@ -73,15 +73,28 @@ module axl_mem_fill #(
       assign slot_beat[l][m] = r_take && (in_bank == LbW'(unsigned'(l)))
           && (in_mshr == MshrW'(unsigned'(m)));
 
-      always_ff @(posedge clk_i) begin : p_slot
+      logic      [BeatW-1:0] pos_d;
+      axl_resp_e             resp_d;
+
+      always_comb begin
         if (slot_init[l][m]) begin
-          slot_pos_q[l][m]  <= init_beat_i;
-          slot_resp_q[l][m] <= AXL_RESP_OKAY;
-        end else if (slot_beat[l][m]) begin
-          slot_pos_q[l][m]  <= slot_pos_q[l][m] + BeatOne;
-          slot_resp_q[l][m] <= axl_mem_pkg::resp_merge(slot_resp_q[l][m], r_i.resp);
+          pos_d  = init_beat_i;
+          resp_d = AXL_RESP_OKAY;
+        end else begin
+          pos_d  = slot_pos_q[l][m] + BeatOne;
+          resp_d = axl_mem_pkg::resp_merge(slot_resp_q[l][m], r_i.resp);
         end
       end
+
+      // Position and response of the slot, loaded at an initialization or a beat.
+      axl_cg_reg #(
+          .Width(BeatW + unsigned'($bits(axl_resp_e)))
+      ) u_slot (
+          .clk_i(clk_i),
+          .en_i (slot_init[l][m] || slot_beat[l][m]),
+          .d_i  ({pos_d, resp_d}),
+          .q_o  ({slot_pos_q[l][m], slot_resp_q[l][m]})
+      );
     end
   end
 
@@ -117,11 +130,14 @@ module axl_mem_fill #(
     beat_d.last                   = r_i.last;
   end
 
-  always_ff @(posedge clk_i) begin : p_beat_q
-    if (r_take) begin
-      beat_q <= beat_d;
-    end
-  end
+  axl_cg_reg #(
+      .Width($bits(axl_fill_beat_t))
+  ) u_beat_data (
+      .clk_i(clk_i),
+      .en_i (r_take),
+      .d_i  (beat_d),
+      .q_o  (beat_q)
+  );
 
   assign fill_beat_valid_o = beat_valid_q;
   for (genvar l = 0; l < NumLocal; l++) begin : gen_out

@@ -2,7 +2,8 @@
 // write-backs, the tracking table of outstanding write-backs, and the AXI AW, W and B channels.
 //
 // An accepted write-back takes a tracking entry (line, AWID), puts its AW into the AW spill
-// register and its line and strobes into a two-line buffer from which the W channel streams
+// register and its line and strobes into a two-line buffer (words of an axl_ram_2p; the first
+// beat of a line that is the head at once also in a register) from which the W channel streams
 // MemDataW beats back to back, burst after burst. AW is one INCR burst of one line from the
 // line base; AWID = {local bank index, write-back record}; AWQOS and AWPROT from
 // wb_qos_i and wb_prot_i. W beats follow AW order; W never waits for AW acceptance, nor AW for
@@ -159,12 +160,15 @@ module axl_mem_wb #(
     assign chk_match_o[e] = (tbl_valid_q[e] && (tbl_line_q[e] == chk_line_i))
         || (tbl_alloc[e] && alloc_same_line);
 
-    always_ff @(posedge clk_i) begin : p_tbl_data
-      if (tbl_alloc[e]) begin
-        tbl_line_q[e] <= winner_line;
-        tbl_id_q[e]   <= winner_id;
-      end
-    end
+    // Line and ID of the entry, loaded at its allocation (one clock gate per entry).
+    axl_cg_reg #(
+        .Width(LineAddrW + MemIdW)
+    ) u_tbl_data (
+        .clk_i(clk_i),
+        .en_i (tbl_alloc[e]),
+        .d_i  ({winner_line, winner_id}),
+        .q_o  ({tbl_line_q[e], tbl_id_q[e]})
+    );
   end
 
   assign wbt_retire_o = tbl_retire;
@@ -210,41 +214,136 @@ module axl_mem_wb #(
   // ---------------------------------------------------------------------------------------------
   // Line buffer and W streaming
   // ---------------------------------------------------------------------------------------------
-  wline_t                          buf_in;
-  logic   [    $bits(wline_t)-1:0] buf_head_bits;
-  wline_t                          buf_head;
-  logic                            buf_valid;
-  logic                            buf_pop;
-  logic   [$clog2(BufLines+1)-1:0] buf_count;
-  logic   [             BeatW-1:0] w_beat_d;
-  logic   [             BeatW-1:0] w_beat_q;  // next beat of the head line
-  wbeat_t                          w_in;
-  logic                            w_in_ready;
-  logic                            w_fire;
-  wbeat_t                          w_out;
+  // The waiting lines are words of an axl_ram_2p (BufLines words of one line), written at
+  // acceptance. The head line's word is read in the cycle before the line becomes the head (the
+  // cycle its predecessor sends its last beat) and stays on the RAM's read port while its beats
+  // stream (the wrapper holds read data until the next read). A line accepted into an empty
+  // buffer, or in the cycle the only line sends its last beat, is the head in the next cycle,
+  // before the RAM can return it: its first beat is taken from wb_i into the first-beat register,
+  // and its word is read in its first cycle as the head, in time for its second beat. So W sees
+  // the timing of a flop line buffer: the first beat two cycles after the handshake, bursts back
+  // to back. No address is read and written in one cycle (the head pointer and the write pointer
+  // differ whenever a line is written while another is read).
+  localparam int unsigned BufPtrW = idx_w(BufLines);
+  localparam int unsigned BufCountW = $clog2(BufLines + 1);
+  localparam logic [BufPtrW-1:0] BufLastPtr = BufPtrW'(BufLines - 1);
+  localparam logic [BufPtrW-1:0] BufPtrOne = 1;
+  localparam logic [BufCountW-1:0] BufFull = BufCountW'(BufLines);
+  localparam logic [BufCountW-1:0] BufCountOne = 1;
 
-  assign buf_in.data   = wb_i[arb_idx].data;
-  assign buf_in.strb   = wb_i[arb_idx].strb;
+  typedef struct packed {
+    logic [Cfg.MemDataW-1:0] data;
+    logic [StrbW-1:0]        strb;
+    logic [PoisonW-1:0]      poison;
+  } wpay_t;
+
+  wline_t                      buf_in;
+  logic   [$bits(wline_t)-1:0] buf_rdata_bits;
+  wline_t                      buf_rdata;  // word of the last read: the head line
+  logic   [       BufPtrW-1:0] buf_wr_ptr_d;
+  logic   [       BufPtrW-1:0] buf_wr_ptr_q;
+  logic   [       BufPtrW-1:0] buf_rd_ptr_d;
+  logic   [       BufPtrW-1:0] buf_rd_ptr_q;  // head line
+  logic   [     BufCountW-1:0] buf_count_d;
+  logic   [     BufCountW-1:0] buf_count_q;
+  logic                        buf_valid;
+  logic                        buf_pop;
+  logic                        buf_re;  // read the word of the next cycle's head
+  logic                        first_load;  // the accepted line is the head next cycle
+  logic                        head_first_d;
+  logic                        head_first_q;  // the head's first beat is in first_q
+  logic                        rd_head_q;  // read the head's word now (it came in first_q)
+  wpay_t                       first_in;
+  wpay_t                       first_q;  // first beat of a head that bypassed the RAM
+  logic   [         BeatW-1:0] w_beat_d;
+  logic   [         BeatW-1:0] w_beat_q;  // next beat of the head line
+  wbeat_t                      w_in;
+  logic                        w_in_ready;
+  logic                        w_fire;
+  wbeat_t                      w_out;
+
+  assign buf_in.data = wb_i[arb_idx].data;
+  assign buf_in.strb = wb_i[arb_idx].strb;
   assign buf_in.poison = wb_i[arb_idx].poison;
 
-  axl_fifo #(
+  assign buf_ready = (buf_count_q != BufFull);
+  assign buf_valid = (buf_count_q != '0);
+  // Accepted while the buffer is empty or its only line leaves in this cycle (accept needs
+  // room, so at most one line is held then).
+  assign first_load = accept && (!buf_valid || buf_pop);
+  assign buf_re = rd_head_q || (buf_pop && (buf_count_q > BufCountOne));
+
+  always_comb begin
+    buf_wr_ptr_d = buf_wr_ptr_q;
+    if (accept) begin
+      buf_wr_ptr_d = (buf_wr_ptr_q == BufLastPtr) ? '0 : buf_wr_ptr_q + BufPtrOne;
+    end
+  end
+
+  always_comb begin
+    buf_rd_ptr_d = buf_rd_ptr_q;
+    if (buf_pop) begin
+      buf_rd_ptr_d = (buf_rd_ptr_q == BufLastPtr) ? '0 : buf_rd_ptr_q + BufPtrOne;
+    end
+  end
+
+  always_comb begin
+    buf_count_d = buf_count_q;
+    if (accept && !buf_pop) begin
+      buf_count_d = buf_count_q + BufCountOne;
+    end else if (buf_pop && !accept) begin
+      buf_count_d = buf_count_q - BufCountOne;
+    end
+  end
+
+  assign head_first_d = first_load || (head_first_q && !buf_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_buf_ctrl
+    if (!rst_ni) begin
+      buf_wr_ptr_q <= '0;
+      buf_rd_ptr_q <= '0;
+      buf_count_q  <= '0;
+      head_first_q <= 1'b0;
+      rd_head_q    <= 1'b0;
+    end else begin
+      buf_wr_ptr_q <= buf_wr_ptr_d;
+      buf_rd_ptr_q <= buf_rd_ptr_d;
+      buf_count_q  <= buf_count_d;
+      head_first_q <= head_first_d;
+      rd_head_q    <= first_load;
+    end
+  end
+
+  // Line storage on macros with AXL_ASAP7 whatever its size (FlopMaxBits 0).
+  axl_ram_2p #(
       .Width      ($bits(wline_t)),
       .Depth      (BufLines),
-      .FallThrough(1'b0)
+      .FlopMaxBits(0)
   ) u_line_buf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (accept),
-      .in_ready_o (buf_ready),
-      .in_data_i  (buf_in),
-      .out_valid_o(buf_valid),
-      .out_ready_i(buf_pop),
-      .out_data_o (buf_head_bits),
-      .count_o    (buf_count)
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(buf_wr_ptr_q),
+      .wdata_i(buf_in),
+      .re_i   (buf_re),
+      .raddr_i(buf_rd_ptr_d),
+      .rdata_o(buf_rdata_bits)
   );
 
-  assign buf_head = wline_t'(buf_head_bits);
+  assign buf_rdata = wline_t'(buf_rdata_bits);
+
+  // The beat of the accepted line that goes out first.
+  assign first_in.data = buf_in.data[Cfg.MemDataW-1:0];
+  assign first_in.strb = buf_in.strb[StrbW-1:0];
+  assign first_in.poison = buf_in.poison[PoisonW-1:0];
+
+  axl_cg_reg #(
+      .Width($bits(wpay_t))
+  ) u_first (
+      .clk_i(clk_i),
+      .en_i (first_load),
+      .d_i  (first_in),
+      .q_o  (first_q)
+  );
 
   // The head line viewed as beats.
   typedef logic [Beats-1:0][Cfg.MemDataW-1:0] beats_t;
@@ -253,16 +352,24 @@ module axl_mem_wb #(
   beats_t   head_beats;
   strbs_t   head_strbs;
   poisons_t head_poisons;
+  logic     beat_from_first;  // the head's first beat, from first_q
 
-  assign head_beats   = beats_t'(buf_head.data);
-  assign head_strbs   = strbs_t'(buf_head.strb);
-  assign head_poisons = poisons_t'(buf_head.poison);
+  assign head_beats      = beats_t'(buf_rdata.data);
+  assign head_strbs      = strbs_t'(buf_rdata.strb);
+  assign head_poisons    = poisons_t'(buf_rdata.poison);
+  assign beat_from_first = head_first_q && (w_beat_q == '0);
 
   always_comb begin
-    w_in.data   = head_beats[w_beat_q];
-    w_in.strb   = head_strbs[w_beat_q];
-    w_in.poison = head_poisons[w_beat_q];
-    w_in.last   = (w_beat_q == LastBeat);
+    if (beat_from_first) begin
+      w_in.data   = first_q.data;
+      w_in.strb   = first_q.strb;
+      w_in.poison = first_q.poison;
+    end else begin
+      w_in.data   = head_beats[w_beat_q];
+      w_in.strb   = head_strbs[w_beat_q];
+      w_in.poison = head_poisons[w_beat_q];
+    end
+    w_in.last = (w_beat_q == LastBeat);
   end
 
   assign w_fire   = buf_valid && w_in_ready;
@@ -319,11 +426,14 @@ module axl_mem_wb #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_b_data
-    if (b_take) begin
-      b_q <= b_i;
-    end
-  end
+  axl_cg_reg #(
+      .Width($bits(axl_b_t))
+  ) u_b_data (
+      .clk_i(clk_i),
+      .en_i (b_take),
+      .d_i  (b_i),
+      .q_o  (b_q)
+  );
 
   for (genvar l = 0; l < NumLocal; l++) begin : gen_ack
     logic ack_set;
@@ -337,12 +447,18 @@ module axl_mem_wb #(
       end
     end
 
-    always_ff @(posedge clk_i) begin : p_ack_data
-      if (ack_set) begin
-        ack_q[l].wb   <= b_q.id[WbIdxW-1:0];
-        ack_q[l].resp <= axl_mem_pkg::resp_merge(AXL_RESP_OKAY, b_q.resp);
-      end
-    end
+    axl_wb_ack_t ack_d;
+    assign ack_d.wb   = b_q.id[WbIdxW-1:0];
+    assign ack_d.resp = axl_mem_pkg::resp_merge(AXL_RESP_OKAY, b_q.resp);
+
+    axl_cg_reg #(
+        .Width($bits(axl_wb_ack_t))
+    ) u_ack_data (
+        .clk_i(clk_i),
+        .en_i (ack_set),
+        .d_i  (ack_d),
+        .q_o  (ack_q[l])
+    );
   end
 
   assign wb_ack_valid_o = ack_valid_q;
@@ -411,7 +527,25 @@ module axl_mem_wb #(
   `AXL_ASSERT_HANDSHAKE(a_aw_stable, aw_valid_o, aw_ready_i, aw_o)
   `AXL_ASSERT_HANDSHAKE(a_w_stable, w_valid_o, w_ready_i, {w_data_o, w_strb_o, w_poison_o, w_last_o
                         })
-  `AXL_ASSERT(a_buf_count, 32'(buf_count) <= BufLines)
+  `AXL_ASSERT(a_buf_count, 32'(buf_count_q) <= BufLines)
+  // The RAM's read port holds the head line whenever a beat is taken from it: the last read
+  // was of the head's word, at least one cycle ago.
+  logic               chk_rd_valid_q;  // a read has been issued since reset
+  logic [BufPtrW-1:0] chk_rd_line_q;  // word of the last read
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_rd
+    if (!rst_ni) begin
+      chk_rd_valid_q <= 1'b0;
+      chk_rd_line_q  <= '0;
+    end else if (buf_re) begin
+      chk_rd_valid_q <= 1'b1;
+      chk_rd_line_q  <= buf_rd_ptr_d;
+    end
+  end
+  `AXL_ASSERT(
+      a_buf_head_read,
+      buf_valid && !beat_from_first |-> chk_rd_valid_q && !rd_head_q && (chk_rd_line_q == buf_rd_ptr_q))
+  `AXL_ASSERT_NEVER(a_buf_rw_distinct, accept && buf_re && (buf_wr_ptr_q == buf_rd_ptr_d))
+  `AXL_ASSERT_NEVER(a_buf_first_late, rd_head_q && !(head_first_q && (w_beat_q == '0)))
   `AXL_ASSERT_KNOWN(a_known_ctrl, {wb_ready_o, wb_ack_valid_o, aw_valid_o, w_valid_o, b_ready_o})
 `endif
   /* verilator lint_on SYNCASYNCNET */
