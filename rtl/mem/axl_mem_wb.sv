@@ -541,9 +541,9 @@ module axl_mem_wb #(
       chk_rd_line_q  <= buf_rd_ptr_d;
     end
   end
-  `AXL_ASSERT(
-      a_buf_head_read,
-      buf_valid && !beat_from_first |-> chk_rd_valid_q && !rd_head_q && (chk_rd_line_q == buf_rd_ptr_q))
+  logic chk_head_on_port;  // the read port holds the head's word
+  assign chk_head_on_port = chk_rd_valid_q && !rd_head_q && (chk_rd_line_q == buf_rd_ptr_q);
+  `AXL_ASSERT(a_buf_head_read, buf_valid && !beat_from_first |-> chk_head_on_port)
   `AXL_ASSERT_NEVER(a_buf_rw_distinct, accept && buf_re && (buf_wr_ptr_q == buf_rd_ptr_d))
   `AXL_ASSERT_NEVER(a_buf_first_late, rd_head_q && !(head_first_q && (w_beat_q == '0)))
   `AXL_ASSERT_KNOWN(a_known_ctrl, {wb_ready_o, wb_ack_valid_o, aw_valid_o, w_valid_o, b_ready_o})
