@@ -325,7 +325,8 @@ Line buffer and W
   into the RAM at its acceptance. The head line's word is read in the cycle before the line
   becomes the head (the cycle in which its predecessor sends its last beat to the W register)
   and stays on the RAM's read port while its beats stream (``axl_ram_2p`` holds read data until
-  the next read). A line accepted while the buffer is empty, or in the cycle its only line sends
+  the next read; on the ASAP7 macros that is the behavioural model's assumption, which the
+  platform's views leave open: common cells document, ``axl_ram_2p``). A line accepted while the buffer is empty, or in the cycle its only line sends
   its last beat, is the head in the next cycle, before the RAM can return it: its first beat is
   also loaded from ``wb_i`` into the first-beat register (``MemDataW + MemDataW / 8 +
   MemDataW / 64`` bits, 146 on Gateway, 73 on Controller), which feeds the W register in the
@@ -487,21 +488,93 @@ table lines and the same-cycle write-back, the retire mask and a 16-input OR int
 register's input valid (``axl_spill_reg`` loads its output or skid register with it). The
 bypass adds about 4 gate levels (the OR and the AND with flops) and the load-enable fan-out of
 the AR payload (about 70 flops, a buffer tree of about 3 levels) to the compare path; the
-payload select (wait entry, accept register, winner) depends on flops and the arbiter only. The
-manager has no RAM.
+payload select (wait entry, accept register, winner) depends on flops and the arbiter only.
+The line buffer's RAM: its write port (enable, address, the 584-bit word) is loaded from the
+write-back arbiter's winner at acceptance, like the first-beat register; its read address is
+the next head pointer (from the W register's flop ready and the beat counter); its read data
+goes through the beat multiplexer and the first-beat select into the W register. With
+``AXL_ASAP7`` the macro's access time (about 220 ps) starts that path and its 50 ps setup ends
+the write and read-address paths.
 
-``make synth-units SYNTH_UNITS=mem_mgr SYNTH_JOBS=1 NUM_CORES=1`` on the manager without the
-accept-register bypass and with a 16-entry tracking table (the 32-entry table of the write-back
-records has not been synthesized; Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729
-cells, 2,905 flops, 2,320 um2 of
-standard cells, worst setup slack +788.1 ps (``wb_valid_i[1]`` through the write-back arbiter to
-``wb_ready_o[0]``, within the port budgets), worst register-to-register slack +1,377.1 ps (the
-refill arbiter's mask into the accept register's match bits), hold +39.2 ps, no failing
-endpoint. The RID input path into the fill beat register is not among the worst paths of that
-report. Placement, routing and the fast-corner setup have not been run for this unit. The
-bypass has not been synthesized: its path adds about 7 levels to a path that had +1,377.1 ps
-of register-to-register slack, about 350 ps at the 50 ps per gate level of the bank's estimate
-(``bank.rst``, "Timing").
+Storage and clock gating
+  Line storage: the line buffer only, on ``axl_ram_2p`` (above); no other line-wide register.
+  The payload registers with a common load enable are ``axl_cg_reg`` groups (one clock gate
+  each, no reset, no enable multiplexer): each tracking entry's ``{line, AWID}`` (loaded at its
+  allocation), the accept register's and each wait entry's ``{ARID, address, ARQOS, ARPROT}``,
+  the fill beat register's payload, each beat slot's ``{position, response}``, the first-beat
+  register, the B register's payload and each acknowledgement payload. Valids, match vectors,
+  counters and pointers stay reset flops. The AR, AW and W registers are ``axl_spill_reg``
+  common cells, whose payload flops are enable flops.
+
+Synthesis (``make synth-units SYNTH_UNITS=mem_mgr NUM_CORES=2``, Gateway, ``MemIdx`` 0; flow
+settings in ``syn/flow.mk``, among them ``OPENROAD_CLKGATE`` so that the clock gates are the
+platform's ICG cells; run on 2026-12-19). The Controller figures come from the same flow with
+the Controller line of ``cfg.mk`` (``AXL_CFG = controller`` in a copy of the unit's flow file
+under the build folder; no make target names that configuration for a unit). Before is the
+manager with the line buffer in an ``axl_fifo`` of flops and plain enable flops; after is the
+design described here. Slacks at the slow corner (setup) and the fast corner (hold), before
+placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Gateway before
+     - Gateway after
+     - Controller before
+     - Controller after
+   * - cells
+     - 21,737
+     - 13,229
+     - 10,593
+     - 4,394
+   * - flops
+     - 3,645
+     - 2,625
+     - 2,052
+     - 959
+   * - clock gates (ICG)
+     - 0
+     - 74
+     - 0
+     - 17
+   * - macros
+     - 0
+     - 13 ``fakeregfile_32x46``
+     - 0
+     - 13 ``fakeregfile_32x46``
+   * - standard-cell area (um2)
+     - 3,002
+     - 2,002
+     - 1,502
+     - 670
+   * - macro area (um2, Liberty)
+     - 0
+     - 1,071
+     - 0
+     - 1,071
+   * - worst setup slack (ps)
+     - +689.1
+     - +667.6
+     - +872.7
+     - +728.8
+   * - worst register-to-register setup slack (ps)
+     - +1,036.6
+     - +989.1
+     - +1,417.9
+     - +1,169.0
+   * - worst hold slack (ps)
+     - +38.8
+     - +39.0
+     - +42.3
+     - +36.9
+
+Worst paths after: Gateway, ``wb_valid_i[1]`` through the write-back arbiter, the same-cycle
+line compare and the bypass into the AR register (an input path), and from the write-back
+arbiter's mask into the AR register by the same compare (register to register); Controller,
+the write-back arbiter's input to ``wb_ready_o`` (input to output) and the beat counter through
+the next head pointer into the line buffer macro's read address (register to register). No
+failing endpoint. Placement and routing have not been run for this unit.
 
 Early restart
 -------------
