@@ -462,14 +462,23 @@ back to back per line; the write bandwidth is bounded by the tracking entries (t
 write-back records) over the write round trip, 32 lines per round trip on Gateway.
 
 Measured by test ``gateway/perf_miss_bw_dirty`` seed 1 (part of ``make test``; run alone as
-``make COVERAGE=0 <build>/test/gateway/perf_miss_bw_dirty.1.res``): every victim dirty,
-100-cycle memory, 0.932 and 0.901 R beats per cycle on manager ports 0 and 1 (the figure is the
-smaller, 0.901, against the specification's 0.9), with as many W beats as R beats on each port
-(618 and 582 write-backs). The same binary with seeds 2 and 3 (not in the test list) gave 0.944 and
-0.917. The margin is small: a bank's 16 records cover the 12 write-backs a bank has in flight on
-average, not every burst of misses to one bank. ``gateway/perf_miss_bw`` (clean victims) gives
-0.951. Controller 0.264 and smoke point 0.534 with every victim dirty (no target there; the
+``make COVERAGE=0 <build>/test/gateway/perf_miss_bw_dirty.1.res``; 2026-12-19, the design of
+this document): every victim dirty, 100-cycle memory, 0.992 and 0.961 R beats per cycle on
+manager ports 0 and 1 (the figure is the smaller, 0.961, against the specification's 0.9),
+with as many W beats as R beats on each port (611 and 589 write-backs). The margin depends on
+the traffic: earlier runs of the same test gave 0.901 to 0.979. A bank's 16 records cover the
+12 write-backs a bank has in flight on average, not every burst of misses to one bank.
+``gateway/perf_miss_bw`` (clean victims) gives 0.939, ``gateway/perf_miss_latency`` 115
+cycles. Controller 0.272 and smoke point 0.537 with every victim dirty
+(``controller/perf_miss_bw_dirty``, ``smoke/perf_miss_bw_dirty``; no target there; the
 Controller's four MSHRs bound its refills).
+
+The test runs start from random initial state (``+verilator+rand+reset+2``) and fill every
+simulated RAM with ``$urandom`` words; adding or removing a RAM or flops changes that state and
+the random draws around it, and so the run and its figures at the same seed. Before the line buffer moved onto the RAM the same three runs gave 0.979, 0.917
+and 115 cycles. Both binaries run with ``+axl_ram_zero`` and without random initial state
+(by hand, same seed) printed identical logs for ``perf_miss_bw_dirty`` (0.955), ``perf_miss_bw``
+(0.936) and ``perf_miss_latency`` (115 cycles): the manager's cycle behaviour did not change.
 
 Timing
 ------
@@ -619,8 +628,8 @@ read miss on Gateway with the 100-cycle memory, worst and mean over 32 misses (`
 BUILD=... COVERAGE=0 JOBS=3 build/.../test/gateway/perf_miss_latency.1.res``, seed 1),
 against the specification's 116; the cycle-by-cycle
 count is in ``doc/architecture.rst``, "Read-miss latency". Miss bandwidth with the bypass:
-0.944 beats per cycle on the smaller of the two manager ports (``gateway/perf_miss_bw``, seed 1,
-same make form), against 0.9.
+0.939 beats per cycle on the smaller of the two manager ports (``gateway/perf_miss_bw``, seed 1,
+same make form, 2026-12-19), against 0.9.
 
 Assertions
 ----------
