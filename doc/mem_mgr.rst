@@ -473,12 +473,16 @@ cycles. Controller 0.272 and smoke point 0.537 with every victim dirty
 (``controller/perf_miss_bw_dirty``, ``smoke/perf_miss_bw_dirty``; no target there; the
 Controller's four MSHRs bound its refills).
 
-The test runs start from random initial state (``+verilator+rand+reset+2``) and fill every
-simulated RAM with ``$urandom`` words; adding or removing a RAM or flops changes that state and
-the random draws around it, and so the run and its figures at the same seed. Before the line buffer moved onto the RAM the same three runs gave 0.979, 0.917
-and 115 cycles. Both binaries run with ``+axl_ram_zero`` and without random initial state
-(by hand, same seed) printed identical logs for ``perf_miss_bw_dirty`` (0.955), ``perf_miss_bw``
-(0.936) and ``perf_miss_latency`` (115 cycles): the manager's cycle behaviour did not change.
+The test runs fill every simulated RAM with ``$urandom`` words at time zero, and those draws
+come from the random stream that the stimulus uses afterwards: a RAM added or removed changes
+the stimulus of a run at the same seed, and so its figures. Before the line buffer moved onto
+the RAM the same three runs gave 0.979, 0.917 and 115 cycles (and ``gateway/perf_hit_under_miss``
+0.998 against 0.956 after, both against 0.95). Both binaries run by hand with ``+axl_ram_zero``
+(no RAM fill), seed 1, printed identical logs for ``perf_miss_bw_dirty`` (0.955),
+``perf_miss_bw`` (0.936) and ``perf_miss_latency`` (115 cycles), and identical figures for
+``perf_hit_under_miss`` with and without ``+verilator+rand+reset+2`` (0.960 at seed 1, 0.987 at
+seed 3): the design's cycle behaviour did not change; the figures of ``make test`` move with
+the stimulus.
 
 Timing
 ------
