@@ -521,9 +521,10 @@ Storage and clock gating
 
 Synthesis (``make synth-units SYNTH_UNITS=mem_mgr NUM_CORES=2``, Gateway, ``MemIdx`` 0; flow
 settings of ``syn/flow.mk`` with ``OPENROAD_CLKGATE`` defined, so that the clock gates are the
-platform's ICG cells, and without hierarchical optimization; run on 2026-12-19). The Controller figures come from the same flow with
-the Controller line of ``cfg.mk`` (``AXL_CFG = controller`` in a copy of the unit's flow file
-under the build folder; no make target names that configuration for a unit). Before is the
+platform's ICG cells, and without hierarchical optimization; run on 2026-12-19). The
+Controller figures come from the same flow with the Controller line of ``cfg.mk``
+(``AXL_CFG = controller`` in a copy of the unit's flow file under the build folder; no make
+target names that configuration for a unit). Before is the
 manager with the line buffer in an ``axl_fifo`` of flops and plain enable flops; after is the
 design described here. Slacks at the slow corner (setup) and the fast corner (hold), before
 placement.
