@@ -328,8 +328,9 @@ Line buffer and W
   the next read; on the ASAP7 macros that is the behavioural model's assumption, which the
   platform's views leave open: common cells document, ``axl_ram_2p``). A line accepted while
   the buffer is empty, or in the cycle its only line sends its last beat, is the head in the
-  next cycle, before the RAM can return it: its first beat is also loaded from ``wb_i`` into the first-beat register (``MemDataW + MemDataW / 8 +
-  MemDataW / 64`` bits, 146 on Gateway, 73 on Controller), which feeds the W register in the
+  next cycle, before the RAM can return it: its first beat is also loaded from ``wb_i`` into
+  the first-beat register (``MemDataW + MemDataW / 8 + MemDataW / 64`` bits, 146 on Gateway,
+  73 on Controller), which feeds the W register in the
   line's first cycle as the head, and its word is read in that cycle, in time for the second
   beat. The W register's input is therefore the first-beat register or one beat of the RAM's
   read data (a ``Beats``-to-1 multiplexer on the beat counter, then a 2-to-1 multiplexer), and
