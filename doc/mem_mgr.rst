@@ -28,15 +28,15 @@ Files and parameters
    * - ``rtl/mem/axl_mem_fill.sv``
      - R handshake, per-ID beat position and response, fill beat register
    * - ``rtl/mem/axl_mem_wb.sv``
-     - write-back arbitration, tracking table, AW register, line buffer and W streaming, B
-       register, acknowledgements
+     - write-back arbitration, tracking table, AW register, line buffer (a two-port RAM) and W
+       streaming, B register, acknowledgements
    * - ``rtl/mem/mem.f``
      - file list (package first; the shared package, ``+incdir+rtl/include`` and the common
        cells come from the top-level list)
 
 Parameters: ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``axl_pkg::CfgGateway``) and ``MemIdx``
 (manager port index, 0 or 1, default 0). Common cells used: ``axl_rr_arb``, ``axl_spill_reg``,
-``axl_fifo``, ``axl_prio_enc``.
+``axl_prio_enc``, ``axl_ram_2p`` (the line buffer), ``axl_cg_reg`` (payload registers, below).
 
 Served banks
   ``NumLocal = NumBanks / NumMemPorts`` banks. With one manager port the manager serves every
@@ -318,8 +318,26 @@ AW register
   zero. ``aw_valid_o`` one cycle after the write-back handshake.
 
 Line buffer and W
-  A two-line ``axl_fifo`` of ``{data, strb, poison}`` (584 bits per line). The head line
-  streams one beat per cycle into the W register (``axl_spill_reg``): data, strobes and poison
+  Two lines of ``{data, strb, poison}`` (584 bits per line), held as the two words of an
+  ``axl_ram_2p`` (``FlopMaxBits = 0``: with ``AXL_ASAP7`` on macros, 13 ``fakeregfile_32x46``
+  side by side) with a write pointer, a head pointer and a count of lines (0 to 2); the
+  buffer has room when the count is below 2, as the flop FIFO it replaces. A line is written
+  into the RAM at its acceptance. The head line's word is read in the cycle before the line
+  becomes the head (the cycle in which its predecessor sends its last beat to the W register)
+  and stays on the RAM's read port while its beats stream (``axl_ram_2p`` holds read data until
+  the next read; on the ASAP7 macros that is the behavioural model's assumption, which the
+  platform's views leave open: common cells document, ``axl_ram_2p``). A line accepted while
+  the buffer is empty, or in the cycle its only line sends its last beat, is the head in the
+  next cycle, before the RAM can return it: its first beat is also loaded from ``wb_i`` into
+  the first-beat register (``MemDataW + MemDataW / 8 + MemDataW / 64`` bits, 146 on Gateway,
+  73 on Controller), which feeds the W register in the
+  line's first cycle as the head, and its word is read in that cycle, in time for the second
+  beat. The W register's input is therefore the first-beat register or one beat of the RAM's
+  read data (a ``Beats``-to-1 multiplexer on the beat counter, then a 2-to-1 multiplexer), and
+  the W channel has the cycle timing of the flop buffer before it. No word is read and written
+  in one cycle (a read in the cycle of a write is of the head line, which is in the other
+  word), so the wrapper's rule for that case is not used (``a_buf_rw_distinct``). The head
+  line streams one beat per cycle into the W register (``axl_spill_reg``): data, strobes and poison
   flags of the beat (``w_poison_o[i]`` is ``wb.poison`` of the beat's ``i``-th 64-bit word, word
   ``b * MemDataW / 64 + i`` of the line for beat ``b``, as AMBA 5 Poison signalling carries it
   on WUSER), ``w_last_o`` on the last beat; the head is popped with its last beat and the next line
@@ -386,7 +404,7 @@ Queues, backpressure, deadlock
    * - tracking table
      - ``TblDepth``
      - no ``wb_ready_o``
-   * - line buffer (``axl_fifo``)
+   * - line buffer (``axl_ram_2p`` and the first-beat register)
      - 2 lines
      - no ``wb_ready_o``
    * - AW register, W register (``axl_spill_reg``)
@@ -404,7 +422,8 @@ already queued and progress without any read. The banks take every refill beat w
 the R channel never waits for a bank.
 
 Reset: the accept register's and the wait table's valid and match bits, the AR, AW and W registers'
-occupancy, the fill beat valids, the tracking table's valid bits, the W beat counter, the B
+occupancy, the fill beat valids, the tracking table's valid bits, the line buffer's pointers,
+count and first-beat and read flags, the W beat counter, the B
 register's valid, ``r_ready_o`` and ``b_ready_o``, the acknowledgement valids and the arbiters'
 masks are reset. Slot positions and responses, table lines and IDs and payload registers are
 written before they are read and are not reset. ``r_ready_o`` and
@@ -444,14 +463,27 @@ back to back per line; the write bandwidth is bounded by the tracking entries (t
 write-back records) over the write round trip, 32 lines per round trip on Gateway.
 
 Measured by test ``gateway/perf_miss_bw_dirty`` seed 1 (part of ``make test``; run alone as
-``make COVERAGE=0 <build>/test/gateway/perf_miss_bw_dirty.1.res``): every victim dirty,
-100-cycle memory, 0.932 and 0.901 R beats per cycle on manager ports 0 and 1 (the figure is the
-smaller, 0.901, against the specification's 0.9), with as many W beats as R beats on each port
-(618 and 582 write-backs). The same binary with seeds 2 and 3 (not in the test list) gave 0.944 and
-0.917. The margin is small: a bank's 16 records cover the 12 write-backs a bank has in flight on
-average, not every burst of misses to one bank. ``gateway/perf_miss_bw`` (clean victims) gives
-0.951. Controller 0.264 and smoke point 0.534 with every victim dirty (no target there; the
+``make COVERAGE=0 <build>/test/gateway/perf_miss_bw_dirty.1.res``; 2026-12-19, the design of
+this document): every victim dirty, 100-cycle memory, 0.992 and 0.961 R beats per cycle on
+manager ports 0 and 1 (the figure is the smaller, 0.961, against the specification's 0.9),
+with as many W beats as R beats on each port (611 and 589 write-backs). The margin depends on
+the traffic: earlier runs of the same test gave 0.901 to 0.979. A bank's 16 records cover the
+12 write-backs a bank has in flight on average, not every burst of misses to one bank.
+``gateway/perf_miss_bw`` (clean victims) gives 0.939, ``gateway/perf_miss_latency`` 115
+cycles. Controller 0.272 and smoke point 0.537 with every victim dirty
+(``controller/perf_miss_bw_dirty``, ``smoke/perf_miss_bw_dirty``; no target there; the
 Controller's four MSHRs bound its refills).
+
+The test runs fill every simulated RAM with ``$urandom`` words at time zero, and those draws
+come from the random stream that the stimulus uses afterwards: a RAM added or removed changes
+the stimulus of a run at the same seed, and so its figures. Before the line buffer moved onto
+the RAM the same three runs gave 0.979, 0.917 and 115 cycles (and ``gateway/perf_hit_under_miss``
+0.998 against 0.956 after, both against 0.95). Both binaries run by hand with ``+axl_ram_zero``
+(no RAM fill), seed 1, printed identical logs for ``perf_miss_bw_dirty`` (0.955),
+``perf_miss_bw`` (0.936) and ``perf_miss_latency`` (115 cycles), and identical figures for
+``perf_hit_under_miss`` with and without ``+verilator+rand+reset+2`` (0.960 at seed 1, 0.987 at
+seed 3): the design's cycle behaviour did not change; the figures of ``make test`` move with
+the stimulus.
 
 Timing
 ------
@@ -470,21 +502,94 @@ table lines and the same-cycle write-back, the retire mask and a 16-input OR int
 register's input valid (``axl_spill_reg`` loads its output or skid register with it). The
 bypass adds about 4 gate levels (the OR and the AND with flops) and the load-enable fan-out of
 the AR payload (about 70 flops, a buffer tree of about 3 levels) to the compare path; the
-payload select (wait entry, accept register, winner) depends on flops and the arbiter only. The
-manager has no RAM.
+payload select (wait entry, accept register, winner) depends on flops and the arbiter only.
+The line buffer's RAM: its write port (enable, address, the 584-bit word) is loaded from the
+write-back arbiter's winner at acceptance, like the first-beat register; its read address is
+the next head pointer (from the W register's flop ready and the beat counter); its read data
+goes through the beat multiplexer and the first-beat select into the W register. With
+``AXL_ASAP7`` the macro's access time (about 220 ps) starts that path and its 50 ps setup ends
+the write and read-address paths.
 
-``make synth-units SYNTH_UNITS=mem_mgr SYNTH_JOBS=1 NUM_CORES=1`` on the manager without the
-accept-register bypass and with a 16-entry tracking table (the 32-entry table of the write-back
-records has not been synthesized; Gateway, ``MemIdx`` 0; settings in ``synthesis.rst``): 16,729
-cells, 2,905 flops, 2,320 um2 of
-standard cells, worst setup slack +788.1 ps (``wb_valid_i[1]`` through the write-back arbiter to
-``wb_ready_o[0]``, within the port budgets), worst register-to-register slack +1,377.1 ps (the
-refill arbiter's mask into the accept register's match bits), hold +39.2 ps, no failing
-endpoint. The RID input path into the fill beat register is not among the worst paths of that
-report. Placement, routing and the fast-corner setup have not been run for this unit. The
-bypass has not been synthesized: its path adds about 7 levels to a path that had +1,377.1 ps
-of register-to-register slack, about 350 ps at the 50 ps per gate level of the bank's estimate
-(``bank.rst``, "Timing").
+Storage and clock gating
+  Line storage: the line buffer only, on ``axl_ram_2p`` (above); no other line-wide register.
+  The payload registers with a common load enable are ``axl_cg_reg`` groups (one clock gate
+  each, no reset, no enable multiplexer): each tracking entry's ``{line, AWID}`` (loaded at its
+  allocation), the accept register's and each wait entry's ``{ARID, address, ARQOS, ARPROT}``,
+  the fill beat register's payload, each beat slot's ``{position, response}``, the first-beat
+  register, the B register's payload and each acknowledgement payload. Valids, match vectors,
+  counters and pointers stay reset flops. The AR, AW and W registers are ``axl_spill_reg``
+  common cells, whose payload flops are enable flops.
+
+Synthesis (``make synth-units SYNTH_UNITS=mem_mgr NUM_CORES=2``, Gateway, ``MemIdx`` 0; flow
+settings of ``syn/flow.mk`` with ``OPENROAD_CLKGATE`` defined, so that the clock gates are the
+platform's ICG cells, and without hierarchical optimization; run on 2026-12-19). The
+Controller figures come from the same flow with the Controller line of ``cfg.mk``
+(``AXL_CFG = controller`` in a copy of the unit's flow file under the build folder; no make
+target names that configuration for a unit). Before is the
+manager with the line buffer in an ``axl_fifo`` of flops and plain enable flops; after is the
+design described here. Slacks at the slow corner (setup) and the fast corner (hold), before
+placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Gateway before
+     - Gateway after
+     - Controller before
+     - Controller after
+   * - cells
+     - 21,737
+     - 13,229
+     - 10,593
+     - 4,394
+   * - flops
+     - 3,645
+     - 2,625
+     - 2,052
+     - 959
+   * - clock gates (ICG)
+     - 0
+     - 74
+     - 0
+     - 17
+   * - macros
+     - 0
+     - 13 ``fakeregfile_32x46``
+     - 0
+     - 13 ``fakeregfile_32x46``
+   * - standard-cell area (um2)
+     - 3,002
+     - 2,002
+     - 1,502
+     - 670
+   * - macro area (um2, Liberty)
+     - 0
+     - 1,071
+     - 0
+     - 1,071
+   * - worst setup slack (ps)
+     - +689.1
+     - +667.6
+     - +872.7
+     - +728.8
+   * - worst register-to-register setup slack (ps)
+     - +1,036.6
+     - +989.1
+     - +1,417.9
+     - +1,169.0
+   * - worst hold slack (ps)
+     - +38.8
+     - +39.0
+     - +42.3
+     - +36.9
+
+Worst paths after: Gateway, ``wb_valid_i[1]`` through the write-back arbiter, the same-cycle
+line compare and the bypass into the AR register (an input path), and from the write-back
+arbiter's mask into the AR register by the same compare (register to register); Controller,
+the write-back arbiter's input to ``wb_ready_o`` (input to output) and the beat counter through
+the next head pointer into the line buffer macro's read address (register to register). No
+failing endpoint. Placement and routing have not been run for this unit.
 
 Early restart
 -------------
@@ -529,8 +634,8 @@ read miss on Gateway with the 100-cycle memory, worst and mean over 32 misses (`
 BUILD=... COVERAGE=0 JOBS=3 build/.../test/gateway/perf_miss_latency.1.res``, seed 1),
 against the specification's 116; the cycle-by-cycle
 count is in ``doc/architecture.rst``, "Read-miss latency". Miss bandwidth with the bypass:
-0.944 beats per cycle on the smaller of the two manager ports (``gateway/perf_miss_bw``, seed 1,
-same make form), against 0.9.
+0.939 beats per cycle on the smaller of the two manager ports (``gateway/perf_miss_bw``, seed 1,
+same make form, 2026-12-19), against 0.9.
 
 Assertions
 ----------
