@@ -615,4 +615,34 @@ package axl_pkg;
     return bank;
   endfunction
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------------------------
+  // Simulation only: initial content of the RAM models
+  // ---------------------------------------------------------------------------------------------
+  // A RAM model fills its array with pseudo-random words from its own xorshift64 generator,
+  // started from a hash of its instance path and the +seed=N plusarg of the run, and never from
+  // the simulator's random stream: adding, removing or resizing a RAM then leaves the stimulus
+  // of every test unchanged, and the content still differs between instances and seeds.
+  function automatic longint unsigned sim_ram_seed(string path);
+    longint unsigned h;
+    int unsigned seed;
+    h = 64'hcbf29ce484222325;  // FNV-1a offset basis
+    for (int i = 0; i < path.len(); i++) begin
+      h = (h ^ 64'(unsigned'(path[i]))) * 64'h100000001b3;
+    end
+    if ($value$plusargs("seed=%d", seed) != 0) begin
+      h = h ^ {32'h9e3779b9, seed};
+    end
+    return (h == 0) ? 64'h1 : h;
+  endfunction
+
+  // Next state of a xorshift64 generator (never zero from a non-zero state).
+  function automatic longint unsigned sim_ram_next(longint unsigned x);
+    longint unsigned y;
+    y = x ^ (x << 13);
+    y = y ^ (y >> 7);
+    return y ^ (y << 17);
+  endfunction
+`endif
+
 endpackage
