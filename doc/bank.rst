@@ -567,7 +567,9 @@ has committed no entry holds that line, so of competing exclusive writes at most
 Atomics
 -------
 
-The bank is the atomic unit (``axl_amo`` holds its S6 stage). The front end sends one ATOMIC
+The bank is the atomic unit (``axl_amo`` holds its S6 stage; its S6 payload, the line read, the
+operand word and operands, about 750 bits, is one clock-gated register group loaded by an atomic
+hit or a line to correct in S5). The front end sends one ATOMIC
 request per AXI atomic with the exact address, ``amo_op``, ``amo_size`` (log2 of the operand
 bytes, 1 to 8 bytes), ``amo_ret``, the operand (the swap value for AtomicCompare) in ``wdata`` at
 the lanes of the address, and the compare value in ``amo_cmp`` at its lanes of the 64-bit word.
@@ -669,6 +671,10 @@ line of S6 carries the flags of its uncorrectable words. A drain (and a FILL ins
 fill's poisoned words) encodes each word on its own and stores every flagged word with the
 poison mark, so the array holds exactly the poisoned words of the entry (see "Errors").
 
+Storage: each entry's ``{set, way, poison, line}`` is one clock-gated register group
+(``axl_cg_reg``, 532 flops on Gateway, one clock gate) loaded by the write of that entry, so the
+line needs no enable multiplexer; the valid bits are reset flops.
+
 MSHR file (``axl_mshr``)
 ------------------------
 
@@ -746,6 +752,25 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
   never waits for the write-back buffer.
 - ``mshr_free_o``: free entries.
 
+Storage. The fields loaded at the allocation (``line``, ``way``, ``crit``, ``part``, ``need``,
+``pf``, ``qos``, ``prot``) are one clock-gated register group per entry (``axl_cg_reg``), and so
+is each target slot; the control bits (``valid``, ``sent``, ``wb_wait``, ``arrived``, counts,
+``pend_mask``) are reset flops. The line buffer ``pend_data`` stays in flops: every byte is one
+clock-gated group of 8 flops, enabled when the S4 write (allocation or merge, never both in a
+cycle: ``a_alloc_and_merge``) sets it under its strobes or when the refill beat of the entry
+covers it and its ``pend_mask`` bit is clear. Its data input is a two-input select of the S4
+write data (one line, shared by all entries) and the beat byte at that position, chosen by the
+S4 write's strobe; the byte rules above are unchanged. Cost on Gateway, counted from the RTL (not
+synthesized): 8,192 flops, 1,024 clock gates and 8,192 two-input multiplexers per bank, against
+8,192 flops with an enable multiplexer and a three-source select per bit before. The RAM wrapper
+was not used: ``axl_ram_2p`` has no write mask (it ties the fakeregfile macros' per-bit
+``wmask_in`` pins to ones), and one write port cannot take an S4 write and a refill beat of two
+different entries in one cycle (beats have no ready). A split by source (refill beats into
+``Beats`` RAMs of ``NumMshr`` words of ``MemDataW`` bits, merged write bytes in flops, the
+bytes of ``pend_mask`` taken from the flops at the read) keeps every byte rule but still holds
+the write bytes in 8,192 flops and needs the FILL's and CRIT's entry index at S3, one cycle
+before the combinational S4 read of today's ports.
+
 Replacement (``axl_repl``)
 --------------------------
 
@@ -760,6 +785,16 @@ make the way most recently used. The update at S4 applies to the set's current s
 state read at S1 takes, at S2 and S3, every newer update of its set (the previous cycle's update,
 held in a register, and the update of the cycle), so accesses to one set in consecutive cycles
 all count.
+
+Storage: ``axl_ram_2p`` arrays of at most 4,096 bits (the high set bits select the array; the
+bank1m test configuration has four of 256 x 15). With ``AXL_ASAP7`` an array of more than 1,024
+bits goes onto fakeregfile macros (``FlopMaxBits`` 1,024): Gateway's 256 x 15 bits take two
+fakeregfile_128x64 (the wrapper's choice of least footprint). Controller's 64 x 3 bits (192) and
+the smoke point's 64 x 7 (448) stay in flops: the smallest macro of 128 words or more is about
+465 square micrometres with its halo, more than a few hundred flops with their write enables
+and read multiplexer. The forwarding above relies on a read of the word written at the same
+edge returning the old word, which the macro model does and the platform's views do not state
+(``axl_ram_2p_asap7``).
 
 Write-back buffer (``axl_wbuf``)
 --------------------------------
@@ -784,9 +819,16 @@ Push at S5 by a dirty victim (strobes all ones), a non-allocating write (its str
 failed: the lowest free data entry and the lowest free record (two ``axl_prio_enc``).
 ``free_cnt_o`` is the smaller of the free data entries and the free records; the S3 check reserves
 one of each for every push in S4 and S5. A FIFO of ``{record, data entry}`` (depth ``NumWb``) gives
-the hand-over order; the head is handed to ``wb_valid_o``/``wb_o`` (payload selected by the data
-entry, from flops) once every older record of the same line (``dep``, captured at the push) has
-been acknowledged, so that two write-backs of one line never overlap downstream. The wb handshake
+the hand-over order. Its head moves into an output stage (``{record, data entry}`` flops) when the
+stage is empty or hands over in that cycle, and the data entry is read at that move; with the
+FIFO empty a push enters the stage directly. The stage is handed to ``wb_valid_o``/``wb_o`` once
+every older record of the same line (``dep``, captured at the push) has been acknowledged, so
+that two write-backs of one line never overlap downstream. ``wb_o``'s data, strobes and poison
+come from the RAM's output register (or, for a push that entered the stage directly, from a
+bypass register loaded at the push, since the RAM returns a word two cycles after its write),
+or with the data in flops from the entry named by the stage; the line from the entry's line
+register. A push can be handed over in the next cycle and a stream of write-backs leaves at one
+per cycle, the same cycles as with the payload selected from flops. The wb handshake
 marks the record ``handed`` and the data entry ``handed``; the data entry is free one cycle later.
 That cycle matters: the S3 lookup vector of a miss reaches the MSHR's ``wb_wait`` at S4 through
 ``pend_o``, and an entry handed over while the miss was in S3 must not hold a new line when the
@@ -810,10 +852,22 @@ frees the register. ``free_evt_o`` (wake-up of parked requests) pulses when a da
 or the SYNC register is freed. A request that needs an entry when the buffer is full parks; the
 buffer drains independently of the pipeline, so it always makes progress.
 
-Cost on Gateway, counted from the RTL: 8 data entries of 618 bits (line, data, strobes, poison);
-16 records of about 67 bits (line, a row of the 16 x 16 ``dep`` matrix, tag, operation, response,
-state and SYNC mask bits), about 1,100 flops; the lookup compares 8 data-entry lines
-(``lk_match``) and 16 record lines (``lk_busy``, the push's ``dep``) in parallel.
+Data store: ``{poison, strb, data}`` of an entry is 584 bits. When the ``NumWb`` entries exceed
+4,096 bits (Gateway, 8 x 584 = 4,672) they are an ``axl_ram_2p`` of ``NumWb`` words, written at
+the push and read at the output stage's move, with ``FlopMaxBits`` 0: with ``AXL_ASAP7`` it is
+13 fakeregfile_32x46 macros (the wrapper's choice of least footprint; 8 of their 32 words used),
+in simulation the wrapper's flop model, plus the bypass register (584 clock-gated flops and a
+two-input select per bit). With fewer bits (Controller 2 x 584, the smoke point
+4 x 584) each entry is one clock-gated register group (``axl_cg_reg``) and ``wb_o`` a
+``NumWb``-to-1 select: macros would cost 13 per bank for 2 or 4 words each. Both forms hand over
+in the same cycles. Record payloads (line, tag, operation) and the data entries' lines are
+clock-gated groups too.
+
+Cost on Gateway, counted from the RTL (not synthesized): the 8 data entries on macros, the bypass
+register, the 8 entries' lines in flops (34 bits each); 16 records of about 67 bits (line, a row of the 16 x 16 ``dep``
+matrix, tag, operation, response, state and SYNC mask bits), about 1,100 flops; the lookup
+compares 8 data-entry lines (``lk_match``) and 16 record lines (``lk_busy``, the push's ``dep``)
+in parallel.
 
 Queues and backpressure
 -----------------------

@@ -86,21 +86,56 @@ module axl_amo (
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_s6_data
-    if (s5_amo_i || s5_fix_i) begin
-      s6_base_q <= s5_line_i;
-      s6_way_q  <= s5_way_i;
-      s6_line_q <= s5_line_addr_i;
-      s6_word_q <= s5_word;
-      s6_old_q  <= s5_line_i[{s5_word, 6'd0}+:WordW];
-      s6_opnd_q <= s5_wdata_i[{s5_word, 6'd0}+:WordW];
-      s6_cmp_q  <= s5_cmp_i;
-      s6_op_q   <= s5_op_i;
-      s6_size_q <= s5_size_i;
-      s6_be_q   <= s5_be_i;
-      s6_woff_q <= s5_off_i[2:0];
-    end
-  end
+  // S6 payload: one clock-gated register group, loaded by an atomic hit or a line to correct.
+  typedef struct packed {
+    logic [LineBits-1:0]  base;
+    logic [WayW-1:0]      way;
+    logic [LineAddrW-1:0] line;
+    logic [WordSelW-1:0]  word;
+    logic [WordW-1:0]     old;
+    logic [WordW-1:0]     opnd;
+    logic [WordW-1:0]     cmp;
+    axl_amo_op_e          op;
+    logic [1:0]           size;
+    logic                 be;
+    logic [2:0]           woff;
+  } s6_pay_t;
+
+  s6_pay_t s6_d;
+  s6_pay_t s6_q;
+
+  assign s6_d.base = s5_line_i;
+  assign s6_d.way  = s5_way_i;
+  assign s6_d.line = s5_line_addr_i;
+  assign s6_d.word = s5_word;
+  assign s6_d.old  = s5_line_i[{s5_word, 6'd0}+:WordW];
+  assign s6_d.opnd = s5_wdata_i[{s5_word, 6'd0}+:WordW];
+  assign s6_d.cmp  = s5_cmp_i;
+  assign s6_d.op   = s5_op_i;
+  assign s6_d.size = s5_size_i;
+  assign s6_d.be   = s5_be_i;
+  assign s6_d.woff = s5_off_i[2:0];
+
+  axl_cg_reg #(
+      .Width($bits(s6_pay_t))
+  ) u_s6_data (
+      .clk_i(clk_i),
+      .en_i (s5_amo_i || s5_fix_i),
+      .d_i  (s6_d),
+      .q_o  (s6_q)
+  );
+
+  assign s6_base_q = s6_q.base;
+  assign s6_way_q  = s6_q.way;
+  assign s6_line_q = s6_q.line;
+  assign s6_word_q = s6_q.word;
+  assign s6_old_q  = s6_q.old;
+  assign s6_opnd_q = s6_q.opnd;
+  assign s6_cmp_q  = s6_q.cmp;
+  assign s6_op_q   = s6_q.op;
+  assign s6_size_q = s6_q.size;
+  assign s6_be_q   = s6_q.be;
+  assign s6_woff_q = s6_q.woff;
 
   // ---------------------------------------------------------------------------------------------
   // S6: ALU and result line

@@ -50,25 +50,34 @@ module axl_bank_wmb #(
   localparam int unsigned IdxW = idx_w(Depth);
 
   logic [Depth-1:0] valid_q, valid_d;
-  logic [Depth-1:0][       AddrW-1:0] addr_q;
-  logic [Depth-1:0][WordsPerLine-1:0] poison_q;
-  logic [Depth-1:0][    LineBits-1:0] data_q;
+  // Entry payload, one clock-gated register group per entry.
+  typedef struct packed {
+    logic [AddrW-1:0]        addr;
+    logic [WordsPerLine-1:0] poison;
+    logic [LineBits-1:0]     data;
+  } entry_t;
 
-  logic [Depth-1:0]                   hit;
-  logic [ IdxW-1:0]                   hit_idx;
-  logic [Depth-1:0]                   wr_hit;
-  logic [ IdxW-1:0]                   wr_hit_idx;
-  logic                               wr_hit_any;
-  logic [ IdxW-1:0]                   free_idx;
-  logic                               free_any;
-  logic [ IdxW-1:0]                   drain_idx;
-  logic [Depth-1:0]                   stay;  // valid into the next cycle
-  logic                               stay_any;
-  logic                               drain_q;
-  logic [ IdxW-1:0]                   drain_idx_q;
-  logic [Depth-1:0]                   wr_oh;
-  logic [Depth-1:0]                   drain_oh;
-  logic [Depth-1:0]                   drop_oh;
+  entry_t [Depth-1:0]                   ent_q;
+  entry_t                               ent_in;
+  logic   [Depth-1:0][       AddrW-1:0] addr_q;
+  logic   [Depth-1:0][WordsPerLine-1:0] poison_q;
+  logic   [Depth-1:0][    LineBits-1:0] data_q;
+
+  logic   [Depth-1:0]                   hit;
+  logic   [ IdxW-1:0]                   hit_idx;
+  logic   [Depth-1:0]                   wr_hit;
+  logic   [ IdxW-1:0]                   wr_hit_idx;
+  logic                                 wr_hit_any;
+  logic   [ IdxW-1:0]                   free_idx;
+  logic                                 free_any;
+  logic   [ IdxW-1:0]                   drain_idx;
+  logic   [Depth-1:0]                   stay;  // valid into the next cycle
+  logic                                 stay_any;
+  logic                                 drain_q;
+  logic   [ IdxW-1:0]                   drain_idx_q;
+  logic   [Depth-1:0]                   wr_oh;
+  logic   [Depth-1:0]                   drain_oh;
+  logic   [Depth-1:0]                   drop_oh;
 
   always_comb begin : p_hit
     for (int unsigned e = 0; e < Depth; e++) begin
@@ -153,14 +162,23 @@ module axl_bank_wmb #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_payload
-    for (int unsigned e = 0; e < Depth; e++) begin
-      if (wr_oh[e]) begin
-        addr_q[e]   <= wr_addr_i;
-        data_q[e]   <= wr_data_i;
-        poison_q[e] <= wr_poison_i;
-      end
-    end
+  assign ent_in.addr   = wr_addr_i;
+  assign ent_in.poison = wr_poison_i;
+  assign ent_in.data   = wr_data_i;
+
+  for (genvar e = 0; e < Depth; e++) begin : gen_entry
+    axl_cg_reg #(
+        .Width($bits(entry_t))
+    ) u_entry (
+        .clk_i(clk_i),
+        .en_i (wr_oh[e]),
+        .d_i  (ent_in),
+        .q_o  (ent_q[e])
+    );
+
+    assign addr_q[e]   = ent_q[e].addr;
+    assign poison_q[e] = ent_q[e].poison;
+    assign data_q[e]   = ent_q[e].data;
   end
 
   always_comb begin : p_count

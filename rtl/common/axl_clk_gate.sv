@@ -44,8 +44,12 @@ module axl_clk_gate (
   // Assertions (no reset port: a check is vacuous while the latched enable is unknown)
   // ---------------------------------------------------------------------------------------------
   // Sampled at the falling edge of clk_i: during the high phase that just ended, clk_o was high
-  // exactly when the latched enable was.
-  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i, 1'b1)
+  // exactly when the latched enable was. Checked from the first rising edge on: a clock whose
+  // random initial value is 1 falls at time 0 without a high phase before it.
+  bit seen_rise;  // simulation only: a rising edge of clk_i has been seen
+  initial seen_rise = 1'b0;
+  always @(posedge clk_i) seen_rise <= 1'b1;
+  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i, seen_rise)
 `endif
 
 endmodule

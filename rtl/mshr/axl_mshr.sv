@@ -148,11 +148,25 @@ module axl_mshr #(
   logic [NumMshr-1:0][MaxWb-1:0] wait_q, wait_d;
   logic [NumMshr-1:0][TgtCntW-1:0] cnt_q, cnt_d;
   logic [NumMshr-1:0] has_rd_q, has_rd_d;
-  logic [NumMshr-1:0][   LineAddrW-1:0] line_q;
-  logic [NumMshr-1:0][        WayW-1:0] way_q;
-  logic [NumMshr-1:0][        OffW-1:0] crit_q;
-  logic [NumMshr-1:0][       PartW-1:0] part_q;
-  logic [NumMshr-1:0][WordsPerLine-1:0] need_q;  // words the primary read needs
+  // Entry fields loaded at the allocation, one clock-gated group per entry.
+  typedef struct packed {
+    logic [LineAddrW-1:0]    line;
+    logic [WayW-1:0]         way;
+    logic [OffW-1:0]         crit;
+    logic [PartW-1:0]        part;
+    logic [WordsPerLine-1:0] need;  // words the primary read needs
+    logic                    pf;
+    logic [QosW-1:0]         qos;
+    logic [2:0]              prot;
+  } entry_t;
+
+  entry_t [NumMshr-1:0]                   ent_q;
+  entry_t                                 ent_in;
+  logic   [NumMshr-1:0][   LineAddrW-1:0] line_q;
+  logic   [NumMshr-1:0][        WayW-1:0] way_q;
+  logic   [NumMshr-1:0][        OffW-1:0] crit_q;
+  logic   [NumMshr-1:0][       PartW-1:0] part_q;
+  logic   [NumMshr-1:0][WordsPerLine-1:0] need_q;  // words the primary read needs
   logic [NumMshr-1:0][WordsPerLine-1:0] arr_q, arr_d;  // words arrived
   logic [NumMshr-1:0][WordsPerLine-1:0] ppoison_q;  // words arrived poisoned
   axl_resp_e [NumMshr-1:0] rresp_q, rresp_d;  // response of the beats so far
@@ -324,43 +338,88 @@ module axl_mshr #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Entry payload (datapath registers with enables)
+  // Entry payload (datapath registers, clock-gated groups)
   // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin : p_payload
-    for (int unsigned e = 0; e < NumMshr; e++) begin
-      if (alloc_oh[e]) begin
-        line_q[e] <= alloc_line_i;
-        way_q[e]  <= alloc_way_i;
-        crit_q[e] <= alloc_crit_i;
-        need_q[e] <= alloc_need_i;
-        part_q[e] <= alloc_part_i;
-        pf_q[e]   <= alloc_pf_i;
-        qos_q[e]  <= alloc_qos_i;
-        prot_q[e] <= alloc_prot_i;
-      end
-      for (int unsigned t = 0; t < MaxTgt; t++) begin
-        if (tgt_we[e][t]) tgt_q[e][t] <= alloc_oh[e] ? alloc_tgt_i : mrg_tgt_i;
-      end
+  assign ent_in.line = alloc_line_i;
+  assign ent_in.way  = alloc_way_i;
+  assign ent_in.crit = alloc_crit_i;
+  assign ent_in.part = alloc_part_i;
+  assign ent_in.need = alloc_need_i;
+  assign ent_in.pf   = alloc_pf_i;
+  assign ent_in.qos  = alloc_qos_i;
+  assign ent_in.prot = alloc_prot_i;
+
+  // The target slot written by an allocation (slot 0) or a read merge (the next free slot).
+  axl_bk_tgt_t tgt_in;
+  assign tgt_in = alloc_i ? alloc_tgt_i : mrg_tgt_i;
+
+  for (genvar e = 0; e < NumMshr; e++) begin : gen_entry
+    axl_cg_reg #(
+        .Width($bits(entry_t))
+    ) u_fields (
+        .clk_i(clk_i),
+        .en_i (alloc_oh[e]),
+        .d_i  (ent_in),
+        .q_o  (ent_q[e])
+    );
+
+    assign line_q[e] = ent_q[e].line;
+    assign way_q[e]  = ent_q[e].way;
+    assign crit_q[e] = ent_q[e].crit;
+    assign part_q[e] = ent_q[e].part;
+    assign need_q[e] = ent_q[e].need;
+    assign pf_q[e]   = ent_q[e].pf;
+    assign qos_q[e]  = ent_q[e].qos;
+    assign prot_q[e] = ent_q[e].prot;
+
+    for (genvar t = 0; t < MaxTgt; t++) begin : gen_tgt
+      axl_cg_reg #(
+          .Width($bits(axl_bk_tgt_t))
+      ) u_tgt (
+          .clk_i(clk_i),
+          .en_i (tgt_we[e][t]),
+          .d_i  (tgt_in),
+          .q_o  (tgt_q[e][t])
+      );
     end
   end
 
-  // Line buffer. An allocation loads the write (strobes zero for a read); a write merge updates
-  // the strobed bytes; a refill beat writes its bytes that no merged write has set (pmask_q).
-  // A write merge and a beat of one entry in one cycle: the write wins on its bytes, and the
-  // beat's copy of them is masked from the next cycle on, so merged bytes always win over the
-  // memory's, in either order. The mask is reset with the entry.
-  always_ff @(posedge clk_i) begin : p_pdata
-    for (int unsigned e = 0; e < NumMshr; e++) begin
-      for (int unsigned by = 0; by < LineBytes; by++) begin
-        if (alloc_oh[e] && alloc_wstrb_i[by]) begin
-          pdata_q[e][8*by+:8] <= alloc_wdata_i[8*by+:8];
-        end else if (mrg_oh[e] && mrg_wr_i && mrg_wstrb_i[by]) begin
-          pdata_q[e][8*by+:8] <= mrg_wdata_i[8*by+:8];
-        end else if (beat_oh[e] && !pmask_q[e][by] &&
-                     (beat_i.beat == MemBeatW'(by >> BeatByteLog))) begin
-          pdata_q[e][8*by+:8] <= beat_i.data[8*(by&(BeatBytes-1))+:8];
-        end
-      end
+  // Line buffer: one clock-gated group of 8 flops per byte of every entry, so that a byte is
+  // written on its own without an enable multiplexer (the platform's macros take no byte
+  // writes through axl_ram_2p). An allocation loads the write (strobes zero for a read); a write
+  // merge updates the strobed bytes; a refill beat writes its bytes that no merged write has set
+  // (pmask_q). A write merge and a beat of one entry in one cycle: the write wins on its bytes,
+  // and the beat's copy of them is masked from the next cycle on, so merged bytes always win
+  // over the memory's, in either order. The mask is reset with the entry.
+  // Data: the S4 write (allocation or merge, never both in one cycle) is one line shared by
+  // every entry; each byte selects it or the beat's byte, two inputs.
+  logic [ LineBits-1:0] s4_wdata;  // write data of the allocation or merge in S4
+  logic [LineBytes-1:0] s4_wstrb;  // its strobes
+  logic [ LineBits-1:0] beat_line;  // the beat's data at every beat position of the line
+
+  assign s4_wdata  = alloc_i ? alloc_wdata_i : mrg_wdata_i;
+  assign s4_wstrb  = alloc_i ? alloc_wstrb_i : (mrg_wr_i ? mrg_wstrb_i : '0);
+  assign beat_line = {Beats{beat_i.data[Cfg.MemDataW-1:0]}};
+
+  for (genvar e = 0; e < NumMshr; e++) begin : gen_pdata
+    for (genvar by = 0; by < LineBytes; by++) begin : gen_byte
+      logic s4_we;  // the S4 write sets this byte
+      logic beat_we;  // the refill beat writes this byte
+      logic [7:0] byte_d;
+      localparam int unsigned BeatPos = unsigned'(by) >> BeatByteLog;  // beat carrying the byte
+
+      assign s4_we   = (alloc_oh[e] || (mrg_oh[e] && mrg_wr_i)) && s4_wstrb[by];
+      assign beat_we = beat_oh[e] && !pmask_q[e][by] && (beat_i.beat == MemBeatW'(BeatPos));
+      assign byte_d  = s4_we ? s4_wdata[8*by+:8] : beat_line[8*by+:8];
+
+      axl_cg_reg #(
+          .Width(8)
+      ) u_byte (
+          .clk_i(clk_i),
+          .en_i (s4_we || beat_we),
+          .d_i  (byte_d),
+          .q_o  (pdata_q[e][8*by+:8])
+      );
     end
   end
 
@@ -546,6 +605,8 @@ module axl_mshr #(
   `AXL_ASSERT_NEVER(a_alloc_full, alloc_i && !free_any)
   `AXL_ASSERT(a_merge_valid, (mrg_rd_i || mrg_wr_i) |-> valid_q[mrg_idx_i[IdxW-1:0]])
   `AXL_ASSERT_NEVER(a_merge_both, mrg_rd_i && mrg_wr_i)
+  // The line buffer's shared S4 write data serves one of them per cycle.
+  `AXL_ASSERT_NEVER(a_alloc_and_merge, alloc_i && (mrg_rd_i || mrg_wr_i))
   `AXL_ASSERT(a_merge_tgt_room, mrg_rd_i |-> (cnt_q[mrg_idx_i[IdxW-1:0]] < TgtCntW'(MaxTgt)))
   `AXL_ASSERT(a_merge_wr_no_read, mrg_wr_i |-> !has_rd_q[mrg_idx_i[IdxW-1:0]])
   `AXL_ASSERT(a_release_valid, inst_release_i |-> valid_q[inst_idx])

@@ -1,7 +1,9 @@
 // Tree pseudo-LRU replacement of one bank, restricted to a mask of candidate ways.
 //
-// State: Ways-1 tree bits per set in two-port RAMs (flops), split by the high set bits into
-// arrays of at most 4,096 bits so that each stays within the flop budget of the ASAP7 flow. Node
+// State: Ways-1 tree bits per set in two-port RAMs (axl_ram_2p), split by the high set bits into
+// arrays of at most 4,096 bits. With AXL_ASAP7 an array of more than StateFlopMaxBits bits goes
+// onto the platform's fakeregfile macros (Gateway, 256 x 15: two fakeregfile_128x64), a smaller
+// one stays in flops (Controller 64 x 3, the smoke point 64 x 7). Node
 // n (1 to Ways-1) has children 2n and 2n+1; leaf Ways+w is way w. A bit of 1 means that the
 // right half holds the less recently used ways.
 // Timing, matching the bank pipeline: rd_en_i/rd_set_i at S1; the state is registered at S2 and
@@ -44,6 +46,11 @@ module axl_repl #(
   localparam int unsigned StateW = Ways - 1;
   localparam int unsigned Nodes = 2 * Ways;  // node indices 1 .. 2*Ways-1
   localparam int unsigned MaxChunkBits = 4096;
+  // Largest state array kept in flops on ASAP7. A fakeregfile_128x64 macro (the smallest
+  // footprint for 128 sets or more) is about 465 square micrometres with its halo, the area of
+  // some 1,500 flops; an array of a few hundred bits is smaller in flops, one of thousands
+  // (with its write enables and its Sets-to-1 read multiplexer) is smaller as macros.
+  localparam int unsigned StateFlopMaxBits = 1024;
   // Smallest power-of-two number of chunks that keeps each array within MaxChunkBits.
   localparam int unsigned Chunks = chunks_for(Sets, StateW, MaxChunkBits);
   localparam int unsigned ChunkW = axl_pkg::idx_w(Chunks);
@@ -79,8 +86,9 @@ module axl_repl #(
   // update waits for or yields to a read.
   if (Chunks == 1) begin : gen_ram_one
     axl_ram_2p #(
-        .Width(StateW),
-        .Depth(Sets)
+        .Width      (StateW),
+        .Depth      (Sets),
+        .FlopMaxBits(StateFlopMaxBits)
     ) u_state (
         .clk_i  (clk_i),
         .we_i   (wr_en),
@@ -96,8 +104,9 @@ module axl_repl #(
 
     for (genvar c = 0; c < Chunks; c++) begin : gen_chunk
       axl_ram_2p #(
-          .Width(StateW),
-          .Depth(ChunkSets)
+          .Width      (StateW),
+          .Depth      (ChunkSets),
+          .FlopMaxBits(StateFlopMaxBits)
       ) u_state (
           .clk_i  (clk_i),
           .we_i   (wr_en && (wr_set[SetW-1-:ChunkW] == ChunkW'(unsigned'(c)))),

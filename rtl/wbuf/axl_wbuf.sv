@@ -1,21 +1,22 @@
 // Eviction and write-back buffer of one bank: NumWb data entries, NumOut = cfg_wb_out(Cfg)
-// acknowledgement records.
-// A push (dirty victim with all strobes, non-allocating write, pending bytes of a failed refill,
-// or a clean's line) takes the lowest free data entry for {line, data, strb, poison} and the
-// lowest free record for {line, dep, rsp, tag, op}; push_poison_i marks uncorrectable words.
-// `dep` holds every record of the same line not yet acknowledged. Hand-over is in push order (a
-// FIFO of {record, entry}); the head waits until its `dep` records are acknowledged, so that two
-// write-backs of one line never overlap downstream. wb_o.wb is the record (the downstream AWID).
+// acknowledgement records. A push (dirty victim with all strobes, non-allocating write, pending
+// bytes of a failed refill, or a clean's line) takes the lowest free data entry for {line, data,
+// strb, poison} and the lowest free record for {line, dep, rsp, tag, op}; push_poison_i marks
+// uncorrectable words; `dep` holds every record of the same line not yet acknowledged.
+// Hand-over in push order: a FIFO of {record, entry} feeds an output stage, which reads its data
+// entry when it takes the FIFO head (data in axl_ram_2p, macros on ASAP7, when the entries exceed
+// 4,096 bits, else in clock-gated flops) and waits until its `dep` records are acknowledged, so
+// two write-backs of one line never overlap downstream. wb_o.wb is the record (downstream AWID).
 // The data entry is freed the cycle after the wb handshake; the record by wb_ack_valid_i, except
-// a clean's record, which keeps the acknowledgement's response until the bank issues the clean's
+// a clean's record, kept with the acknowledgement's response until the bank issues the clean's
 // response (mrsp_valid_o / mrsp_take_i, lowest record first). A SYNC (sync_i, one at a time)
 // waits for every record not yet acknowledged, then owes its response (after those of cleans).
 // Lookups (lk_line_i at S2, registered for S3): lk_match_o, data entries of the line not handed
-// over (nor handed in the S2 cycle); lk_busy_o, a record of the line not acknowledged. pend_o
-// and handover_o are per data entry (the MSHR's refill hold). free_cnt_o: pushes that would find
-// an entry and a record. Handshakes: push is a strobe (reserved through free_cnt_o); wb_valid_o
-// / wb_ready_i valid/ready; wb_ack_valid_i always accepted. Latency: push to wb_valid_o one
-// cycle. An SLVERR or DECERR acknowledgement gives an AXL_ERR_MEM_WRITE record one cycle later.
+// over (nor handed in the S2 cycle); lk_busy_o, a record of the line not acknowledged. pend_o,
+// handover_o: per data entry (the MSHR's refill hold). free_cnt_o: pushes that find an entry and
+// a record. Handshakes: push is a strobe (reserved through free_cnt_o); wb_valid_o / wb_ready_i
+// valid/ready; wb_ack_valid_i always accepted. Latency: push to wb_valid_o one cycle, then one
+// hand-over per cycle; an SLVERR or DECERR acknowledgement gives an error record a cycle later.
 `include "axl_assert.svh"
 
 module axl_wbuf #(
@@ -64,11 +65,32 @@ module axl_wbuf #(
   localparam int unsigned SlotW = idx_w(NumWb);  // data entry index width
   localparam int unsigned RecW = idx_w(NumOut);  // record index width
   localparam int unsigned RecCntW = $clog2(NumOut + 1);
+  // Data entry {poison, strb, data}: 584 bits.
+  localparam int unsigned EntryW = LineBits + LineBytes + WordsPerLine;
+  // The data entries go onto the RAM wrapper when they exceed the flow's flop array limit
+  // (Gateway: 8 x 584 = 4,672 bits); fewer stay in clock-gated flops, where a macro per 46 bits
+  // of width would cost more area than the 2 or 4 entries it holds.
+  localparam int unsigned DataFlopMaxBits = 4096;
+  localparam bit DataOnRam = (NumWb * EntryW) > DataFlopMaxBits;
 
   typedef struct packed {
     logic [RecW-1:0]  rec;
     logic [SlotW-1:0] slot;
   } ord_t;
+
+  // Record payload, loaded at the push.
+  typedef struct packed {
+    logic [LineAddrW-1:0] line;
+    logic [ReqTagW-1:0]   tag;   // clean's request tag
+    axl_op_e              op;    // clean's operation
+  } rec_pay_t;
+
+  // Data entry payload.
+  typedef struct packed {
+    logic [WordsPerLine-1:0] poison;  // words sent poisoned (wb_o.poison)
+    logic [LineBytes-1:0]    strb;
+    logic [LineBits-1:0]     data;
+  } entry_t;
 
   // Acknowledgement records
   logic [NumOut-1:0] valid_q, valid_d;  // pushed, not yet freed
@@ -76,17 +98,15 @@ module axl_wbuf #(
   logic [NumOut-1:0][NumOut-1:0] dep_q, dep_d;  // dep_q[e][j]: e waits for j's acknowledgement
   logic [NumOut-1:0] rsp_q, rsp_d;  // record of a clean, answered after its acknowledgement
   logic [NumOut-1:0] acked_q, acked_d;  // acknowledged, the clean's response not yet issued
-  logic [NumOut-1:0][ReqTagW-1:0] tag_q;  // clean's request tag
-  axl_op_e [NumOut-1:0] op_q;  // clean's operation
-  logic [NumOut-1:0][LineAddrW-1:0] line_q;
+  rec_pay_t [NumOut-1:0] rec_q;  // line, tag and operation
+  rec_pay_t rec_in;
   axl_resp_e [NumOut-1:0] resp_q;  // acknowledgement response of a clean's record
   // Data entries
   logic [NumWb-1:0] slot_valid_q, slot_valid_d;  // taken: push to the cycle after hand-over
   logic [NumWb-1:0] slot_handed_q;  // handed over in the previous cycle, freed now
   logic [NumWb-1:0][LineAddrW-1:0] slot_line_q;
-  logic [NumWb-1:0][LineBits-1:0] data_q;
-  logic [NumWb-1:0][LineBytes-1:0] strb_q;
-  logic [NumWb-1:0][WordsPerLine-1:0] poison_q;  // words sent poisoned (wb_o.poison)
+  entry_t entry_in;  // data entry written by a push
+  entry_t out_entry;  // data entry of the output stage
   // Lookup results
   logic [MaxWb-1:0] lk_match_q, lk_match_d;
   logic lk_busy_q, lk_busy_d;
@@ -117,6 +137,10 @@ module axl_wbuf #(
   logic [$bits(ord_t)-1:0] ord_head_bits;
   logic ord_valid;  // order FIFO head
   logic ord_in_ready;
+  logic ord_pop;  // the FIFO head moves into the output stage
+  logic out_byp;  // a push moves straight into the output stage (the FIFO is empty)
+  logic out_valid_q;  // output stage holds the next write-back
+  ord_t out_q;  // its record and data entry
   logic send;
   logic [RecW-1:0] ack_idx;  // record named by the acknowledgement
   logic [$clog2(NumWb+1)-1:0] ord_count;  // pushes waiting for hand-over
@@ -144,7 +168,8 @@ module axl_wbuf #(
     for (int unsigned j = 0; j < NumOut; j++) begin
       push_onehot[j] = push_i && (push_idx == RecW'(j));
       // An acknowledged record that only waits for its clean's response is no dependency.
-      push_dep[j] = valid_q[j] && !acked_q[j] && !ack_onehot[j] && (line_q[j] == push_data_i.line);
+      push_dep[j] = valid_q[j] && !acked_q[j] && !ack_onehot[j] &&
+          (rec_q[j].line == push_data_i.line);
     end
     for (int unsigned s = 0; s < NumWb; s++) begin
       push_slot_onehot[s] = push_i && (push_slot == SlotW'(s));
@@ -164,11 +189,11 @@ module axl_wbuf #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (push_i),
+      .in_valid_i (push_i && !out_byp),
       .in_ready_o (ord_in_ready),
       .in_data_i  (ord_in),
       .out_valid_o(ord_valid),
-      .out_ready_i(send),
+      .out_ready_i(ord_pop),
       .out_data_o (ord_head_bits),
       .count_o    (ord_count)
   );
@@ -179,29 +204,115 @@ module axl_wbuf #(
   // Hand-over and acknowledgement
   // ---------------------------------------------------------------------------------------------
   assign ack_idx = wb_ack_i.wb[RecW-1:0];
-  assign wb_valid_o = ord_valid && ((dep_q[ord_head.rec] & valid_q) == '0);
+  assign wb_valid_o = out_valid_q && ((dep_q[out_q.rec] & valid_q) == '0);
   assign send = wb_valid_o && wb_ready_i;
+  // The output stage takes the FIFO head when it is empty or hands over in this cycle, so a
+  // stream of write-backs leaves at one per cycle; with the FIFO empty a push enters it directly
+  // (push order is kept: nothing older waits in the FIFO), handed over in the next cycle.
+  assign ord_pop = ord_valid && (!out_valid_q || send);
+  assign out_byp = push_i && !ord_valid && (!out_valid_q || send);
 
-  // The payload comes from the data entry named by the FIFO head (flops): one 8-to-1 select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_out_ctrl
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (ord_pop || out_byp) begin
+      out_valid_q <= 1'b1;
+    end else if (send) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_out_data
+    if (ord_pop || out_byp) begin
+      out_q <= out_byp ? ord_in : ord_head;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Data entries. A push writes its entry; the entry of the output stage is read when the FIFO
+  // head moves in (RAM; a push that enters directly is held in a bypass register, since the RAM
+  // returns it two cycles after the push) or selected by out_q.slot (flops). The entry is not
+  // written again before it is freed, the cycle after its hand-over, and the RAM is read only at
+  // a move, so wb_o holds while the output stage waits.
+  // ---------------------------------------------------------------------------------------------
+  assign entry_in.poison = push_poison_i;
+  assign entry_in.strb   = push_data_i.strb;
+  assign entry_in.data   = push_data_i.data;
+
+  if (DataOnRam) begin : gen_data_ram
+    logic [EntryW-1:0] rdata;
+    entry_t byp_q;  // entry of a push that bypassed the FIFO: the RAM holds it one cycle later
+    logic byp_sel_q;  // the output stage holds that push: wb_o from byp_q
+
+    // FlopMaxBits 0: the array goes onto the platform's macros with AXL_ASAP7 (13 columns of
+    // fakeregfile_32x46 for 584 bits); in simulation it is the wrapper's flop model.
+    axl_ram_2p #(
+        .Width      (EntryW),
+        .Depth      (NumWb),
+        .FlopMaxBits(0)
+    ) u_data (
+        .clk_i  (clk_i),
+        .we_i   (push_i),
+        .waddr_i(push_slot),
+        .wdata_i(entry_in),
+        .re_i   (ord_pop),
+        .raddr_i(ord_head.slot),
+        .rdata_o(rdata)
+    );
+
+    axl_cg_reg #(
+        .Width(EntryW)
+    ) u_byp (
+        .clk_i(clk_i),
+        .en_i (out_byp),
+        .d_i  (entry_in),
+        .q_o  (byp_q)
+    );
+
+    always_ff @(posedge clk_i) begin : p_byp_sel
+      if (ord_pop || out_byp) begin
+        byp_sel_q <= out_byp;
+      end
+    end
+
+    assign out_entry = byp_sel_q ? byp_q : entry_t'(rdata);
+  end else begin : gen_data_flops
+    // Entries are read from the next cycle on: no bypass register.
+    entry_t [NumWb-1:0] entry_q;
+
+    for (genvar s = 0; s < NumWb; s++) begin : gen_entry
+      axl_cg_reg #(
+          .Width(EntryW)
+      ) u_entry (
+          .clk_i(clk_i),
+          .en_i (push_slot_onehot[s]),
+          .d_i  (entry_in),
+          .q_o  (entry_q[s])
+      );
+    end
+
+    assign out_entry = entry_q[out_q.slot];
+  end
+
   always_comb begin : p_wb_out
     wb_o              = '0;
-    wb_o.line         = slot_line_q[ord_head.slot];
+    wb_o.line         = slot_line_q[out_q.slot];
     wb_o.bank         = BankW'(BankIdx);
     wb_o.wb           = '0;
-    wb_o.wb[RecW-1:0] = ord_head.rec;
-    wb_o.data         = data_q[ord_head.slot];
-    wb_o.strb         = strb_q[ord_head.slot];
-    wb_o.poison       = poison_q[ord_head.slot];
+    wb_o.wb[RecW-1:0] = out_q.rec;
+    wb_o.data         = out_entry.data;
+    wb_o.strb         = out_entry.strb;
+    wb_o.poison       = out_entry.poison;
   end
 
   always_comb begin : p_events
     for (int unsigned j = 0; j < NumOut; j++) begin
-      hand_onehot[j] = send && (ord_head.rec == RecW'(j));
+      hand_onehot[j] = send && (out_q.rec == RecW'(j));
       ack_onehot[j]  = wb_ack_valid_i && (wb_ack_i.wb == WbIdxW'(j));
       take_onehot[j] = mrsp_take_i && mrsp_clean && (mrsp_idx == RecW'(j));
     end
     for (int unsigned s = 0; s < NumWb; s++) begin
-      hand_slot_onehot[s] = send && (ord_head.slot == SlotW'(s));
+      hand_slot_onehot[s] = send && (out_q.slot == SlotW'(s));
     end
     free_onehot = (ack_onehot & ~rsp_q) | take_onehot;
   end
@@ -235,7 +346,7 @@ module axl_wbuf #(
           (slot_line_q[s] == lk_line_i);
     end
     for (int unsigned j = 0; j < NumOut; j++) begin
-      if (valid_q[j] && !acked_q[j] && !ack_onehot[j] && (line_q[j] == lk_line_i)) begin
+      if (valid_q[j] && !acked_q[j] && !ack_onehot[j] && (rec_q[j].line == lk_line_i)) begin
         lk_busy_d = 1'b1;
       end
     end
@@ -305,25 +416,31 @@ module axl_wbuf #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_rec_payload
-    for (int unsigned e = 0; e < NumOut; e++) begin
-      if (push_onehot[e]) begin
-        line_q[e] <= push_data_i.line;
-        tag_q[e]  <= push_data_i.tag;
-        op_q[e]   <= push_data_i.op;
-      end
-    end
+  assign rec_in.line = push_data_i.line;
+  assign rec_in.tag  = push_data_i.tag;
+  assign rec_in.op   = push_data_i.op;
+
+  for (genvar e = 0; e < NumOut; e++) begin : gen_rec
+    axl_cg_reg #(
+        .Width($bits(rec_pay_t))
+    ) u_rec (
+        .clk_i(clk_i),
+        .en_i (push_onehot[e]),
+        .d_i  (rec_in),
+        .q_o  (rec_q[e])
+    );
   end
 
-  always_ff @(posedge clk_i) begin : p_slot_payload
-    for (int unsigned s = 0; s < NumWb; s++) begin
-      if (push_slot_onehot[s]) begin
-        slot_line_q[s] <= push_data_i.line;
-        data_q[s]      <= push_data_i.data;
-        strb_q[s]      <= push_data_i.strb;
-        poison_q[s]    <= push_poison_i;
-      end
-    end
+  // Line of each data entry (the lookup compares all of them).
+  for (genvar s = 0; s < NumWb; s++) begin : gen_slot_line
+    axl_cg_reg #(
+        .Width(LineAddrW)
+    ) u_line (
+        .clk_i(clk_i),
+        .en_i (push_slot_onehot[s]),
+        .d_i  (push_data_i.line),
+        .q_o  (slot_line_q[s])
+    );
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -343,8 +460,8 @@ module axl_wbuf #(
 
   always_comb begin : p_mrsp_out
     mrsp_o      = '0;
-    mrsp_o.tag  = tag_q[mrsp_idx];
-    mrsp_o.op   = op_q[mrsp_idx];
+    mrsp_o.tag  = rec_q[mrsp_idx].tag;
+    mrsp_o.op   = rec_q[mrsp_idx].op;
     mrsp_o.resp = resp_q[mrsp_idx];
     if (!mrsp_clean) begin
       mrsp_o.tag  = sync_tag_q;
@@ -407,7 +524,7 @@ module axl_wbuf #(
       err_q          <= '0;
       err_q.kind     <= AXL_ERR_MEM_WRITE;
       err_q.bank     <= BankW'(BankIdx);
-      err_q.line     <= line_q[ack_idx];
+      err_q.line     <= rec_q[ack_idx].line;
       err_q.syndrome <= 8'(wb_ack_i.resp);
     end
   end
@@ -425,7 +542,8 @@ module axl_wbuf #(
                   "write-backs outstanding: NumWb to MaxWbOut")
   `AXL_ELAB_CHECK(gen_chk_idx, RecW <= WbIdxW, "record index exceeds its field")
   `AXL_ASSERT_NEVER(a_push_full, push_i && !(rec_free && slot_free))
-  `AXL_ASSERT_NEVER(a_order_full, push_i && !ord_in_ready)
+  `AXL_ASSERT_NEVER(a_order_full, push_i && !out_byp && !ord_in_ready)
+  `AXL_ASSERT_NEVER(a_pop_and_bypass, ord_pop && out_byp)
   // An acknowledgement names a handed record that has not been acknowledged yet.
 `ifndef AXL_ASSERT_OFF
   logic ack_ok;
@@ -439,15 +557,23 @@ module axl_wbuf #(
   `AXL_ASSERT_NEVER(a_sync_two, sync_i && sync_q)
   // A SYNC waits only for records that are still valid and not acknowledged.
   `AXL_ASSERT(a_sync_mask, (sync_mask_q & ~(valid_q & ~acked_q)) == '0)
-  // Every record not handed over has its data entry, and only those hold one.
-  `AXL_ASSERT(a_order_count, $countones(valid_q & ~handed_q) == int'(ord_count))
-  `AXL_ASSERT(a_slot_count, $countones(slot_valid_q & ~slot_handed_q) == int'(ord_count))
+  // Every record not handed over has its data entry, and only those hold one; each waits in the
+  // order FIFO or in the output stage.
+  `AXL_ASSERT(a_order_count, $countones(valid_q & ~handed_q) == int'(ord_count) + int'(out_valid_q))
+  `AXL_ASSERT(a_slot_count, $countones(slot_valid_q & ~slot_handed_q)
+              == int'(ord_count) + int'(out_valid_q))
 `ifndef AXL_ASSERT_OFF
   logic head_ok;
+  logic out_ok;
   assign head_ok = valid_q[ord_head.rec] && !handed_q[ord_head.rec] &&
       slot_valid_q[ord_head.slot] && !slot_handed_q[ord_head.slot];
+  assign out_ok = valid_q[out_q.rec] && !handed_q[out_q.rec] && slot_valid_q[out_q.slot] &&
+      !slot_handed_q[out_q.slot];
 `endif
   `AXL_ASSERT(a_head_valid, ord_valid |-> head_ok)
+  `AXL_ASSERT(a_out_valid, out_valid_q |-> out_ok)
+  // A push never writes the data entry of the output stage (it is taken until its hand-over).
+  `AXL_ASSERT_NEVER(a_out_entry_kept, push_i && out_valid_q && (push_slot == out_q.slot))
   `AXL_ASSERT_HANDSHAKE(a_wb_stable, wb_valid_o, wb_ready_i, wb_o)
   // Poison travels only with whole lines (victims and cleaned lines).
   `AXL_ASSERT(a_poison_whole_line, wb_valid_o && (wb_o.poison != '0) |-> (wb_o.strb == '1))
