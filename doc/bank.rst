@@ -863,6 +863,16 @@ two-input select per bit). With fewer bits (Controller 2 x 584, the smoke point
 in the same cycles. Record payloads (line, tag, operation) and the data entries' lines are
 clock-gated groups too.
 
+Hand-over cycles, measured: the Gateway test binary of ``make COVERAGE=0
+<build>/test/gateway/perf_miss_bw_dirty.1.res`` run by hand with seed 1 and the plusarg
+``+axl_ram_zero`` printed the same log, line for line, as the same run of the RTL before the data
+moved onto the RAM wrapper (0.955 beats per cycle), and so did ``perf_miss_bw`` (0.936),
+``perf_hit_under_miss`` (0.960) and ``perf_prefetch`` (92.3%). Without the plusarg the figures
+differ (``perf_miss_bw_dirty`` 0.944 against 0.979 before, ``perf_miss_bw`` 0.930 against 0.917,
+``perf_hit_under_miss`` 0.966 against 0.998): the wrapper's flop model fills the new array from
+the simulator's random stream at time 0, which the tests' traffic generators draw from as well,
+so the runs see other traffic.
+
 Cost on Gateway, counted from the RTL (not synthesized): the 8 data entries on macros, the bypass
 register, the 8 entries' lines in flops (34 bits each); 16 records of about 67 bits (line, a row of the 16 x 16 ``dep``
 matrix, tag, operation, response, state and SYNC mask bits), about 1,100 flops; the lookup
