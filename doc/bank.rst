@@ -877,7 +877,10 @@ Cost on Gateway, counted from the RTL (not synthesized): the 8 data entries on m
 register, the 8 entries' lines in flops (34 bits each); 16 records of about 67 bits (line, a row of the 16 x 16 ``dep``
 matrix, tag, operation, response, state and SYNC mask bits), about 1,100 flops; the lookup
 compares 8 data-entry lines (``lk_match``) and 16 record lines (``lk_busy``, the push's ``dep``)
-in parallel.
+in parallel. ``make synth-units SYNTH_UNITS=bank NUM_CORES=2`` was run on the RTL with these
+storage changes (write-back data, MSHR line buffer, merge buffer, atomic stage, replacement
+state) and did not finish: the script's 40-minute limit stopped Yosys in ABC on a shared
+machine (load about 25 on 8 cores), so no cell count, area or slack of this RTL exists yet.
 
 Queues and backpressure
 -----------------------
