@@ -144,10 +144,11 @@ Tag entry (LSB first)
 
 Data array
   One ``axl_ram_1p`` of ``Sets * Ways`` words of 576 bits, address ``{set, way}``. The port's
-  request, write enable and address come from registers of ``axl_bank_data``, loaded at S3
-  for the S4 cycle (the operation entering S4: its read, or a FILL's write at the way of its
-  MSHR, read at S3; else a planned merge-buffer drain; the reset sweep, one cycle behind the
-  front's); the write data is encoded at S4. Word ``w`` of
+  request, write enable and address are decided at S3 for the S4 cycle (the operation entering
+  S4: its read, or a FILL's write at the way of its MSHR, read at S3; else a planned
+  merge-buffer drain; the reset sweep, one cycle behind the front's) and registered inside the
+  wrapper (``RegCtl``: on ASAP7 one copy of the address, write enable and chip enables per
+  macro column); the write data is encoded at S4. Word ``w`` of
   the line (bytes ``8w`` to ``8w+7``) is in bits ``[64w+63:64w]``, its eight check bits in
   ``[512+8w+7:512+8w]``. Every access moves one whole line: a read for a read hit, a write hit
   (old line for the merge), a dirty victim, a target of a fill, a clean, a scratchpad access; a
@@ -1075,8 +1076,21 @@ FILL, the line of its S4 record and the MSHR's way, partition, prefetch flag and
 mask; encoded and placed into the set word at S4, then registered), and from the S1 arbitration
 for a read. The data array's request, write enable and address come from registers loaded at
 S3 (see "Data array"); its write data is the S4 encode of the fill line or of the draining
-merge-buffer entry. The address register is not replicated per macro column in the RTL: the
-fanout to the macros (30 on Gateway) is left to the flow's buffering. The set-word forwarding
+merge-buffer entry. Those registers are inside ``axl_ram_1p`` (``RegCtl = 1``): on ASAP7 each
+macro column has its own address and write-enable register and a chip-enable register per
+macro (Gateway: 15 columns of two ``fakeram7_2048x39``, so each address flop drives two macro
+pins), marked ``keep`` so that synthesis does not merge the copies; a further copy of the
+request, write enable and macro row drives the output row select, and ``axl_bank_data`` keeps
+one copy of the address (``addr_q``) for the injection compare. At S3 each of those address
+bits therefore drives about 17 flops instead of one. In ``axl_bank_data`` the S3 decision's
+read flag (``nx_rd_i``, the last to settle) enters the request, write enable and address select
+at their last gate (the sweep never meets an operation, so the address is the operation's for a
+read or FILL and otherwise the sweep's or the drain's, selected from early signals). The data
+injection is decided in the write's own cycle from registers (the owner flags, ``addr_q``, the
+armed command) and flips the write data after the encoder, so no path from the S3 decision
+reaches it. The write data pins are not registered in the wrapper: the FILL's line (with the
+bytes merged into its MSHR by a write in S4 in the same cycle) and the draining entry are
+known only at S4, and each write data bit drives one macro pin. The set-word forwarding
 adds a two-input select per bit in front of the S2 and S3 word registers (the RAM output, the
 write register, the word being written), with a set compare of registered sets; the
 replacement state has the same forwarding on 15 bits.
@@ -1216,7 +1230,9 @@ a FILL's record line is its MSHR's line
 (``a_fill_line``). Replacement: the update modifies the state of its own set
 (``a_upd_own_set``). Data array: the registered port is the S4 operation's access
 (``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``) and request
-and write enable flops that agree with the owner (``a_port_req``, ``a_port_we``); an injection
+and write enable presented to the wrapper a cycle earlier that agree with the owner, and the
+access address copy that agrees with the presented address (``a_port_req``, ``a_port_we``,
+``a_port_addr``); an injection
 fires only on a write other than the sweep (``a_inj_write``); the merge buffer's planned drain
 entry is still held, at the planned address, in its drain cycle
 (``a_drain_held``).

@@ -4,12 +4,14 @@
 // words 7..0}), address {set, way}. S4 owns the port: a read for the operation in S4, a write of
 // a FILL's line, or else a drain of the merge buffer; the reset sweep (one cycle behind the
 // front's) writes a zero line with its check bits into every word. The port's request, write
-// enable and address are decided at S3 for the next cycle (nx_*) and registered, so that the
-// macros' control and address pins come from flops. Writes are encoded here; a poisoned word is
+// enable and address are decided at S3 for the next cycle (nx_*) and registered inside the RAM
+// wrapper (RegCtl), one copy per macro column, so that the macros' control and address pins
+// come from flops of their own. Writes are encoded here; a poisoned word is
 // stored with its check bits XOR PoisonEcc, whose syndrome is odd with a position beyond the
 // code (doc/bank.rst, "Errors"): it decodes as uncorrectable, and so does any upset of one bit.
 // Injection: an armed injection flips codeword bits of one word in the next array write (or the
-// next write of its {set, way}) other than the sweep; inj_done_o pulses the cycle after.
+// next write of its {set, way}) other than the sweep, decided in the write's cycle from
+// registered values; inj_done_o pulses the cycle after.
 // S5: the read data is decoded and corrected; a merge-buffer entry of the same {set, way}
 // replaces it (forwarding). base_o is the current line for the operation in S5, base_poison_o
 // its uncorrectable or poisoned words. Merge buffer: lookup and drop at the S5 address, one write
@@ -87,20 +89,18 @@ module axl_bank_data #(
   logic [WordsPerLine-1:0] wr_poison;
   logic [        RamW-1:0] wr_word;
   logic [        RamW-1:0] rd_word;
-  logic                    ram_req;
-  logic                    ram_we;
-  logic [       AddrW-1:0] ram_addr;
   // Registered port: owner of this cycle, decided in the previous one. The macros' request,
-  // write enable and address pins are driven by flops of their own (req_q, we_q, addr_q); the
-  // owner flags select the write data.
+  // write enable and address pins are driven by the wrapper's registers (req_d, we_d, addr_d
+  // presented a cycle early); the owner flags select the write data, and addr_q (the
+  // address of this cycle's access, a copy for the injection compare) drives no macro pin.
   logic                    rd_q;
   logic                    fill_q;
   logic                    sweep_q;
-  logic                    req_q;
-  logic                    we_q;
   logic [       AddrW-1:0] addr_q;
   logic                    drain_plan;
   logic                    drain_next;  // the merge buffer has an entry to drain next cycle
+  logic                    port_op;  // the operation entering S4 uses the port
+  logic                    req_d;
   logic                    we_d;
   logic [       AddrW-1:0] addr_d;
 
@@ -115,7 +115,6 @@ module axl_bank_data #(
   logic [         CwW-1:0] inj_mask_d;
   logic                    inj_new;
   logic                    inj_fire;  // the write of this cycle carries the injection
-  logic                    inj_fire_d;
   logic                    inj_done_q;
 
   assign inj_new = inj_i.valid;
@@ -129,16 +128,16 @@ module axl_bank_data #(
     end
   end
 
-  // Decided with the port, a cycle ahead: the next write (other than the sweep) or the next
-  // write of its {set, way}. A new command in this cycle cancels it, and a decided injection
-  // is not decided again before it fires.
-  assign inj_fire_d = inj_arm_q && !inj_fire && !inj_new && we_d && !sweep_en_i &&
-                      (!inj_setway_q || (addr_d == inj_addr_q));
+  // Decided in the write's own cycle from registers (owner flags, access address, the armed
+  // command), so that no path from the S3 decision reaches it: the next write other than the
+  // sweep, or the next write of its {set, way}. A command arriving in this cycle is armed for
+  // later writes; this write takes the command armed before it.
+  assign inj_fire = inj_arm_q && (fill_q || drain_valid) &&
+                    (!inj_setway_q || (addr_q == inj_addr_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_inj_ctrl
     if (!rst_ni) begin
       inj_arm_q  <= 1'b0;
-      inj_fire   <= 1'b0;
       inj_done_q <= 1'b0;
     end else begin
       // A new command replaces an armed one; a tag command disarms the data injection.
@@ -147,7 +146,6 @@ module axl_bank_data #(
       end else if (inj_fire) begin
         inj_arm_q <= 1'b0;
       end
-      inj_fire   <= inj_fire_d;
       inj_done_q <= inj_fire;
     end
   end
@@ -167,38 +165,36 @@ module axl_bank_data #(
   // Port owner, registered: decided at S3 for the S4 cycle. The sweep (no operation in flight
   // meanwhile) is delayed by one cycle; a merge-buffer drain takes a cycle that no operation and
   // no sweep uses, the merge buffer choosing the entry and registering its index (drain_valid).
+  // Timing: nx_rd_i comes last (after the tag compare and the S3 decision), so it enters each
+  // term of the request, write enable and address at the last gate: the sweep never meets an
+  // operation (a_access_in_sweep), so the address is nx_addr_i for an operation and otherwise
+  // the sweep's or the drain's, selected from early signals.
   // ---------------------------------------------------------------------------------------------
-  assign drain_plan = !nx_rd_i && !nx_fill_i && !sweep_en_i;
-  assign we_d = nx_fill_i || sweep_en_i || (drain_plan && drain_next);
-  assign addr_d = sweep_en_i ? sweep_addr_i : drain_plan ? drain_next_addr : nx_addr_i;
+  assign port_op = nx_rd_i || nx_fill_i;
+  assign drain_plan = !port_op && !sweep_en_i;
+  assign req_d = port_op || sweep_en_i || drain_next;
+  assign we_d = nx_fill_i || sweep_en_i || (!nx_rd_i && drain_next);
+  assign addr_d = port_op ? nx_addr_i : sweep_en_i ? sweep_addr_i : drain_next_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_port_ctrl
     if (!rst_ni) begin
       rd_q    <= 1'b0;
       fill_q  <= 1'b0;
       sweep_q <= 1'b0;
-      req_q   <= 1'b0;
-      we_q    <= 1'b0;
     end else begin
       rd_q    <= nx_rd_i;
       fill_q  <= nx_fill_i;
       sweep_q <= sweep_en_i;
-      req_q   <= nx_rd_i || we_d;
-      we_q    <= we_d;
     end
   end
 
-  // One address register for every owner (no select between the register and the macros); it
-  // loads the next cycle's address every cycle.
+  // Datapath copy of the access address; loads every cycle.
   always_ff @(posedge clk_i) begin : p_port_addr
     addr_q <= addr_d;
   end
 
-  assign drain_o = drain_valid;
-  assign ram_req = req_q;
-  assign ram_we = we_q;
-  assign ram_addr = addr_q;
-  assign wr_plain = sweep_q ? '0 : fill_q ? fill_line_i : drain_data;
+  assign drain_o   = drain_valid;
+  assign wr_plain  = sweep_q ? '0 : fill_q ? fill_line_i : drain_data;
   assign wr_poison = sweep_q ? '0 : fill_q ? fill_poison_i : drain_poison;
 
   for (genvar k = 0; k < WordsPerLine; k++) begin : gen_enc
@@ -215,14 +211,16 @@ module axl_bank_data #(
     assign wr_word[64*k+:64] = wr_plain[64*k+:64] ^ flip[63:0];
   end
 
+  // Request, write enable and address of the next cycle; write data of this cycle.
   axl_ram_1p #(
-      .Width(RamW),
-      .Depth(Words)
+      .Width (RamW),
+      .Depth (Words),
+      .RegCtl(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .req_i  (req_d),
+      .we_i   (we_d),
+      .addr_i (addr_d),
       .wdata_i(wr_word),
       .rdata_o(rd_word)
   );
@@ -323,9 +321,11 @@ module axl_bank_data #(
   `AXL_ASSERT_NEVER(a_read_and_fill, nx_rd_i && nx_fill_i)
   `AXL_ASSERT_NEVER(a_access_in_sweep, (sweep_en_i || sweep_q) && (nx_rd_i || nx_fill_i))
   `AXL_ASSERT_ONEHOT0(a_port_owner, {rd_q, fill_q, sweep_q, drain_valid})
-  `AXL_ASSERT(a_port_req, req_q == (rd_q || fill_q || sweep_q || drain_valid))
-  `AXL_ASSERT(a_port_we, we_q == (fill_q || sweep_q || drain_valid))
-  `AXL_ASSERT(a_inj_write, inj_fire |-> we_q && !sweep_q)
+  // The request and write enable registered in the wrapper agree with this cycle's owner.
+  `AXL_ASSERT(a_port_req, ##1 ($past(req_d) == (rd_q || fill_q || sweep_q || drain_valid)))
+  `AXL_ASSERT(a_port_we, ##1 ($past(we_d) == (fill_q || sweep_q || drain_valid)))
+  `AXL_ASSERT(a_port_addr, ##1 ($past(addr_d) == addr_q))
+  `AXL_ASSERT(a_inj_write, inj_fire |-> $past(we_d) && !sweep_q)
   `AXL_ASSERT_KNOWN(a_known_inj, {inj_arm_q, inj_done_o})
   /* verilator lint_on SYNCASYNCNET */
 

@@ -1,15 +1,23 @@
 // Single-port synchronous RAM wrapper, Depth words of Width bits, no write mask.
 //
-// Latency: rdata_o is valid the cycle after a read (req_i high, we_i low) and holds until the
-// next read; a write leaves rdata_o unchanged (no write-through). No reset: nothing may rely on
-// the content of an unwritten word. In simulation the array starts with random content
-// ($urandom) unless the plusarg +axl_ram_zero is given, which zero-fills it.
+// Latency: rdata_o is valid the cycle after a read and holds until the next read; a write
+// leaves rdata_o unchanged (no write-through). With RegCtl = 0 a read or write (req_i high, we_i
+// selecting) is performed in the cycle it is presented. With RegCtl = 1 the wrapper registers
+// req_i, we_i and addr_i: they are presented one cycle before the access, while wdata_i belongs
+// to the access cycle; on ASAP7 each macro column has its own copy of those registers, so that
+// every macro's enable and address pins are driven by a flop of their own. These registers load
+// every cycle and have no reset: a caller holding req_i low in reset clears them at the first
+// edge, and nothing relies on the RAM content after reset.
+// No reset: nothing may rely on the content of an unwritten word. In simulation the array
+// starts with random content ($urandom) unless the plusarg +axl_ram_zero is given, which
+// zero-fills it.
 // Technology: with AXL_ASAP7 defined, an array over FlopMaxBits bits is tiled in width and
 // depth onto one type of the platform's single-port fakeram macros (axl_ram_1p_asap7: the type
-// with the least footprint for this shape); smaller arrays stay as flops. A depth-tiled array
-// registers the row of the last read to select the output macro.
-// Handshake: none; a request is performed in the cycle it is presented. addr_i must be below
-// Depth (an out-of-range write is dropped by the model).
+// with the least footprint for this shape); smaller arrays stay as flops, in synthesis each word
+// and the read data a clock-gated register group (axl_cg_reg), in simulation a behavioural array
+// with the same load conditions. A depth-tiled array registers the row of the last read to
+// select the output macro.
+// Handshake: none. addr_i must be below Depth (an out-of-range write is dropped by the model).
 `include "axl_assert.svh"
 
 module axl_ram_1p #(
@@ -18,14 +26,16 @@ module axl_ram_1p #(
     // Largest array (Width * Depth bits) kept in flops with AXL_ASAP7; a larger one goes onto
     // macros. The flow's limit (4,096) by default; 0 puts any array onto macros.
     parameter int unsigned FlopMaxBits = 4096,
+    // 1: req_i, we_i and addr_i are registered inside the wrapper (presented a cycle early).
+    parameter bit RegCtl = 1'b0,
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
     input  logic             clk_i,    // clock
-    input  logic             req_i,    // read or write in this cycle
+    input  logic             req_i,    // read or write (in the next cycle with RegCtl)
     input  logic             we_i,     // 1: write, 0: read
     input  logic [AddrW-1:0] addr_i,   // word address
-    input  logic [Width-1:0] wdata_i,  // write data
-    output logic [Width-1:0] rdata_o   // read data, one cycle after a read
+    input  logic [Width-1:0] wdata_i,  // write data, in the access cycle
+    output logic [Width-1:0] rdata_o   // read data, the cycle after a read access
 );
 
 `ifdef AXL_ASAP7
@@ -36,8 +46,9 @@ module axl_ram_1p #(
 
   if (UseMacro) begin : gen_macro
     axl_ram_1p_asap7 #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width (Width),
+        .Depth (Depth),
+        .RegCtl(RegCtl)
     ) u_tiles (
         .clk_i  (clk_i),
         .req_i  (req_i),
@@ -47,25 +58,77 @@ module axl_ram_1p #(
         .rdata_o(rdata_o)
     );
   end else begin : gen_flops
-    logic [Width-1:0] mem[Depth];
+    // Access of this cycle: the inputs, or the inputs of the previous cycle with RegCtl.
+    logic             acc_req;
+    logic             acc_we;
+    logic [AddrW-1:0] acc_addr;
+    // In simulation the storage itself, which testbenches reach for error injection
+    // (u_ram.gen_flops.mem); in synthesis the outputs of the word registers.
+    logic [Width-1:0] mem      [Depth];
+
+    if (RegCtl) begin : gen_ctl_reg
+      logic             req_q;
+      logic             we_q;
+      logic [AddrW-1:0] addr_q;
+
+      // Loaded every cycle, no reset (see the header).
+      always_ff @(posedge clk_i) begin : p_ctl
+        req_q  <= req_i;
+        we_q   <= we_i;
+        addr_q <= addr_i;
+      end
+
+      assign acc_req  = req_q;
+      assign acc_we   = we_q;
+      assign acc_addr = addr_q;
+    end else begin : gen_ctl_direct
+      assign acc_req  = req_i;
+      assign acc_we   = we_i;
+      assign acc_addr = addr_i;
+    end
+
+`ifdef SYNTHESIS
+    // One clock-gated register group per word, clocked only by a write of that word, and one
+    // for the read data, clocked only by a read.
+    for (genvar i = 0; i < Depth; i++) begin : gen_word
+      axl_cg_reg #(
+          .Width(Width)
+      ) u_word (
+          .clk_i(clk_i),
+          .en_i (acc_req && acc_we && (acc_addr == AddrW'(i))),
+          .d_i  (wdata_i),
+          .q_o  (mem[i])
+      );
+    end
+
+    axl_cg_reg #(
+        .Width(Width)
+    ) u_rdata (
+        .clk_i(clk_i),
+        .en_i (acc_req && !acc_we),
+        .d_i  (mem[acc_addr]),
+        .q_o  (rdata_o)
+    );
+`else
+    // Simulation: the behavioural array (plain always rather than always_ff: the fill below and
+    // testbenches also write it) and read register, with the load conditions of the registers
+    // of synthesis.
     logic [Width-1:0] rdata_q;
 
-    // Plain always rather than always_ff: the simulation-only fill below also writes the array.
     always @(posedge clk_i) begin : p_write
-      if (req_i && we_i) begin
-        mem[addr_i] <= wdata_i;
+      if (acc_req && acc_we) begin
+        mem[acc_addr] <= wdata_i;
       end
     end
 
     always_ff @(posedge clk_i) begin : p_read
-      if (req_i && !we_i) begin
-        rdata_q <= mem[addr_i];
+      if (acc_req && !acc_we) begin
+        rdata_q <= mem[acc_addr];
       end
     end
 
     assign rdata_o = rdata_q;
 
-`ifndef SYNTHESIS
     initial begin : p_fill
       logic [Width-1:0] word;
       bit zero;
@@ -81,6 +144,8 @@ module axl_ram_1p #(
       end
     end
 `endif
+
+    `AXL_ASSERT(a_known_acc, acc_req |-> !$isunknown({acc_we, acc_addr}), clk_i, 1'b1)
   end
 
   // ---------------------------------------------------------------------------------------------
