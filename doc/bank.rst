@@ -547,7 +547,12 @@ Exclusive reservations
 entries (32 on Gateway, 16 on Controller). It is read and written at S3 only (architecture,
 "Exclusive accesses"): the entry ``(src, excl_slot)`` of the request in S3 is compared with its
 line (one 32:1 mux of 34 bits and a 34-bit compare, in parallel with the tag decode), and the
-commit of the request in S3 updates it.
+commit of the request in S3 updates it. Timing: the commit (the last signal of S3) only loads
+the two flags of a pending-update register, whose line and entry index load every cycle; the
+table applies that update in the next cycle (the clear's 32 line compares run on registers),
+and the S3 compare and the table's next state read the table with the pending update applied
+(a forward of the pending line into the compared entry), so every decision still sees every
+earlier commit.
 
 - An exclusive READ that commits (hit, MSHR merge or allocation) sets its entry to its line and
   is answered ``rsp.exokay = 1``: directly (hit), or by the FILL or TGT of its MSHR, whose target

@@ -7,7 +7,12 @@
 // exclusive WRITE that passes, ATOMIC, SPM_WRITE) clears every entry holding its line, from every
 // port and slot; an exclusive WRITE that fails changes nothing. One request commits per cycle, so
 // every decision sees every earlier one (architecture, "Exclusive accesses").
-// Latency: pass_o combinational; updates visible in the next cycle. No handshake.
+// Timing: the commit, the last signal of S3, only loads the two flags of a pending-update
+// register (with the line and entry, loaded every cycle); the table applies that update in the
+// next cycle, and pass_o and the table's next state read the table with the pending update
+// applied, so the order of updates and decisions is that of the commits.
+// Latency: pass_o combinational; an update is seen by the decision of the next cycle. No
+// handshake.
 `include "axl_assert.svh"
 
 module axl_bank_excl #(
@@ -36,49 +41,69 @@ module axl_bank_excl #(
   logic [         NumEnt-1:0][LineAddrW-1:0] line_q;
   logic                                      own_ok;  // (src, slot) names an entry of this table
   logic [           EntW-1:0]                own;  // entry of (src, slot)
-  logic [         NumEnt-1:0]                match;  // valid entries holding the line of S3
-  logic                                      set;
-  logic                                      clr;
+  logic                                      set;  // the request in S3 may set its entry
+  logic                                      clr;  // the request in S3 may clear its line
   logic                                      is_write;
   // Unused top bits when there are fewer than four ports.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PortW+ExclSlotW-1:0]                own_full;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Pending update: the commit of the previous cycle, applied to the table in this cycle.
+  logic                                      pend_set_q;
+  logic                                      pend_clr_q;
+  logic [           EntW-1:0]                pend_own_q;
+  logic [      LineAddrW-1:0]                pend_line_q;
+  logic [         NumEnt-1:0]                pend_match;  // valid entries holding pend_line_q
+  logic [         NumEnt-1:0]                cur_valid;  // the table after the pending update
+  logic [      LineAddrW-1:0]                own_line;  // line of entry own, likewise
 
   assign own_ok = s3_excl_i && (32'(s3_src_i) < Cfg.NumPorts);
   assign own_full = {s3_src_i[PortW-1:0], s3_slot_i};
   assign own = own_full[EntW-1:0];
-  assign pass_o = own_ok && valid_q[own] && (line_q[own] == s3_line_i);
 
+  // The pending update, applied to registered state only: a clear, then a set (one of the two).
   always_comb begin : p_match
     for (int unsigned e = 0; e < NumEnt; e++) begin
-      match[e] = valid_q[e] && (line_q[e] == s3_line_i);
+      pend_match[e] = valid_q[e] && (line_q[e] == pend_line_q);
     end
   end
+
+  always_comb begin : p_next
+    valid_d = valid_q;
+    if (pend_clr_q) valid_d = valid_q & ~pend_match;
+    if (pend_set_q) valid_d[pend_own_q] = 1'b1;
+  end
+
+  assign cur_valid = valid_d;
+  assign own_line = (pend_set_q && (pend_own_q == own)) ? pend_line_q : line_q[own];
+  assign pass_o = own_ok && cur_valid[own] && (own_line == s3_line_i);
 
   // A failed exclusive write is not performed and clears nothing.
   assign is_write = (s3_op_i == AXL_OP_WRITE) || (s3_op_i == AXL_OP_ATOMIC) ||
                     (s3_op_i == AXL_OP_SPM_WRITE);
-  assign set = s3_req_i && commit_i && own_ok && (s3_op_i == AXL_OP_READ);
-  assign clr = s3_req_i && commit_i && is_write &&
-               !((s3_op_i == AXL_OP_WRITE) && s3_excl_i && !pass_o);
-
-  always_comb begin : p_next
-    valid_d = valid_q;
-    if (clr) valid_d = valid_q & ~match;
-    if (set) valid_d[own] = 1'b1;
-  end
+  assign set = s3_req_i && own_ok && (s3_op_i == AXL_OP_READ);
+  assign clr = s3_req_i && is_write && !((s3_op_i == AXL_OP_WRITE) && s3_excl_i && !pass_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q    <= '0;
+      pend_set_q <= 1'b0;
+      pend_clr_q <= 1'b0;
     end else begin
-      valid_q <= valid_d;
+      valid_q    <= valid_d;
+      pend_set_q <= set && commit_i;
+      pend_clr_q <= clr && commit_i;
     end
   end
 
+  // Datapath: loaded every cycle, used only with a pending flag.
+  always_ff @(posedge clk_i) begin : p_pend
+    pend_own_q  <= own;
+    pend_line_q <= s3_line_i;
+  end
+
   always_ff @(posedge clk_i) begin : p_line
-    if (set) line_q[own] <= s3_line_i;
+    if (pend_set_q) line_q[pend_own_q] <= pend_line_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -89,7 +114,8 @@ module axl_bank_excl #(
   `AXL_ELAB_CHECK(gen_chk_slots, ExclReservations == (1 << ExclSlotW), "slot index width")
   `AXL_ASSERT_NEVER(a_set_and_clear, set && clr)
   // A write that was performed leaves no reservation of its line, so of competing exclusive
-  // writes to one line at most one passes.
+  // writes to one line at most one passes: once its pending clear has been applied, no valid
+  // entry holds the line.
 `ifndef AXL_ASSERT_OFF
   logic                 chk_clr_q;
   logic [LineAddrW-1:0] chk_line_q;
@@ -98,11 +124,11 @@ module axl_bank_excl #(
     if (!rst_ni) begin
       chk_clr_q <= 1'b0;
     end else begin
-      chk_clr_q <= clr;
+      chk_clr_q <= pend_clr_q;
     end
   end
   always_ff @(posedge clk_i) begin : p_chk_line
-    chk_line_q <= s3_line_i;
+    chk_line_q <= pend_line_q;
   end
   always_comb begin : p_chk_left
     chk_left = 1'b0;
@@ -113,7 +139,7 @@ module axl_bank_excl #(
 `endif
   `AXL_ASSERT_NEVER(a_no_resv_after_write, chk_clr_q && chk_left)
   // An exclusive write passes only on a valid reservation of its own (port, slot) and line.
-  `AXL_ASSERT(a_pass_own, pass_o |-> own_ok && valid_q[own])
+  `AXL_ASSERT(a_pass_own, pass_o |-> own_ok && cur_valid[own])
   `AXL_ASSERT_KNOWN(a_known, {pass_o, valid_q})
   /* verilator lint_on SYNCASYNCNET */
 
