@@ -139,7 +139,7 @@ module axl_bank_ctl #(
   assign line      = req.addr[AddrW-1:OffW];
   assign set       = line[SetLo+:SetW];
   assign is_req    = s3_valid_i && (s3_op_i.kind == AXL_BK_REQ);
-  assign hit_ent   = ent_i[hit_way_i];
+  assign hit_ent   = hit_entry(ent_i, hit_i);
   assign full_line = &req.wstrb;
   assign demand    = (req.op == AXL_OP_READ) || (req.op == AXL_OP_WRITE);
 
@@ -345,7 +345,7 @@ module axl_bank_ctl #(
     logic                   clean;
     logic                   inval;
     w            = req.setway ? req.way[WayW-1:0] : hit_way_i;
-    e            = ent_i[w];
+    e            = req.setway ? ent_i[req.way[WayW-1:0]] : hit_ent;
     in_range     = (e.line >= mnt_range_i.line_lo) && (e.line <= mnt_range_i.line_hi);
     present      = (req.setway ? e.valid : hit_any) && (!req.part_match || (e.part == req.part));
     present      = present && (!req.range_match || in_range);
@@ -571,6 +571,18 @@ module axl_bank_ctl #(
   assign squash_o = is_req && (hazard || amo_clash || need_wait);
   assign wait_o = is_req && !hazard && !amo_clash && need_wait;
   assign commit_o = is_req && !squash_o;
+
+  // Entry of the hit way, selected by the one-hot hit vector (an AND-OR, without the encoder
+  // and the binary multiplexer behind it: the tag compare is the longest input of S3). All zero
+  // without a hit; the hit vector is one-hot for a request (a_hit_onehot).
+  function automatic axl_bk_tag_t hit_entry(axl_bk_tag_t [Ways-1:0] ent, logic [Ways-1:0] hit);
+    logic [$bits(axl_bk_tag_t)-1:0] r;
+    r = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      r = r | ($bits(axl_bk_tag_t)'(ent[w]) & {$bits(axl_bk_tag_t) {hit[w]}});
+    end
+    return axl_bk_tag_t'(r);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
