@@ -1111,49 +1111,79 @@ landed-word register (``lnd_word_q``, one word of ``Ways * RamW`` flops, 624 on 
 by every landing write), selected by a flag flop (the S1 read was made while a write landed).
 The RAM data path thus gains one mux level behind the macro's access time; the compare of the
 landed word's set with the S2 set (two registers, 8 bits on Gateway) only feeds the read-done
-flag and selects no data. S3 is unchanged: it decodes the registered S3 word as before. Not yet
-synthesized with this change: the figures below are of the RTL without the landed-word read.
+flag and selects no data. S3 is unchanged: it decodes the registered S3 word as before. The
+first column of the figures below includes the landed-word read; the earlier columns do not.
 
 Measured with ``make synth-units SYNTH_UNITS=bank`` (Gateway bank 0 alone, ASAP7 slow corner
-for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``):
+for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``). The first
+column is this RTL (the registered data-array inputs per macro column, the data injection
+decided at S4 and the exclusive table's pending update, without the one-hot hit-entry select
+of ``axl_bank_ctl``, which came after and has not been synthesized); the other two are earlier
+measurements, of RTL before the landed-word read and the wait table's present form, kept for
+comparison. No run of the unchanged RTL just before these changes finished (it was stopped
+after 35 minutes in the technology mapping on the loaded machine), so the gain of each change
+alone is not measured.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 22 30 24 24
 
    * - Figure
      - This RTL
-     - Before (per-way tag arrays, unregistered macro inputs)
+     - Earlier (one data address register)
+     - Earlier (per-way tag arrays, unregistered macro inputs)
    * - Cells, flops
+     - 276,417, 45,481
      - 258,166, 44,005
      - 251,145, 42,687
    * - Macros (data, tag)
      - 33 (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``)
+     - 33 (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``)
      - 62 (30 ``fakeram7_2048x39``, 32 ``fakeram7_256x32``)
    * - Std-cell area, macro area (um2)
+     - 38,204, 108,872
      - 35,545, 108,872
      - 34,548, 111,624
    * - Setup WNS (worst path)
+     - +43.5 ps: the input ``fill_beat_i`` (CRIT issue at S1) into the replacement state's read
+       register; register to register +58.7 ps: S3 tag word, tag decode and compare, S3
+       decision, the wait table's park into its dependency register ``u_wait.dep_q`` (31 of 37
+       cells logic)
      - +167.5 ps (S3 tag word, S3 decision, data-port owner, injection address compare into the
        data injection register; 29 of 36 cells logic)
      - +24.7 ps (``s4_valid_q``, the data macros' write enable of fanout 31, the injection
        flip, a data macro's ``wd_in``; 8 of 15)
-   * - Named paths: S3 decision, S6 atomic, S4 tag write
-     - +445.3, +509.4, +785.2 ps (into the tag write register); the register into the tag
-       macros +1,838.5 ps
-     - +540.7, +626.5, +269.8 ps (into the tag macros)
+   * - S3 endpoints of the files of this document
+     - data macros' column address registers +75.6 ps, ``s4_dec_q`` +88.7 ps, chip enables
+       +107.9 ps, the merge buffer's drain index +131.1 ps, write enables +144.2 ps; exclusive
+       table pending flags +269.3 ps
+     - data injection register +167.5 ps; ``s4_dec_q`` +445.3 ps
+     - ``s4_dec_q`` +540.7 ps
+   * - Named paths: S6 atomic, S4 tag write, tag write register into the tag macros
+     - +470.2, +620.8, +1,837.6 ps
+     - +509.4, +785.2, +1,838.5 ps
+     - +626.5, +269.8 ps (into the tag macros)
    * - Hold WNS, fast corner
-     - -1.6 ps: the tag write register straight into the tag macros' ``wd_in`` (the macro's
-       50 ps hold; 624 endpoints), left to the flow's hold repair, which has not run
+     - -2.3 ps: a chip-enable register straight into its data macro's ``ce_in`` (47.7 ps
+       against the macro's 50 ps hold; 30 endpoints), -1.4 ps on the tag write register into
+       the tag macros' ``wd_in`` (624 endpoints); the address registers +1.1 ps. Left to the
+       flow's hold repair, which has not run
+     - -1.6 ps: the tag write register straight into the tag macros' ``wd_in`` (624 endpoints)
      - +30.8 ps
 
-The "before" run is of the RTL before the tag word, the registered macro inputs and the
-forwarding were built, with the current synthesis wrapper; its synthesis outlasted the script's
-2,400 s limit on the loaded machine, so the flow step was let finish and the script's two
-OpenSTA runs were made by hand with the same settings. The worst path of this RTL can be
-shortened by comparing the injection's address with the FILL's and the drain's addresses
-separately (the write of an operation is always a FILL, whose way comes from the MSHR, not
-from the S3 decision), so that the decision only selects between the two; not built.
+The S3 paths of this RTL are longer than those of the earlier measurement by about 350 ps
+for the same decision endpoint (``s4_dec_q``): the RTL between the two runs gained the
+landed-word read, the wait table's park with its dependency and wake records, and per-word
+poison. The S3 decision is the bank's timing limit: from the S3 tag word, the SECDED syndrome
+(six XOR levels, about 330 ps), the correction and the tag compare reach the hit vector at
+about 740 ps; the decision (hit, resources, wait, squash) takes the next 800 ps, and the
+endpoints' own logic (the wait table's entry select and fanout, the data port's address select
+and its 17 loads per bit) the rest. The one-hot hit-entry select removes the hit-way encoder
+and a 16-to-1 multiplexer from the maintenance and hit-entry terms of the decision; the next
+steps, not built, are the decision's wait terms with the hit as the last select, and the
+victim choice at S4 (below). The third column's synthesis outlasted the script's 2,400 s limit
+on the loaded machine, so the flow step was let finish and the script's two OpenSTA runs were
+made by hand with the same settings.
 
 S3 holds the longest logic: tag SECDED decode (about 12 gate levels for the 32-bit entry), the
 26-bit compare and 16-way OR (about 7 levels), hit-way encode (4 levels) and the decision (about

@@ -29,16 +29,21 @@ Features not built
    * - Bank timing fixes
      - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
        write register (the tag macros' inputs come from flops); the data macros' request, write
-       enable and address come from flops decided at S3; the configuration is registered at the
-       bank's input. Not built: replication of the data macros' address register per macro
-       column (the wrapper ``axl_ram_1p`` has one address input; the flow's buffering drives the
-       fanout of 30 macros). ``make synth-units SYNTH_UNITS=bank`` on this RTL: setup slack
-       +167.5 ps (worst path: S3 tag word through the S3 decision into the data array's
-       injection register, 29 of 36 cells logic), against +24.7 ps before these changes (data
-       macros' write enable, unregistered, fanout 31, into the injection flip of the write
-       data); hold -1.6 ps at the fast corner on the tag write register straight into the tag
-       macros' write-data pins (624 endpoints, the macro's 50 ps hold; the flow's hold repair
-       is expected to add the delay, not run).
+       enable and address are decided at S3 and registered inside ``axl_ram_1p`` (``RegCtl``),
+       one copy per macro column (15 on Gateway, kept apart by a ``keep`` attribute; the copies
+       are in the synthesized netlist); the data injection is decided in the write's cycle from
+       registers; the exclusive table applies the S3 commit in the next cycle; the configuration
+       is registered at the bank's input. Not built: the data write data registered in the
+       wrapper (known only at S4). ``make synth-units SYNTH_UNITS=bank`` on this RTL less the
+       one-hot hit-entry select of ``axl_bank_ctl`` (``bank.rst``, "Timing"): setup slack
+       +43.5 ps (the input ``fill_beat_i`` into the replacement state's read register) and
+       +58.7 ps register to register (S3 tag word through the S3 decision into the wait table's
+       dependency register), against at least +200 ps: not met; the S3 endpoints of the bank's
+       own files from +75.6 ps (the data macros' column address registers) and +88.7 ps
+       (``s4_dec_q``). Hold at the fast corner -2.3 ps (the data macros' chip-enable registers
+       straight into ``ce_in``, 30 endpoints) and -1.4 ps (the tag write register into the tag
+       macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold, left to the flow's hold
+       repair, which has not run.
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
