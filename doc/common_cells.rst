@@ -222,6 +222,17 @@ checks are ``gen_chk_*`` blocks.
   ``(* blackbox *)`` modules under ``SYNTHESIS`` (the layout flow also black-boxes every cell of
   ``ADDITIONAL_LIBS``) and hold ``axl_fakeram_model`` in simulation.
 
+  ``axl_ram_1p`` parameter ``RegCtl`` (default 0): with 1, ``req_i``, ``we_i`` and ``addr_i`` are
+  registered inside the wrapper, so the caller presents them one cycle before the access;
+  ``wdata_i`` belongs to the access cycle and ``rdata_o`` is valid the cycle after it. On ASAP7
+  each macro column has its own address and write-enable register and a chip-enable register
+  per macro, under a ``keep`` attribute (Yosys would merge the identical copies otherwise), plus
+  one copy of the request, write enable and row for the output select. These registers load
+  every cycle and have no reset: a caller that holds ``req_i`` low in reset clears them at the
+  first edge. The flop form of ``axl_ram_1p`` builds each word and the read data as an
+  ``axl_cg_reg`` in synthesis (a write clocks only its word); simulation keeps the behavioural
+  array, which testbenches reach as ``u_ram.gen_flops.mem``, with the same load conditions.
+
   With ``AXL_ASAP7``, ``axl_ram_2p`` arrays over 4,096 bits go to ``axl_ram_2p_asap7``, which
   tiles them onto one of the platform's one-read-one-write macros chosen at elaboration for the
   least footprint (LEF area plus a 2 um halo: 210, 396 and 465 um2): ``fakeregfile_32x46``,
