@@ -1117,49 +1117,59 @@ first column of the figures below includes the landed-word read; the earlier col
 Measured with ``make synth-units SYNTH_UNITS=bank`` (Gateway bank 0 alone, ASAP7 slow corner
 for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``). The first
 column is this RTL (the registered data-array inputs per macro column, the data injection
-decided at S4 and the exclusive table's pending update, without the one-hot hit-entry select
-of ``axl_bank_ctl``, which came after and has not been synthesized); the other two are earlier
-measurements, of RTL before the landed-word read and the wait table's present form, kept for
-comparison. No run of the unchanged RTL just before these changes finished (it was stopped
-after 35 minutes in the technology mapping on the loaded machine), so the gain of each change
-alone is not measured.
+decided at S4, the exclusive table's pending update and the one-hot hit-entry select of
+``axl_bank_ctl``); the second is the same RTL without the one-hot hit-entry select; the other
+two are earlier measurements, of RTL before the landed-word read and the wait table's present
+form, kept for comparison. No run of the unchanged RTL just before these changes finished (it
+was stopped after 35 minutes in the technology mapping on the loaded machine), so the gain of
+the first three changes is not measured on its own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 24 24
+   :widths: 16 24 22 19 19
 
    * - Figure
      - This RTL
+     - Without the one-hot hit-entry select
      - Earlier (one data address register)
      - Earlier (per-way tag arrays, unregistered macro inputs)
    * - Cells, flops
+     - 277,808, 45,481
      - 276,417, 45,481
      - 258,166, 44,005
      - 251,145, 42,687
    * - Macros (data, tag)
      - 33 (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``)
-     - 33 (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``)
+     - 33
+     - 33
      - 62 (30 ``fakeram7_2048x39``, 32 ``fakeram7_256x32``)
    * - Std-cell area, macro area (um2)
+     - 38,239, 108,872
      - 38,204, 108,872
      - 35,545, 108,872
      - 34,548, 111,624
    * - Setup WNS (worst path)
-     - +43.5 ps: the input ``fill_beat_i`` (CRIT issue at S1) into the replacement state's read
-       register; register to register +58.7 ps: S3 tag word, tag decode and compare, S3
-       decision, the wait table's park into its dependency register ``u_wait.dep_q`` (31 of 37
-       cells logic)
+     - +97.0 ps: the input ``fill_beat_valid_i`` (a port path under the SDC's input delay)
+       into the replacement state's read register; register to register +207.4 ps: S3 tag word, tag decode and
+       compare, S3 decision, the data port's request into a column's chip-enable register
+       (27 of 31 cells logic)
+     - +43.5 ps (the input ``fill_beat_i``, same endpoint); register to register +58.7 ps: S3
+       tag word, S3 decision, the wait table's park into ``u_wait.dep_q`` (31 of 37)
      - +167.5 ps (S3 tag word, S3 decision, data-port owner, injection address compare into the
        data injection register; 29 of 36 cells logic)
      - +24.7 ps (``s4_valid_q``, the data macros' write enable of fanout 31, the injection
        flip, a data macro's ``wd_in``; 8 of 15)
    * - S3 endpoints of the files of this document
+     - data macros' chip enables +207.4 ps, column address registers +216.4 ps, the merge
+       buffer's drain +217.6 ps, ``s4_dec_q`` +249.4 ps, write enables +271.4 ps; exclusive
+       table pending flags +420.1 ps; the wait table (``axl_bank_wait``) from +220.4 ps
      - data macros' column address registers +75.6 ps, ``s4_dec_q`` +88.7 ps, chip enables
        +107.9 ps, the merge buffer's drain index +131.1 ps, write enables +144.2 ps; exclusive
        table pending flags +269.3 ps
      - data injection register +167.5 ps; ``s4_dec_q`` +445.3 ps
      - ``s4_dec_q`` +540.7 ps
    * - Named paths: S6 atomic, S4 tag write, tag write register into the tag macros
+     - +513.1, +785.8, +1,837.5 ps
      - +470.2, +620.8, +1,837.6 ps
      - +509.4, +785.2, +1,838.5 ps
      - +626.5, +269.8 ps (into the tag macros)
@@ -1168,19 +1178,22 @@ alone is not measured.
        against the macro's 50 ps hold; 30 endpoints), -1.4 ps on the tag write register into
        the tag macros' ``wd_in`` (624 endpoints); the address registers +1.1 ps. Left to the
        flow's hold repair, which has not run
+     - the same
      - -1.6 ps: the tag write register straight into the tag macros' ``wd_in`` (624 endpoints)
      - +30.8 ps
 
-The S3 paths of this RTL are longer than those of the earlier measurement by about 350 ps
-for the same decision endpoint (``s4_dec_q``): the RTL between the two runs gained the
+Without the one-hot select the S3 paths were longer than those of the earlier measurement by
+about 350 ps for the same decision endpoint (``s4_dec_q``): the RTL between the two runs gained the
 landed-word read, the wait table's park with its dependency and wake records, and per-word
 poison. The S3 decision is the bank's timing limit: from the S3 tag word, the SECDED syndrome
 (six XOR levels, about 330 ps), the correction and the tag compare reach the hit vector at
 about 740 ps; the decision (hit, resources, wait, squash) takes the next 800 ps, and the
 endpoints' own logic (the wait table's entry select and fanout, the data port's address select
-and its 17 loads per bit) the rest. The one-hot hit-entry select removes the hit-way encoder
-and a 16-to-1 multiplexer from the maintenance and hit-entry terms of the decision; the next
-steps, not built, are the decision's wait terms with the hit as the last select, and the
+and its 17 loads per bit) the rest (figures read from that run's worst path). The one-hot
+hit-entry select removes the hit-way encoder and a 16-to-1 multiplexer from the maintenance and
+hit-entry terms of the decision; it was the only RTL change between the two runs of this RTL,
+in which the worst register path went from +58.7 ps to +207.4 ps (how much of that is the
+synthesis run's own variation was not measured). The next steps, not built, are the decision's wait terms with the hit as the last select, and the
 victim choice at S4 (below). The third column's synthesis outlasted the script's 2,400 s limit
 on the loaded machine, so the flow step was let finish and the script's two OpenSTA runs were
 made by hand with the same settings.

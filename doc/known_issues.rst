@@ -34,16 +34,15 @@ Features not built
        are in the synthesized netlist); the data injection is decided in the write's cycle from
        registers; the exclusive table applies the S3 commit in the next cycle; the configuration
        is registered at the bank's input. Not built: the data write data registered in the
-       wrapper (known only at S4). ``make synth-units SYNTH_UNITS=bank`` on this RTL less the
-       one-hot hit-entry select of ``axl_bank_ctl`` (``bank.rst``, "Timing"): setup slack
-       +43.5 ps (the input ``fill_beat_i`` into the replacement state's read register) and
-       +58.7 ps register to register (S3 tag word through the S3 decision into the wait table's
-       dependency register), against at least +200 ps: not met; the S3 endpoints of the bank's
-       own files from +75.6 ps (the data macros' column address registers) and +88.7 ps
-       (``s4_dec_q``). Hold at the fast corner -2.3 ps (the data macros' chip-enable registers
+       wrapper (known only at S4). ``make synth-units SYNTH_UNITS=bank`` on this RTL
+       (``bank.rst``, "Timing"): register to register +207.4 ps (S3 tag word through the S3
+       decision into the data macros' chip-enable registers; the S3 endpoints from +207.4 ps,
+       the wait table's from +220.4 ps), met; the worst path +97.0 ps is from the input
+       ``fill_beat_valid_i`` (a port path under the SDC's input delay, not a register path)
+       into the replacement state's read register. Hold at the fast corner -2.3 ps (the data macros' chip-enable registers
        straight into ``ce_in``, 30 endpoints) and -1.4 ps (the tag write register into the tag
-       macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold, left to the flow's hold
-       repair, which has not run.
+       macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold: not met before layout,
+       left to the flow's hold repair, which has not run.
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
