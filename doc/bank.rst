@@ -144,10 +144,11 @@ Tag entry (LSB first)
 
 Data array
   One ``axl_ram_1p`` of ``Sets * Ways`` words of 576 bits, address ``{set, way}``. The port's
-  request, write enable and address come from registers of ``axl_bank_data``, loaded at S3
-  for the S4 cycle (the operation entering S4: its read, or a FILL's write at the way of its
-  MSHR, read at S3; else a planned merge-buffer drain; the reset sweep, one cycle behind the
-  front's); the write data is encoded at S4. Word ``w`` of
+  request, write enable and address are decided at S3 for the S4 cycle (the operation entering
+  S4: its read, or a FILL's write at the way of its MSHR, read at S3; else a planned
+  merge-buffer drain; the reset sweep, one cycle behind the front's) and registered inside the
+  wrapper (``RegCtl``: on ASAP7 one copy of the address, write enable and chip enables per
+  macro column); the write data is encoded at S4. Word ``w`` of
   the line (bytes ``8w`` to ``8w+7``) is in bits ``[64w+63:64w]``, its eight check bits in
   ``[512+8w+7:512+8w]``. Every access moves one whole line: a read for a read hit, a write hit
   (old line for the merge), a dirty victim, a target of a fill, a clean, a scratchpad access; a
@@ -546,7 +547,12 @@ Exclusive reservations
 entries (32 on Gateway, 16 on Controller). It is read and written at S3 only (architecture,
 "Exclusive accesses"): the entry ``(src, excl_slot)`` of the request in S3 is compared with its
 line (one 32:1 mux of 34 bits and a 34-bit compare, in parallel with the tag decode), and the
-commit of the request in S3 updates it.
+commit of the request in S3 updates it. Timing: the commit (the last signal of S3) only loads
+the two flags of a pending-update register, whose line and entry index load every cycle; the
+table applies that update in the next cycle (the clear's 32 line compares run on registers),
+and the S3 compare and the table's next state read the table with the pending update applied
+(a forward of the pending line into the compared entry), so every decision still sees every
+earlier commit.
 
 - An exclusive READ that commits (hit, MSHR merge or allocation) sets its entry to its line and
   is answered ``rsp.exokay = 1``: directly (hit), or by the FILL or TGT of its MSHR, whose target
@@ -1142,8 +1148,21 @@ FILL, the line of its S4 record and the MSHR's way, partition, prefetch flag and
 mask; encoded and placed into the set word at S4, then registered), and from the S1 arbitration
 for a read. The data array's request, write enable and address come from registers loaded at
 S3 (see "Data array"); its write data is the S4 encode of the fill line or of the draining
-merge-buffer entry. The address register is not replicated per macro column in the RTL: the
-fanout to the macros (30 on Gateway) is left to the flow's buffering. The set-word forwarding
+merge-buffer entry. Those registers are inside ``axl_ram_1p`` (``RegCtl = 1``): on ASAP7 each
+macro column has its own address and write-enable register and a chip-enable register per
+macro (Gateway: 15 columns of two ``fakeram7_2048x39``, so each address flop drives two macro
+pins), marked ``keep`` so that synthesis does not merge the copies; a further copy of the
+request, write enable and macro row drives the output row select, and ``axl_bank_data`` keeps
+one copy of the address (``addr_q``) for the injection compare. At S3 each of those address
+bits therefore drives about 17 flops instead of one. In ``axl_bank_data`` the S3 decision's
+read flag (``nx_rd_i``, the last to settle) enters the request, write enable and address select
+at their last gate (the sweep never meets an operation, so the address is the operation's for a
+read or FILL and otherwise the sweep's or the drain's, selected from early signals). The data
+injection is decided in the write's own cycle from registers (the owner flags, ``addr_q``, the
+armed command) and flips the write data after the encoder, so no path from the S3 decision
+reaches it. The write data pins are not registered in the wrapper: the FILL's line (with the
+bytes merged into its MSHR by a write in S4 in the same cycle) and the draining entry are
+known only at S4, and each write data bit drives one macro pin. The set-word forwarding
 adds a two-input select per bit in front of the S2 and S3 word registers (the RAM output, the
 write register, the word being written), with a set compare of registered sets; the
 replacement state has the same forwarding on 15 bits.
@@ -1159,49 +1178,92 @@ landed-word register (``lnd_word_q``, one word of ``Ways * RamW`` flops, 624 on 
 by every landing write), selected by a flag flop (the S1 read was made while a write landed).
 The RAM data path thus gains one mux level behind the macro's access time; the compare of the
 landed word's set with the S2 set (two registers, 8 bits on Gateway) only feeds the read-done
-flag and selects no data. S3 is unchanged: it decodes the registered S3 word as before. Not yet
-synthesized with this change: the figures below are of the RTL without the landed-word read.
+flag and selects no data. S3 is unchanged: it decodes the registered S3 word as before. The
+first column of the figures below includes the landed-word read; the earlier columns do not.
 
 Measured with ``make synth-units SYNTH_UNITS=bank`` (Gateway bank 0 alone, ASAP7 slow corner
-for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``):
+for setup and fast corner for hold, before layout, ideal clocks; ``synthesis.rst``). The first
+column is this RTL (the registered data-array inputs per macro column, the data injection
+decided at S4, the exclusive table's pending update and the one-hot hit-entry select of
+``axl_bank_ctl``); the second is the same RTL without the one-hot hit-entry select; the other
+two are earlier measurements, of RTL before the landed-word read and the wait table's present
+form, kept for comparison. No run of the unchanged RTL just before these changes finished (it
+was stopped after 35 minutes in the technology mapping on the loaded machine), so the gain of
+the first three changes is not measured on its own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 16 24 22 19 19
 
    * - Figure
      - This RTL
-     - Before (per-way tag arrays, unregistered macro inputs)
+     - Without the one-hot hit-entry select
+     - Earlier (one data address register)
+     - Earlier (per-way tag arrays, unregistered macro inputs)
    * - Cells, flops
+     - 277,808, 45,481
+     - 276,417, 45,481
      - 258,166, 44,005
      - 251,145, 42,687
    * - Macros (data, tag)
      - 33 (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``)
+     - 33
+     - 33
      - 62 (30 ``fakeram7_2048x39``, 32 ``fakeram7_256x32``)
    * - Std-cell area, macro area (um2)
+     - 38,239, 108,872
+     - 38,204, 108,872
      - 35,545, 108,872
      - 34,548, 111,624
    * - Setup WNS (worst path)
+     - +97.0 ps: the input ``fill_beat_valid_i`` (a port path under the SDC's input delay)
+       into the replacement state's read register; register to register +207.4 ps: S3 tag word, tag decode and
+       compare, S3 decision, the data port's request into a column's chip-enable register
+       (27 of 31 cells logic)
+     - +43.5 ps (the input ``fill_beat_i``, same endpoint); register to register +58.7 ps: S3
+       tag word, S3 decision, the wait table's park into ``u_wait.dep_q`` (31 of 37)
      - +167.5 ps (S3 tag word, S3 decision, data-port owner, injection address compare into the
        data injection register; 29 of 36 cells logic)
      - +24.7 ps (``s4_valid_q``, the data macros' write enable of fanout 31, the injection
        flip, a data macro's ``wd_in``; 8 of 15)
-   * - Named paths: S3 decision, S6 atomic, S4 tag write
-     - +445.3, +509.4, +785.2 ps (into the tag write register); the register into the tag
-       macros +1,838.5 ps
-     - +540.7, +626.5, +269.8 ps (into the tag macros)
+   * - S3 endpoints of the files of this document
+     - data macros' chip enables +207.4 ps, column address registers +216.4 ps, the merge
+       buffer's drain +217.6 ps, ``s4_dec_q`` +249.4 ps, write enables +271.4 ps; exclusive
+       table pending flags +420.1 ps; the wait table (``axl_bank_wait``) from +220.4 ps
+     - data macros' column address registers +75.6 ps, ``s4_dec_q`` +88.7 ps, chip enables
+       +107.9 ps, the merge buffer's drain index +131.1 ps, write enables +144.2 ps; exclusive
+       table pending flags +269.3 ps
+     - data injection register +167.5 ps; ``s4_dec_q`` +445.3 ps
+     - ``s4_dec_q`` +540.7 ps
+   * - Named paths: S6 atomic, S4 tag write, tag write register into the tag macros
+     - +513.1, +785.8, +1,837.5 ps
+     - +470.2, +620.8, +1,837.6 ps
+     - +509.4, +785.2, +1,838.5 ps
+     - +626.5, +269.8 ps (into the tag macros)
    * - Hold WNS, fast corner
-     - -1.6 ps: the tag write register straight into the tag macros' ``wd_in`` (the macro's
-       50 ps hold; 624 endpoints), left to the flow's hold repair, which has not run
+     - -2.3 ps: a chip-enable register straight into its data macro's ``ce_in`` (47.7 ps
+       against the macro's 50 ps hold; 30 endpoints), -1.4 ps on the tag write register into
+       the tag macros' ``wd_in`` (624 endpoints); the address registers +1.1 ps. Left to the
+       flow's hold repair, which has not run
+     - the same
+     - -1.6 ps: the tag write register straight into the tag macros' ``wd_in`` (624 endpoints)
      - +30.8 ps
 
-The "before" run is of the RTL before the tag word, the registered macro inputs and the
-forwarding were built, with the current synthesis wrapper; its synthesis outlasted the script's
-2,400 s limit on the loaded machine, so the flow step was let finish and the script's two
-OpenSTA runs were made by hand with the same settings. The worst path of this RTL can be
-shortened by comparing the injection's address with the FILL's and the drain's addresses
-separately (the write of an operation is always a FILL, whose way comes from the MSHR, not
-from the S3 decision), so that the decision only selects between the two; not built.
+Without the one-hot select the S3 paths were longer than those of the earlier measurement by
+about 350 ps for the same decision endpoint (``s4_dec_q``): the RTL between the two runs gained the
+landed-word read, the wait table's park with its dependency and wake records, and per-word
+poison. The S3 decision is the bank's timing limit: from the S3 tag word, the SECDED syndrome
+(six XOR levels, about 330 ps), the correction and the tag compare reach the hit vector at
+about 740 ps; the decision (hit, resources, wait, squash) takes the next 800 ps, and the
+endpoints' own logic (the wait table's entry select and fanout, the data port's address select
+and its 17 loads per bit) the rest (figures read from that run's worst path). The one-hot
+hit-entry select removes the hit-way encoder and a 16-to-1 multiplexer from the maintenance and
+hit-entry terms of the decision; it was the only RTL change between the two runs of this RTL,
+in which the worst register path went from +58.7 ps to +207.4 ps (how much of that is the
+synthesis run's own variation was not measured). The next steps, not built, are the decision's wait terms with the hit as the last select, and the
+victim choice at S4 (below). The third column's synthesis outlasted the script's 2,400 s limit
+on the loaded machine, so the flow step was let finish and the script's two OpenSTA runs were
+made by hand with the same settings.
 
 S3 holds the longest logic: tag SECDED decode (about 12 gate levels for the 32-bit entry), the
 26-bit compare and 16-way OR (about 7 levels), hit-way encode (4 levels) and the decision (about
@@ -1283,7 +1345,9 @@ a FILL's record line is its MSHR's line
 (``a_fill_line``). Replacement: the update modifies the state of its own set
 (``a_upd_own_set``). Data array: the registered port is the S4 operation's access
 (``a_data_port_s4`` in ``axl_bank``), with one owner per cycle (``a_port_owner``) and request
-and write enable flops that agree with the owner (``a_port_req``, ``a_port_we``); an injection
+and write enable presented to the wrapper a cycle earlier that agree with the owner, and the
+access address copy that agrees with the presented address (``a_port_req``, ``a_port_we``,
+``a_port_addr``); an injection
 fires only on a write other than the sweep (``a_inj_write``); the merge buffer's planned drain
 entry is still held, at the planned address, in its drain cycle
 (``a_drain_held``).
