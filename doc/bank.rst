@@ -25,12 +25,19 @@ Files
    * - ``rtl/bank/axl_bank_pkg.sv``
      - private types: pipeline operation, S3 action, tag entry
    * - ``rtl/bank/axl_bank.sv``
-     - top: stage registers S2 to S5, S4 and S5 datapath, response queue, error and event
-       outputs, observation points
+     - top: stage registers S2 to S5, S4 datapath, merge-buffer port, response queue,
+       observation points, the bank's assertions
+   * - ``rtl/bank/axl_bank_s5.sv``
+     - S5 datapath: FILL/CRIT registers, write merge and its poison, response record,
+       write-back push record
+   * - ``rtl/bank/axl_bank_evt.sv``
+     - error record sources, queue and output register; prefetch event register
    * - ``rtl/bank/axl_bank_front.sv``
      - request window (replay), fill target sequencer, reset sweep, S1 arbitration
    * - ``rtl/bank/axl_bank_wait.sv``
      - wait table: parked requests, wake-up reasons, per-line order, replay choice
+   * - ``rtl/bank/axl_bank_wds.sv``
+     - write data store: write data, strobes and compare value of the accepted requests
    * - ``rtl/bank/axl_bank_excl.sv``
      - exclusive reservation table (S3)
    * - ``rtl/bank/axl_bank_pmu.sv``
@@ -435,14 +442,11 @@ Size
   (smoke point), 2 below (Controller).
 
 Entry
-  ``{valid, inflight, ready, wake, dep, setlike, amo_own, resp, req}``. ``req`` is the whole
-  request record (``axl_req_t``), with the 512 bits of write data and 64 strobes of a write, the
-  atomic operands and the compare value: a parked write is acknowledged only when its replay
-  commits, so its bytes must be kept somewhere, and the table is the only place that does not
-  need a second write port into the merge buffer or the MSHR file. The cost is about 730 flops
-  per entry (the 728-bit record and the control bits; about 5,900 on Gateway); a table that held
-  only the window index of the request would leave the write data in the window and keep the window
-  occupied, which is what the table removes. ``wake`` is the wake-up reason (``axl_bk_wake_t``),
+  ``{valid, inflight, ready, wake, dep, setlike, amo_own, resp, req}``. ``req`` is the bank's
+  request record (``axl_bk_req_t``, 101 bits, see "Write data store"): the request without its
+  write data, strobes and compare value, which stay in the write data store under the record's
+  ``wd`` index until the replay commits and the request leaves S5. The line the table compares
+  is read from ``req.addr``. ``wake`` is the wake-up reason (``axl_bk_wake_t``),
   ``dep`` one bit per entry, ``resp`` the failed refill of a parked atomic.
 
 Which requests park (the S3 wait conditions of the action table)
@@ -538,6 +542,82 @@ Bounded waits (assertions)
   cycles. Both bounds are far beyond any wait of the tests (a refill round trip with the
   100-cycle memory model is about 110 cycles, a full MSHR file of 16 refills behind one manager
   port a few hundred), so only an event that never comes trips them.
+
+Write data store
+----------------
+
+Only writes, atomics and scratchpad writes carry data (``wdata``, 512 bits; ``wstrb``, 64;
+``amo_cmp``, 64), and the data is used only at S4 (MSHR allocation and write merge) and S5
+(merge-buffer merge, write-around push, atomic operands). The bank therefore keeps it out of the
+request records: ``axl_bank_wds`` holds it in one two-port RAM (``axl_ram_2p``, one write and
+one read port) of ``NumWds`` words of ``{wdata, wstrb, amo_cmp}`` (640 bits), and the records of
+the window, the pipeline, the wait table and the replays carry only its index.
+
+Request record (``axl_bk_req_t``, ``axl_bank_pkg``)
+  Every field of ``axl_req_t`` except ``wdata``, ``wstrb`` and ``amo_cmp``, with the same names,
+  plus ``wd`` (the store entry, ``WdsIdxW`` = 4 bits at record width) and ``full_line`` (the
+  AND of the 64 strobes, computed at acceptance; the S3 decision's full-line test). 101 bits
+  against 736. ``bk_req()`` builds it from ``axl_req_t`` field by field; an elaboration check in
+  ``axl_bank`` ties its width to ``axl_req_t``'s, so a field added to one record and not to the
+  other stops the build. Used by the request window, the operation record
+  (``axl_bk_op_t.req``), the wait table and ``axl_bank_ctl``.
+
+Allocation
+  A request with data (``bk_has_data``: WRITE, ATOMIC, SPM_WRITE) is given the lowest free
+  entry (a free-entry vector of ``NumWds`` flops and ``axl_prio_enc``) at the edge at which
+  ``req_i`` is accepted, and its data is written into the RAM at that edge (write address from
+  the encoder on flops, write data from ``req_i``). The index goes into the record, so the
+  window entry, a bypass issue of ``req_i`` in the same cycle, and every later copy of the
+  request (S2 to S5, wait table, replays) carry it. Requests without data carry the encoder's
+  index too, but take no entry and their index is never used.
+
+Read
+  The RAM is read at S3 with the ``wd`` of the S3 operation when it is a request with data, so
+  that the data is on the RAM output in the S4 cycle (the MSHR's allocation and write-merge
+  inputs). The write of an entry lands at least two cycles before the request's S3 (a request
+  issued by bypass in its acceptance cycle reaches S3 two cycles later), and an entry is never
+  written while it is held, so the read never meets a write of its own entry. A request in S4
+  that committed at S3 with data loads the S5 data register (``axl_cg_reg``, 640 bits, one
+  clock gate) from the RAM output; S5 reads its data from there. A CRIT that enters S4 from S1
+  carries no data and reads none.
+
+Release
+  An entry is freed when its request leaves S5 after committing at S3 (performed or answered,
+  including an error answer): a flag set by the commit of a request with data follows the
+  request through S4 and S5 and frees ``wd`` at the end of S5. A squash or a park frees nothing:
+  the request is still in the window or the wait table with its index. An atomic miss whose
+  allocation goes on to S4 while the atomic parks (``keep``) did not commit and frees nothing
+  either; its replay does.
+
+Size
+  ``NumWds = wds_depth(NumMshr) = WinDepth + 2 + wait_depth(NumMshr)``: 14 on Gateway, 10 at
+  the smoke point, 8 on Controller. At any time a taken entry belongs to exactly one request in
+  one of these places: the window (at most ``WinDepth`` requests; a request in S2 or S3 that
+  came from the window is still in it), S4 or S5 (committed, out of the window and the table;
+  at most two), or the wait table (at most ``wait_depth`` entries; a replay in S2 or S3 is still
+  in it, a parked atomic whose allocation is in S4 or S5 is counted once, in the table). A
+  request is accepted only when the window holds at most ``WinDepth - 1`` requests, so at most
+  ``WinDepth + 1 + wait_depth`` entries are taken and one is free. ``req_ready_o`` therefore
+  does not depend on the store, and the store never lowers throughput. Assertion
+  ``a_alloc_empty`` (``axl_bank_wds``): no request with data is accepted while no entry is free;
+  ``a_free_held`` and ``a_read_held``: only a taken entry is freed, and the request in S3 reads
+  only a taken entry.
+
+Cost and placement
+  With ``AXL_ASAP7`` the RAM is always on the platform's two-port macros (``FlopMaxBits`` 0):
+  14 ``fakeregfile_32x46`` (the 640-bit word in 14 columns of 46 bits, one macro row of 32
+  words) in every shipped configuration. In simulation it is the flop model of ``axl_ram_2p``.
+  The flops removed per bank on Gateway: 635 bits in each of the 4 window entries, the 8
+  wait-table entries and the 4 stage registers S2 to S5 (10,160), and the 34-bit line copy of
+  each wait-table entry (272); added: the S5 data register (640, clock-gated) and the 14 free
+  bits.
+
+Timing
+  The RAM's write address comes from the free-entry encoder (flops, 4 levels), its write data
+  and enable from ``req_i`` (the crossbar's output register, which also feeds the window). The
+  read address is a field of the S3 record (a flop). At S4 the MSHR's allocation and merge
+  inputs start at the macro's read data (access time 218 ps at the slow corner) instead of a
+  record flop; the S5 data register takes the read data without logic. Not yet synthesized.
 
 Exclusive reservations
 ----------------------
@@ -830,6 +910,10 @@ Queues and backpressure
    * - wait table
      - 8 / 4 / 2 (Gateway / smoke / Controller)
      - full: a window request that must wait holds the window
+   * - write data store
+     - 14 / 10 / 8 (Gateway / smoke / Controller)
+     - none needed: sized so that a request with data always finds an entry (see "Write data
+       store")
    * - response queue (``axl_fifo``)
      - 6
      - S1 issues nothing that answers unless there is room for it and everything in S2 to S5;

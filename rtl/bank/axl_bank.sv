@@ -3,7 +3,8 @@
 // write merge buffer, MSHR file, pseudo-LRU replacement with partition masks, write-back buffer,
 // atomic unit (S6: ALU and result write into the merge buffer), scratchpad and maintenance
 // operations, in-place ECC correction and patrol scrubber, wait table of parked requests,
-// exclusive reservation table at S3. doc/bank.rst describes every stage, queue, hazard and race.
+// exclusive reservation table at S3, write data store (the data of writes and atomics, held by
+// index in the request records). doc/bank.rst describes every stage, queue, hazard and race.
 // Latency: a read hit accepted on req_i in cycle c is on rsp_valid_o in cycle c + 5.
 // Throughput: one request per cycle; one line read or written per cycle in the data array.
 // A read miss is answered from the MSHR's line buffer once its needed words have arrived (CRIT,
@@ -83,24 +84,6 @@ module axl_bank #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Way index at record width.
-  function automatic logic [axl_pkg::WayW-1:0] rec_way(logic [WaySelW-1:0] w);
-    logic [axl_pkg::WayW-1:0] r;
-    r = '0;
-    r[WaySelW-1:0] = w;
-    return r;
-  endfunction
-
-  // Byte merge: bytes of `upd` under `strb` replace those of `base`.
-  function automatic logic [LineBits-1:0] merge_bytes(
-      logic [LineBits-1:0] base, logic [LineBits-1:0] upd, logic [LineBytes-1:0] strb);
-    logic [LineBits-1:0] r;
-    for (int unsigned by = 0; by < LineBytes; by++) begin
-      r[8*by+:8] = strb[by] ? upd[8*by+:8] : base[8*by+:8];
-    end
-    return r;
-  endfunction
-
   // =============================================================================================
   // Declarations shared across stages
   // =============================================================================================
@@ -157,7 +140,7 @@ module axl_bank #(
   logic                                    wt_room;
   logic                                    rp_valid;
   logic            [         WaitIdxW-1:0] rp_idx;
-  axl_req_t                                rp_req;
+  axl_bk_req_t                             rp_req;
   axl_resp_e                               rp_resp;
   logic                                    rp_take;
   logic                                    wt_empty;
@@ -258,6 +241,18 @@ module axl_bank #(
   logic            [          RspCntW-1:0] rspq_count;
   logic                                    rspq_ready;
 
+  // Write data store
+  logic            [          WdsIdxW-1:0] wds_idx;  // entry for a request accepted now
+  logic                                    wds_alloc;
+  // The compare value is used at S5 only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  axl_bk_wd_t                              s4_wd;  // data of the S4 request (RAM output)
+  /* verilator lint_on UNUSEDSIGNAL */
+  axl_bk_wd_t                              s5_wd;  // data of the S5 request (S5 register)
+  logic                                    wds_empty;
+  logic                                    s4_wd_q;  // the S4 request committed with data
+  logic                                    s5_wd_q;  // the S5 request committed with data
+
   // =============================================================================================
   // S1: front (window, target sequencer, sweep, arbitration)
   // =============================================================================================
@@ -281,7 +276,7 @@ module axl_bank #(
       .rst_ni(rst_ni),
       .req_valid_i(req_valid_i),
       .req_ready_o(req_ready_o),
-      .req_i(req_i),
+      .req_i(bk_req(req_i, wds_idx)),
       .fq_valid_i(fq_valid),
       .fq_mshr_i(fq_head.mshr),
       .fq_resp_i(fq_head.resp),
@@ -332,6 +327,40 @@ module axl_bank #(
       .sweep_addr_o(sweep_addr),
       .win_empty_o(win_empty),
       .tgt_empty_o(tgt_empty)
+  );
+
+  // Write data store: a request with data takes an entry at its acceptance, which travels with it
+  // in `req.wd`; the RAM is read at S3 for S4 and S5 (doc/bank.rst, "Write data store"). A
+  // request that committed at S3 with data frees its entry when it leaves S5; a squash or a park
+  // keeps it (the window or the wait table still holds the request).
+  assign wds_alloc = req_valid_i && req_ready_o && bk_has_data(req_i.op);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wd_stage
+    if (!rst_ni) begin
+      s4_wd_q <= 1'b0;
+      s5_wd_q <= 1'b0;
+    end else begin
+      s4_wd_q <= commit && bk_has_data(s3_op_q.req.op);
+      s5_wd_q <= s4_wd_q;
+    end
+  end
+
+  axl_bank_wds #(
+      .Depth(wds_depth(NumMshr))
+  ) u_wds (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_idx_o (wds_idx),
+      .alloc_i     (wds_alloc),
+      .alloc_data_i(bk_wd(req_i)),
+      .rd_i        (s3_valid_q && (s3_op_q.kind == AXL_BK_REQ) && bk_has_data(s3_op_q.req.op)),
+      .rd_idx_i    (s3_op_q.req.wd),
+      .rd_data_o   (s4_wd),
+      .s5_load_i   (s4_wd_q),
+      .s5_data_o   (s5_wd),
+      .free_i      (s5_wd_q),
+      .free_idx_i  (s5_op_q.req.wd),
+      .empty_o     (wds_empty)
   );
 
   // Fill queue: the last beat of a refill pushes its MSHR and response (the beat itself goes
@@ -664,26 +693,6 @@ module axl_bank #(
       .free_evt_o(wt_free_evt)
   );
 
-  // Tag errors seen by a request at S3, reported from S4.
-  logic               s4_terr_q;
-  logic               s4_terr_uncorr_q;
-  logic [WaySelW-1:0] s4_terr_way_q;
-  logic [        7:0] s4_terr_syn_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_terr_ctrl
-    if (!rst_ni) begin
-      s4_terr_q <= 1'b0;
-    end else begin
-      s4_terr_q <= (commit || sc_done) && t_err_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_terr_data
-    s4_terr_uncorr_q <= |t_uncorr;
-    s4_terr_way_q    <= t_err_way;
-    s4_terr_syn_q    <= t_err_syn;
-  end
-
   // =============================================================================================
   // S4: data access, tag write, MSHR updates
   // =============================================================================================
@@ -762,14 +771,14 @@ module axl_bank #(
       .alloc_wb_wait_i  (s4_dec_q.wb_match & wb_pend & ~wb_handover),
       .alloc_tgt_valid_i((s4_op_q.req.op == AXL_OP_READ) || (s4_op_q.req.op == AXL_OP_PREFETCH)),
       .alloc_tgt_i      (s4_tgt),
-      .alloc_wdata_i    (s4_op_q.req.wdata),
-      .alloc_wstrb_i    ((s4_op_q.req.op == AXL_OP_WRITE) ? s4_op_q.req.wstrb : '0),
+      .alloc_wdata_i    (s4_wd.wdata),
+      .alloc_wstrb_i    ((s4_op_q.req.op == AXL_OP_WRITE) ? s4_wd.wstrb : '0),
       .mrg_rd_i         (s4_req && (s4_dec_q.act == AXL_ACT_MERGE_RD)),
       .mrg_wr_i         (s4_req && (s4_dec_q.act == AXL_ACT_MERGE_WR)),
       .mrg_idx_i        (s4_dec_q.mshr),
       .mrg_tgt_i        (s4_tgt),
-      .mrg_wdata_i      (s4_op_q.req.wdata),
-      .mrg_wstrb_i      (s4_op_q.req.wstrb),
+      .mrg_wdata_i      (s4_wd.wdata),
+      .mrg_wstrb_i      (s4_wd.wstrb),
       .s1_idx_i         (s1_mshr),
       .s1_line_o        (s1_mshr_line),
       .inst_req_valid_o (m_si_valid),
@@ -821,22 +830,11 @@ module axl_bank #(
     end
   end
 
-  // S4 -> S5 registers of a FILL or CRIT: line (pending bytes when a FILL failed), primary
-  // target, poisoned words (of the installed line; of the needed words for a CRIT, whose other
-  // words may not have arrived).
-  logic        [    LineBits-1:0] s5_line_q;
-  logic        [   LineBytes-1:0] s5_mask_q;
-  axl_bk_tgt_t                    s5_tgt_q;
-  logic        [WordsPerLine-1:0] s5_fpoison_q;
-
-  always_ff @(posedge clk_i) begin : p_s5_fill
-    if (s4_fill || s4_crit) begin
-      s5_line_q <= m_inst_pdata;
-      s5_mask_q <= m_inst_pmask;
-      s5_tgt_q <= m_inst_tgt[0];
-      s5_fpoison_q <= s4_crit ? (m_inst_poison & m_inst_need) : s4_fill_ok ? s4_fill_poison : '0;
-    end
-  end
+  // S4 -> S5 registers of a FILL or CRIT (in u_s5): poisoned words of the installed line, or of
+  // the needed words for a CRIT, whose other words may not have arrived.
+  logic [WordsPerLine-1:0] s4_out_poison;
+  logic [WordsPerLine-1:0] s5_fpoison_q;
+  assign s4_out_poison = s4_crit ? (m_inst_poison & m_inst_need) : s4_fill_ok ? s4_fill_poison : '0;
 
   always_ff @(posedge clk_i) begin : p_s5_dec
     s5_dec_q <= s4_dec_out;
@@ -845,16 +843,16 @@ module axl_bank #(
   // =============================================================================================
   // S4/S5: data array and merge buffer
   // =============================================================================================
-  logic [     SetW-1:0] s5_set;
-  logic [LineAddrW-1:0] s5_line;
-  logic                 s5_req;
-  logic [ LineBits-1:0] s5_merged;
-  logic                 s5_rd_err;  // the array read of S5 reports an error
+  logic [        SetW-1:0] s5_set;
+  logic [   LineAddrW-1:0] s5_line;
+  logic                    s5_req;
+  logic [    LineBits-1:0] s5_merged;
+  logic [WordsPerLine-1:0] s5_merged_poison;
+  logic                    s5_rd_err;  // the array read of S5 reports an error
 
   assign s5_set = set_of(s5_op_q.req.addr);
   assign s5_line = line_of(s5_op_q.req.addr);
   assign s5_req = s5_valid_q && (s5_op_q.kind == AXL_BK_REQ);
-  assign s5_merged = merge_bytes(d_base, s5_op_q.req.wdata, s5_op_q.req.wstrb);
   assign s5_rd_err = s5_valid_q && s5_dec_q.data_rd && !d_fwd && d_err;
   assign s5_amo = s5_req && (s5_dec_q.act == AXL_ACT_AMO);
 
@@ -868,19 +866,8 @@ module axl_bank #(
   logic [    LineBits-1:0] wmb_data;
   logic [WordsPerLine-1:0] wmb_poison;
 
-  assign s5_wmb_wr = s5_req && (s5_dec_q.act == AXL_ACT_WR_HIT);
+  assign s5_wmb_wr   = s5_req && (s5_dec_q.act == AXL_ACT_WR_HIT);
 
-  // Poison is per 64-bit word: a write that covers a whole poisoned word replaces it, a partial
-  // write leaves it poisoned, and the other words keep their own poison (cache and scratchpad).
-  logic [WordsPerLine-1:0] s5_word_full;
-  logic [WordsPerLine-1:0] s5_merged_poison;
-
-  always_comb begin : p_merge_poison
-    for (int unsigned w = 0; w < WordsPerLine; w++) begin
-      s5_word_full[w] = &s5_op_q.req.wstrb[8*w+:8];
-    end
-    s5_merged_poison = d_base_poison & ~s5_word_full;
-  end
   assign s5_wmb_drop = s5_req && s5_dec_q.wmb_drop;
 
   always_comb begin : p_wmb_port
@@ -966,7 +953,6 @@ module axl_bank #(
   assign s4_amo_alloc = s4_req && (s4_dec_q.act == AXL_ACT_ALLOC) &&
                         (s4_op_q.req.op == AXL_OP_ATOMIC);
 
-  assign s5_amo_poison = d_base_poison[s5_op_q.req.addr[OffW-1:3]];
 
   // Poison of the line written at S6: the atomic's line keeps the poison of its other words (its
   // operand word is clean, or nothing is written); a corrected line keeps its uncorrectable words.
@@ -984,8 +970,8 @@ module axl_bank #(
       .s5_way_i      (s5_dec_q.way),
       .s5_line_addr_i(s5_line),
       .s5_off_i      (s5_op_q.req.addr[OffW-1:0]),
-      .s5_wdata_i    (s5_op_q.req.wdata),
-      .s5_cmp_i      (s5_op_q.req.amo_cmp),
+      .s5_wdata_i    (s5_wd.wdata),
+      .s5_cmp_i      (s5_wd.amo_cmp),
       .s5_op_i       (s5_op_q.req.amo_op),
       .s5_size_i     (s5_op_q.req.amo_size),
       .s5_be_i       (s5_op_q.req.amo_be),
@@ -1039,72 +1025,34 @@ module axl_bank #(
   // =============================================================================================
   // S5: responses, write-back pushes
   // =============================================================================================
-  always_comb begin : p_rsp
-    rspq_push      = s5_valid_q && s5_dec_q.rsp;
-    rspq_data      = '0;
-    rspq_data.src  = s5_op_q.req.src;
-    rspq_data.tag  = s5_op_q.req.tag;
-    rspq_data.op   = s5_op_q.req.op;
-    rspq_data.resp = s5_dec_q.rsp_resp;
-    // Uncorrectable or poisoned words are named in rsp.poison; the response code is the line's
-    // own (an atomic whose operand word is poisoned writes nothing and answers SLVERR).
-    if (s5_dec_q.act == AXL_ACT_RD_HIT) begin
-      rspq_data.resp   = AXL_RESP_OKAY;
-      rspq_data.rdata  = d_base;
-      rspq_data.poison = d_base_poison;
-    end else if (s5_dec_q.act == AXL_ACT_AMO) begin
-      rspq_data.resp   = s5_amo_poison ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
-      rspq_data.rdata  = d_base;
-      rspq_data.poison = d_base_poison;
-    end else if (s5_dec_q.act == AXL_ACT_TGT) begin
-      if (s5_dec_q.rsp_resp == AXL_RESP_OKAY) begin
-        rspq_data.rdata  = d_base;
-        rspq_data.poison = d_base_poison;
-      end
-    end else if ((s5_dec_q.act == AXL_ACT_FILL) || (s5_dec_q.act == AXL_ACT_CRIT)) begin
-      rspq_data.src = s5_tgt_q.src;
-      rspq_data.tag = s5_tgt_q.tag;
-      rspq_data.op  = s5_tgt_q.is_pf ? AXL_OP_PREFETCH : AXL_OP_READ;
-      if (!s5_tgt_q.is_pf && (s5_dec_q.rsp_resp == AXL_RESP_OKAY)) begin
-        rspq_data.rdata  = s5_line_q;
-        rspq_data.poison = s5_fpoison_q;
-      end
-    end
+  logic [WordsPerLine-1:0] wb_push_poison;
 
-    // Exclusive outcome (the primary target's for a FILL or CRIT) and prefetch drop.
-    rspq_data.exokay  = ((s5_dec_q.act == AXL_ACT_FILL) || (s5_dec_q.act == AXL_ACT_CRIT)) ?
-        s5_tgt_q.exokay : s5_dec_q.exokay;
-    rspq_data.pf_drop = s5_dec_q.pf_drop;
-  end
-
-  always_comb begin : p_wb_push
-    wb_push_data = '0;
-    if ((s5_dec_q.act == AXL_ACT_ALLOC) || (s5_dec_q.act == AXL_ACT_MAINT)) begin
-      wb_push_data.line = s5_dec_q.victim_line;
-      wb_push_data.data = d_base;
-      wb_push_data.strb = '1;
-      // A clean is answered when this write-back is acknowledged.
-      wb_push_data.rsp  = (s5_dec_q.act == AXL_ACT_MAINT);
-      wb_push_data.tag  = s5_op_q.req.tag;
-      wb_push_data.op   = s5_op_q.req.op;
-    end else if (s5_dec_q.act == AXL_ACT_FILL) begin
-      wb_push_data.line = s5_line;
-      wb_push_data.data = s5_line_q;
-      wb_push_data.strb = s5_mask_q;
-    end else begin
-      wb_push_data.line = s5_line;
-      wb_push_data.data = s5_op_q.req.wdata;
-      wb_push_data.strb = s5_op_q.req.wstrb;
-    end
-  end
+  axl_bank_s5 u_s5 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s4_load_i       (s4_fill || s4_crit),
+      .s4_line_i       (m_inst_pdata),
+      .s4_mask_i       (m_inst_pmask),
+      .s4_tgt_i        (m_inst_tgt[0]),
+      .s4_poison_i     (s4_out_poison),
+      .s5_valid_i      (s5_valid_q),
+      .s5_op_i         (s5_op_q),
+      .s5_dec_i        (s5_dec_q),
+      .s5_wd_i         (s5_wd),
+      .base_i          (d_base),
+      .base_poison_i   (d_base_poison),
+      .fpoison_o       (s5_fpoison_q),
+      .merged_o        (s5_merged),
+      .merged_poison_o (s5_merged_poison),
+      .amo_poison_o    (s5_amo_poison),
+      .rsp_push_o      (rspq_push),
+      .rsp_o           (rspq_data),
+      .wb_push_data_o  (wb_push_data),
+      .wb_push_poison_o(wb_push_poison)
+  );
 
   assign s5_wb_push = s5_valid_q && s5_dec_q.wb_push;
   assign wb_push    = s5_wb_push;
-  // A victim or cleaned line goes to memory with its uncorrectable words marked poisoned; the
-  // other pushes carry requester or pending write bytes, which are never poisoned.
-  logic [WordsPerLine-1:0] wb_push_poison;
-  assign wb_push_poison = ((s5_dec_q.act == AXL_ACT_ALLOC) || (s5_dec_q.act == AXL_ACT_MAINT)) ?
-                          d_base_poison : '0;
 
   axl_wbuf #(
       .Cfg    (Cfg),
@@ -1156,202 +1104,54 @@ module axl_bank #(
   );
 
   // =============================================================================================
-  // Error records, prefetch events, write observation (registered outputs)
+  // Error records and prefetch events (registered outputs)
   // =============================================================================================
-  logic               err_valid_q;
-  axl_err_rec_t       err_q;
-  logic               err_valid_d;
-  axl_err_rec_t       err_d;
-  logic               s5_victim_uncorr;
-  logic               s5_fill_poison;  // a FILL installed words that arrived poisoned
-  logic         [2:0] s5_fill_word;  // the first of them
-
-  assign s5_victim_uncorr = s5_req && s5_dec_q.victim_wb && (d_base_poison != '0);
-  assign s5_fill_poison   = s5_valid_q && (s5_dec_q.act == AXL_ACT_FILL) && (s5_fpoison_q != '0);
-  always_comb begin : p_fill_word
-    s5_fill_word = '0;
-    for (int unsigned w = WordsPerLine; w > 0; w--) begin
-      if (s5_fpoison_q[w-1]) s5_fill_word = 3'(w - 1);
-    end
-  end
-
-  // Error sources: S5 data errors (0), write-back errors (1), S4 tag errors (2). Up to three new
-  // records per cycle enter a queue of ErrQDepth records in source order; one record leaves per
-  // cycle into the output register, the oldest first (a new record goes straight out when the
-  // queue is empty). A record that finds the queue full is dropped (obs_err_drop), and the next
-  // record to leave after the drop carries ovf.
-  localparam int unsigned ErrSrcs = 3;
-  localparam int unsigned ErrQDepth = 4;
-  localparam int unsigned ErrQIdxW = $clog2(ErrQDepth);
-  localparam int unsigned ErrQCntW = $clog2(ErrQDepth + 1);
-  localparam logic [ErrQIdxW-1:0] ErrQIdxOne = 1;
-  localparam logic [ErrQCntW-1:0] ErrQCntOne = 1;
-  logic         [  ErrSrcs-1:0] err_new;
-  axl_err_rec_t [  ErrSrcs-1:0] err_new_rec;
-  axl_err_rec_t [ErrQDepth-1:0] errq_rec_q;
-  logic         [ErrQDepth-1:0] errq_we;
-  axl_err_rec_t [ErrQDepth-1:0] errq_wdata;
-  logic         [ ErrQIdxW-1:0] errq_rd_q;
-  logic         [ ErrQIdxW-1:0] errq_rd_d;
-  logic         [ ErrQCntW-1:0] errq_cnt_q;
-  logic         [ ErrQCntW-1:0] errq_cnt_d;
-  logic                         errq_ovf_q;
-  logic                         errq_ovf_d;
-  logic                         err_drop;
-
-  always_comb begin : p_err_src
-    err_new_rec = '0;
-    for (int unsigned k = 0; k < ErrSrcs; k++) err_new_rec[k].bank = BankW'(BankIdx);
-    err_new[0] = s5_victim_uncorr || s5_rd_err || s5_fill_poison;
-    err_new_rec[0].kind = s5_victim_uncorr ? AXL_ERR_WB_UNCORR :
-                          s5_rd_err ? (d_uncorr ? AXL_ERR_DATA_UNCORR : AXL_ERR_DATA_CORR) :
-                          AXL_ERR_MEM_READ;
-    err_new_rec[0].src = s5_dec_q.victim_wb ? AXL_ESRC_EVICT :
-                         (s5_dec_q.act == AXL_ACT_SCRUB) ? AXL_ESRC_SCRUB :
-                         (s5_dec_q.act == AXL_ACT_FILL) ? AXL_ESRC_FILL : AXL_ESRC_ACCESS;
-    err_new_rec[0].line = (s5_dec_q.victim_wb || (s5_dec_q.act == AXL_ACT_SCRUB)) ?
-                          s5_dec_q.victim_line : s5_line;
-    err_new_rec[0].way = s5_dec_q.way;
-    err_new_rec[0].word = s5_fill_poison ? s5_fill_word : d_word;
-    err_new_rec[0].syndrome = s5_rd_err ? d_syn : '0;
-    // A victim taken from the merge buffer has no syndrome: name its first poisoned word.
-    if (s5_victim_uncorr && !s5_rd_err) begin
-      for (int unsigned w = WordsPerLine; w > 0; w--) begin
-        if (d_base_poison[w-1]) err_new_rec[0].word = 3'(w - 1);
-      end
-    end
-    err_new[1] = wb_err_valid;
-    err_new_rec[1] = wb_err;
-    err_new_rec[1].src = AXL_ESRC_MEM;
-    err_new[2] = s4_terr_q;
-    // The dirty bit of an uncorrectable tag entry cannot be trusted: the way may have held a
-    // dirty line, which is lost.
-    err_new_rec[2].kind = s4_terr_uncorr_q ? AXL_ERR_TAG_LOST : AXL_ERR_TAG_CORR;
-    err_new_rec[2].src = (s4_op_q.kind == AXL_BK_SCRUB) ? AXL_ESRC_SCRUB : AXL_ESRC_ACCESS;
-    err_new_rec[2].line = LineAddrW'(s4_set);
-    err_new_rec[2].way = rec_way(s4_terr_way_q);
-    err_new_rec[2].syndrome = s4_terr_syn_q;
-  end
-
-  always_comb begin : p_err_queue
-    logic [ErrQCntW-1:0] kept;  // records in the queue after this cycle's departure
-    logic [ErrQIdxW-1:0] wr;
-    logic                direct;  // the first new record leaves at once
-    err_valid_d = (errq_cnt_q != '0) || (err_new != '0);
-    err_d       = errq_rec_q[errq_rd_q];
-    direct      = (errq_cnt_q == '0);
-    kept        = (errq_cnt_q != '0) ? errq_cnt_q - ErrQCntOne : '0;
-    errq_rd_d   = (errq_cnt_q != '0) ? errq_rd_q + ErrQIdxOne : errq_rd_q;
-    errq_we     = '0;
-    errq_wdata  = '0;
-    err_drop    = 1'b0;
-    wr          = '0;
-    for (int unsigned k = 0; k < ErrSrcs; k++) begin
-      if (err_new[k]) begin
-        if (direct) begin
-          direct = 1'b0;
-          err_d  = err_new_rec[k];
-        end else if (32'(kept) < ErrQDepth) begin
-          wr             = errq_rd_d + ErrQIdxW'(kept);
-          errq_we[wr]    = 1'b1;
-          errq_wdata[wr] = err_new_rec[k];
-          kept           = kept + ErrQCntOne;
-        end else begin
-          err_drop = 1'b1;
-        end
-      end
-    end
-    errq_cnt_d = kept;
-    err_d.ovf  = errq_ovf_q;
-    errq_ovf_d = (errq_ovf_q && !err_valid_d) || err_drop;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_errq_ctrl
-    if (!rst_ni) begin
-      errq_rd_q  <= '0;
-      errq_cnt_q <= '0;
-      errq_ovf_q <= 1'b0;
-    end else begin
-      errq_rd_q  <= errq_rd_d;
-      errq_cnt_q <= errq_cnt_d;
-      errq_ovf_q <= errq_ovf_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_errq_data
-    for (int unsigned e = 0; e < ErrQDepth; e++) begin
-      if (errq_we[e]) errq_rec_q[e] <= errq_wdata[e];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_err_ctrl
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= err_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_err_data
-    if (err_valid_d) err_q <= err_d;
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
-
-  // Prefetch training events from S4.
-  logic          pf_valid_q;
-  logic          pf_valid_d;
-  axl_pf_event_t pf_q;
-  axl_pf_event_t pf_d;
-  logic          s4_demand;
-
-  assign s4_demand = (s4_op_q.req.op == AXL_OP_READ) || (s4_op_q.req.op == AXL_OP_WRITE);
-
-  always_comb begin : p_pf_evt
-    pf_d         = '0;
-    pf_d.line    = s4_line;
-    pf_d.part    = s4_op_q.req.part;
-    pf_d.pf_hint = s4_op_q.req.pf_hint;
-    pf_valid_d   = 1'b0;
-    if (s4_req && s4_demand) begin
-      if (s4_dec_q.act == AXL_ACT_ALLOC) begin
-        pf_valid_d = 1'b1;
-        pf_d.kind  = AXL_PFE_DEMAND_MISS;
-      end else if (((s4_dec_q.act == AXL_ACT_MERGE_RD) || (s4_dec_q.act == AXL_ACT_MERGE_WR)) &&
-                   s4_dec_q.mshr_pf) begin
-        pf_valid_d = 1'b1;
-        pf_d.kind  = AXL_PFE_INFLIGHT_HIT;
-      end else if (s4_dec_q.pf_hit) begin
-        pf_valid_d = 1'b1;
-        pf_d.kind  = AXL_PFE_PF_HIT;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_pf_ctrl
-    if (!rst_ni) begin
-      pf_valid_q <= 1'b0;
-    end else begin
-      pf_valid_q <= pf_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_pf_data
-    if (pf_valid_d) pf_q <= pf_d;
-  end
-
-  assign pf_evt_valid_o = pf_valid_q;
-  assign pf_evt_o = pf_q;
-
-
-  // Performance-monitor events (registered).
   logic pmu_ecc_corr;
   logic pmu_ecc_uncorr;
-  assign pmu_ecc_corr = (err_new[0] && (err_new_rec[0].kind == AXL_ERR_DATA_CORR)) ||
-                        (err_new[2] && (err_new_rec[2].kind == AXL_ERR_TAG_CORR));
-  assign pmu_ecc_uncorr = (err_new[0] && (err_new_rec[0].kind != AXL_ERR_DATA_CORR)) ||
-                          (err_new[2] && (err_new_rec[2].kind != AXL_ERR_TAG_CORR));
+  logic err_drop;
+  logic err_held;
+
+  axl_bank_evt #(
+      .Cfg    (Cfg),
+      .BankIdx(BankIdx)
+  ) u_evt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s3_terr_i       ((commit || sc_done) && t_err_any),
+      .s3_terr_uncorr_i(|t_uncorr),
+      .s3_terr_way_i   (t_err_way),
+      .s3_terr_syn_i   (t_err_syn),
+      .s4_scrub_i      (s4_op_q.kind == AXL_BK_SCRUB),
+      .s4_set_i        (s4_set),
+      .s4_req_i        (s4_req),
+      .s4_op_i         (s4_op_q.req.op),
+      .s4_line_i       (s4_line),
+      .s4_part_i       (s4_op_q.req.part),
+      .s4_pf_hint_i    (s4_op_q.req.pf_hint),
+      .s4_act_i        (s4_dec_q.act),
+      .s4_mshr_pf_i    (s4_dec_q.mshr_pf),
+      .s4_pf_hit_i     (s4_dec_q.pf_hit),
+      .s5_valid_i      (s5_valid_q),
+      .s5_req_i        (s5_req),
+      .s5_dec_i        (s5_dec_q),
+      .s5_line_i       (s5_line),
+      .s5_fpoison_i    (s5_fpoison_q),
+      .rd_err_i        (s5_rd_err),
+      .rd_uncorr_i     (d_uncorr),
+      .rd_syn_i        (d_syn),
+      .rd_word_i       (d_word),
+      .line_poison_i   (d_base_poison),
+      .wb_err_valid_i  (wb_err_valid),
+      .wb_err_i        (wb_err),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o),
+      .pf_evt_valid_o  (pf_evt_valid_o),
+      .pf_evt_o        (pf_evt_o),
+      .ecc_corr_o      (pmu_ecc_corr),
+      .ecc_uncorr_o    (pmu_ecc_uncorr),
+      .drop_o          (err_drop),
+      .held_o          (err_held)
+  );
 
   axl_bank_pmu u_pmu (
       .clk_i         (clk_i),
@@ -1484,6 +1284,12 @@ module axl_bank #(
   `AXL_ELAB_CHECK(gen_chk_cfg, axl_pkg::cfg_legal(Cfg), "illegal configuration")
   `AXL_ELAB_CHECK(gen_chk_bank, BankIdx < Cfg.NumBanks, "BankIdx below NumBanks")
   `AXL_ELAB_CHECK(gen_chk_win, WinDepth == (1 << WinIdxW), "window index width")
+  // The bank's request record is axl_req_t without the stored data, plus the store entry and the
+  // full-line flag: a field added to one record and not to the other fails here.
+  `AXL_ELAB_CHECK(gen_chk_bk_req, unsigned'($bits(axl_bk_req_t)) == unsigned'($bits(axl_req_t)
+                  ) - WdsDataW + WdsIdxW + 1,
+                  "axl_bk_req_t must hold every field of axl_req_t but the stored data")
+  `AXL_ELAB_CHECK(gen_chk_wd, unsigned'($bits(axl_bk_wd_t)) == WdsDataW, "write data store word")
 
 `ifndef AXL_ASSERT_OFF
   // Responses are never lost: requests accepted minus responses given. A request is answered
@@ -1552,6 +1358,8 @@ module axl_bank #(
   end
   `AXL_ASSERT(a_fill_head_bounded, fq_age_q < FillBound)
   `AXL_ASSERT(a_idle_answered, idle_o |-> (outstanding_q == 0))
+  // Every store entry is returned once the bank is idle.
+  `AXL_ASSERT(a_idle_wds, idle_o |-> wds_empty)
 
   // Cover points on the observation points.
   c_rd_hit :
@@ -1610,7 +1418,7 @@ module axl_bank #(
   c_data_fix :
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_data_fix);
   c_err_held :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) errq_cnt_q != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_held);
   c_err_drop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_err_drop);
   c_park :
@@ -1650,7 +1458,6 @@ module axl_bank #(
   `AXL_ASSERT_NEVER(
       a_wb_poison, wb_push && s5_dec_q.data_rd && !d_fwd && ((d_uncorr_w & ~wb_push_poison) != '0))
   `AXL_ASSERT(a_amo_poison_no_write, s5_amo && s5_amo_poison |=> !s6_amo)
-  `AXL_ASSERT(a_errq_bound, 32'(errq_cnt_q) <= ErrQDepth)
   // The merge buffer has one write port: S3 never lets a merge at S5 meet an atomic at S6.
   `AXL_ASSERT_NEVER(a_wmb_one_writer, s6_amo && s5_wmb_wr)
   // An atomic waiting for the install of its miss has an MSHR in flight.

@@ -109,7 +109,7 @@ module axl_bank_ctl #(
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  axl_req_t                    req;
+  axl_bk_req_t                 req;
   logic        [LineAddrW-1:0] line;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [     SetW-1:0] set;
@@ -140,7 +140,7 @@ module axl_bank_ctl #(
   assign set       = line[SetLo+:SetW];
   assign is_req    = s3_valid_i && (s3_op_i.kind == AXL_BK_REQ);
   assign hit_ent   = ent_i[hit_way_i];
-  assign full_line = &req.wstrb;
+  assign full_line = req.full_line;
   assign demand    = (req.op == AXL_OP_READ) || (req.op == AXL_OP_WRITE);
 
   // An atomic in S3 does not wait for an atomic hit on its own line in S5 or S6: that result is

@@ -33,7 +33,7 @@ module axl_bank_front #(
     // Requests
     input logic req_valid_i,  // request
     output logic req_ready_o,  // window has room
-    input axl_pkg::axl_req_t req_i,  // request payload
+    input axl_bank_pkg::axl_bk_req_t req_i,  // request record (data in the write data store)
     // Fill sources
     input logic fq_valid_i,  // fill queue head
     input logic [axl_pkg::MshrIdxW-1:0] fq_mshr_i,  // its MSHR
@@ -62,7 +62,7 @@ module axl_bank_front #(
     // Replays from the wait table
     input logic rp_valid_i,  // a parked request is eligible
     input logic [axl_bank_pkg::WaitIdxW-1:0] rp_idx_i,  // its entry
-    input axl_pkg::axl_req_t rp_req_i,  // its request
+    input axl_bank_pkg::axl_bk_req_t rp_req_i,  // its request
     input axl_pkg::axl_resp_e rp_resp_i,  // failed refill of a parked atomic
     output logic rp_take_o,  // issued now
     // Scrub steps
@@ -133,26 +133,26 @@ module axl_bank_front #(
   // ---------------------------------------------------------------------------------------------
   // Request window
   // ---------------------------------------------------------------------------------------------
-  axl_req_t [WinDepth-1:0] win_q;
+  axl_bk_req_t [WinDepth-1:0] win_q;
   logic [WinIdxW-1:0] head_q, head_d;
   logic [WinCntW-1:0] cnt_q, cnt_d;  // stored entries
   logic [WinCntW-1:0] iss_q, iss_d;  // stored entries issued and not committed
   logic wait_q, wait_d;
-  logic                   push;
-  logic     [WinIdxW-1:0] tail;
-  logic     [WinIdxW-1:0] iss_idx;
-  logic                   req_avail;
-  axl_req_t               cand;  // request S1 would issue
-  logic                   amo_hold;
-  logic                   bypass;
-  logic                   issue_req;
-  logic                   issue_win;  // request from the window or req_i
-  logic                   issue_rp;  // replay from the wait table
-  logic                   rp_amo_hold;
-  logic                   land_hold;  // cand may not read its tags: a write of another set lands
-  logic                   rp_land_hold;  // the same for the replay
-  logic                   fill_want;  // a FILL could issue but for a landing tag write
-  logic                   req_slot;  // S1 may issue a request this cycle
+  logic                      push;
+  logic        [WinIdxW-1:0] tail;
+  logic        [WinIdxW-1:0] iss_idx;
+  logic                      req_avail;
+  axl_bk_req_t               cand;  // request S1 would issue
+  logic                      amo_hold;
+  logic                      bypass;
+  logic                      issue_req;
+  logic                      issue_win;  // request from the window or req_i
+  logic                      issue_rp;  // replay from the wait table
+  logic                      rp_amo_hold;
+  logic                      land_hold;  // cand may not read its tags: a write of another set lands
+  logic                      rp_land_hold;  // the same for the replay
+  logic                      fill_want;  // a FILL could issue but for a landing tag write
+  logic                      req_slot;  // S1 may issue a request this cycle
 
   assign req_ready_o = !sweeping_q && (cnt_q < WinCntW'(WinDepth));
   assign push = req_valid_i && req_ready_o;
@@ -207,8 +207,16 @@ module axl_bank_front #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_win_data
-    if (push) win_q[tail] <= req_i;
+  // One clock-gated register group per entry, loaded by the push into it.
+  for (genvar e = 0; e < WinDepth; e++) begin : gen_win
+    axl_cg_reg #(
+        .Width($bits(axl_bk_req_t))
+    ) u_entry (
+        .clk_i(clk_i),
+        .en_i (push && (tail == WinIdxW'(unsigned'(e)))),
+        .d_i  (req_i),
+        .q_o  (win_q[e])
+    );
   end
 
   assign win_empty_o = (cnt_q == '0);
@@ -368,7 +376,16 @@ module axl_bank_front #(
   `AXL_ASSERT(
       a_land_req_set,
       (tag_blocked_i && issue_req) |-> (s1_op_o.req.addr[OffW+SetLo+:SetW] == tag_land_set_i))
-  `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_i, req_ready_o, req_i)
+  // The store entry offered with a waiting request may change (an entry freed meanwhile): the
+  // rest of the record is stable.
+`ifndef AXL_ASSERT_OFF
+  axl_bk_req_t chk_req;
+  always_comb begin : p_chk_req
+    chk_req    = req_i;
+    chk_req.wd = '0;
+  end
+`endif
+  `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_i, req_ready_o, chk_req)
   `AXL_ASSERT_KNOWN(a_known, {req_ready_o, s1_valid_o, sweep_en_o})
   /* verilator lint_on SYNCASYNCNET */
 

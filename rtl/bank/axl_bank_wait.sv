@@ -1,7 +1,8 @@
 // Wait table of one bank: requests parked at S3 until the event they wait for has happened.
 //
 // A request that cannot complete at S3 for want of an event leaves the request window and is
-// stored here whole (the request record with its write data) with its wake-up reason
+// stored here (the bank's request record; its data stays in the write data store under the
+// record's entry index) with its wake-up reason
 // (axl_bk_wake_t): the install of its line or of a line of its set, any install, a freed
 // write-back entry, a freed merge-buffer entry, or none (it only waits for older parked requests
 // of its line). Order per line: a request whose line (set, for set/way and scratchpad
@@ -36,7 +37,7 @@ module axl_bank_wait #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [axl_bank_pkg::WaitIdxW-1:0] park_idx_i,  // that entry
     /* verilator lint_on UNUSEDSIGNAL */
-    input axl_pkg::axl_req_t park_req_i,  // request record
+    input axl_bank_pkg::axl_bk_req_t park_req_i,  // request record
     input axl_bank_pkg::axl_bk_wake_t park_wake_i,  // wake-up reason
     input logic park_amo_own_i,  // atomic that allocated its MSHR at this S3
     input logic done_i,  // the replay in S3 committed: free its entry
@@ -54,7 +55,7 @@ module axl_bank_wait #(
     // Replay at S1
     output logic rp_valid_o,  // an entry is eligible
     output logic [axl_bank_pkg::WaitIdxW-1:0] rp_idx_o,  // lowest eligible entry
-    output axl_pkg::axl_req_t rp_req_o,  // its request
+    output axl_bank_pkg::axl_bk_req_t rp_req_o,  // its request
     output axl_pkg::axl_resp_e rp_resp_o,  // failed refill of a parked atomic, else OKAY
     input logic rp_take_i,  // issued at S1 this cycle
     // Events
@@ -90,8 +91,8 @@ module axl_bank_wait #(
   logic [Depth-1:0] setlike_q;
   logic [Depth-1:0] amo_own_q;
   axl_resp_e [Depth-1:0] resp_q, resp_d;
-  axl_req_t [Depth-1:0] req_q;
-  logic [Depth-1:0][LineAddrW-1:0] line_q;
+  axl_bk_req_t [Depth-1:0] req_q;
+  logic [Depth-1:0][LineAddrW-1:0] line_q;  // line of each entry's request (req_q addr)
 
   logic [Depth-1:0] match;  // entries the op in S3 must follow
   logic [Depth-1:0] ev;  // the event of the entry happens this cycle
@@ -234,14 +235,17 @@ module axl_bank_wait #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_payload
-    for (int unsigned e = 0; e < Depth; e++) begin
-      if (new_oh[e]) begin
-        req_q[e]     <= park_req_i;
-        line_q[e]    <= park_line;
-        setlike_q[e] <= s3_setlike_i;
-      end
-    end
+  // Payload: one clock-gated register group per entry, loaded by the park into it.
+  for (genvar e = 0; e < Depth; e++) begin : gen_payload
+    axl_cg_reg #(
+        .Width($bits(axl_bk_req_t) + 1)
+    ) u_entry (
+        .clk_i(clk_i),
+        .en_i (new_oh[e]),
+        .d_i  ({park_req_i, s3_setlike_i}),
+        .q_o  ({req_q[e], setlike_q[e]})
+    );
+    assign line_q[e] = req_q[e].addr[AddrW-1:OffW];
   end
 
   assign empty_o = (valid_q == '0);

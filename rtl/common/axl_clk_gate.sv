@@ -44,8 +44,10 @@ module axl_clk_gate (
   // Assertions (no reset port: a check is vacuous while the latched enable is unknown)
   // ---------------------------------------------------------------------------------------------
   // Sampled at the falling edge of clk_i: during the high phase that just ended, clk_o was high
-  // exactly when the latched enable was.
-  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i, 1'b1)
+  // exactly when the latched enable was. The sampled clk_i is high only at a real falling edge,
+  // not at the start of simulation, when no high phase has passed.
+  `AXL_ASSERT(a_gate_high_phase, clk_i && !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i,
+              1'b1)
 `endif
 
 endmodule

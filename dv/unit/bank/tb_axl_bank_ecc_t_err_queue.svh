@@ -165,7 +165,7 @@ task automatic t_err_queue();
     @(negedge clk);
     if (ack_hold && cycle >= t_rel) ack_hold = 1'b0;
     #3;
-    n_new[$countones(u_dut.err_new)]++;
+    n_new[$countones(u_dut.u_evt.err_new)]++;
     if (u_dut.obs_err_drop === 1'b1) begin
       n_drop++;
       drops.push_back(cycle);
