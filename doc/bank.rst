@@ -617,7 +617,23 @@ Timing
   and enable from ``req_i`` (the crossbar's output register, which also feeds the window). The
   read address is a field of the S3 record (a flop). At S4 the MSHR's allocation and merge
   inputs start at the macro's read data (access time 218 ps at the slow corner) instead of a
-  record flop; the S5 data register takes the read data without logic. Not yet synthesized.
+  record flop; the S5 data register takes the read data without logic.
+
+Measured
+  ``make synth-units SYNTH_UNITS=bank NUM_CORES=2`` (Gateway bank 0, the flow of "Timing"
+  below), on the RTL with the store and with ``axl_bank_evt``/``axl_bank_s5`` split out:
+  229,439 cells, 34,753 flops, 47 macros (30 ``fakeram7_2048x39``, 3 ``fakeram7_256x256``,
+  14 ``fakeregfile_32x46``), standard-cell area 30,948 um2, macro area 110,026 um2; setup WNS
+  -126.0 ps (1,330 failing endpoints), worst path from the S3 tag word
+  (``u_tag.s3_word_q``) through the tag decode and the S3 decision into the wait table's
+  ``ready_q`` (33 of 40 cells logic); S3 decision into ``s4_dec_q`` -80.0 ps; S6 atomic
+  +290.0 ps; S4 tag write +689.9 ps; hold WNS -1.5 ps (the tag write register into the tag
+  macros, as below). The same run on the RTL before the store: see the table under "Timing",
+  whose figures predate the landed-word read. In this run the flow mapped the platform's
+  clock-gate cell to a plain wire (its map file needs the ``OPENROAD_CLKGATE`` define, which
+  the flow settings did not pass), so every ``axl_cg_reg`` was built as flops loading on every
+  clock: the flop and cell counts hold, the clock gates (one per group) are missing, and the
+  netlist does not hold its data; not a netlist to simulate.
 
 Exclusive reservations
 ----------------------
