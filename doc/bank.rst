@@ -628,8 +628,11 @@ Measured
   (``u_tag.s3_word_q``) through the tag decode and the S3 decision into the wait table's
   ``ready_q`` (33 of 40 cells logic); S3 decision into ``s4_dec_q`` -80.0 ps; S6 atomic
   +290.0 ps; S4 tag write +689.9 ps; hold WNS -1.5 ps (the tag write register into the tag
-  macros, as below). The same run on the RTL before the store: see the table under "Timing",
-  whose figures predate the landed-word read. In this run the flow mapped the platform's
+  macros, as below). The same target on the RTL just before the store (same day, same
+  machine) outlasted the script's 2,400 s synthesis limit on the loaded machine and gave no
+  figures, so the change of the S3 paths against the table under "Timing" (an older RTL,
+  before the landed-word read) is not attributed: the store adds no logic to the S3 decision
+  (its full-line test now reads a record bit instead of a 64-input AND). In this run the flow mapped the platform's
   clock-gate cell to a plain wire (its map file needs the ``OPENROAD_CLKGATE`` define, which
   the flow settings did not pass), so every ``axl_cg_reg`` was built as flops loading on every
   clock: the flop and cell counts hold, the clock gates (one per group) are missing, and the
