@@ -619,6 +619,16 @@ Timing
   inputs start at the macro's read data (access time 218 ps at the slow corner) instead of a
   record flop; the S5 data register takes the read data without logic.
 
+Cycle behaviour
+  The store changes no issue, ready or stage timing. The Gateway performance tests
+  (``perf_miss_bw``, ``perf_miss_bw_dirty``, ``perf_hit_under_miss``, ``perf_prefetch``,
+  ``perf_hit_bw``, ``perf_miss_latency``, ``perf_atomic``, seed 1) were run on the Gateway
+  test binary of the RTL just before the store and of the RTL with it, with ``+axl_ram_zero``
+  added to the plusargs of ``make test``: every figure is the same on both. Without that
+  plusarg the figures differ between the two RTLs (``perf_miss_bw`` 0.917 before, 0.953 with
+  the store), because each RAM model's random initial fill draws from the simulator's random
+  numbers and the store adds a RAM, which changes the stimulus of the random tests.
+
 Measured
   ``make synth-units SYNTH_UNITS=bank NUM_CORES=2`` (Gateway bank 0, the flow of "Timing"
   below), on the RTL with the store and with ``axl_bank_evt``/``axl_bank_s5`` split out:
