@@ -1086,10 +1086,11 @@ module axl_bank #(
       .err_o         (wb_err)
   );
 
-  axl_fifo #(
-      .Width      ($bits(axl_rsp_t)),
-      .Depth      (RspDepth),
-      .FallThrough(1'b0)
+  // Response queue: the head and the next entry in registers, the other entries in a two-port
+  // RAM (on the platform's macros on ASAP7), behaving as axl_fifo without fall-through.
+  axl_fifo_ram #(
+      .Width($bits(axl_rsp_t)),
+      .Depth(RspDepth)
   ) u_rspq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

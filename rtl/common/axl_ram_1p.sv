@@ -9,8 +9,8 @@
 // every cycle and have no reset: a caller holding req_i low in reset clears them at the first
 // edge, and nothing relies on the RAM content after reset.
 // No reset: nothing may rely on the content of an unwritten word. In simulation the array
-// starts with random content ($urandom) unless the plusarg +axl_ram_zero is given, which
-// zero-fills it.
+// starts with pseudo-random content of its own generator (axl_pkg::sim_ram_seed, no draw from
+// the simulator's random stream) unless the plusarg +axl_ram_zero is given, which zero-fills it.
 // Technology: with AXL_ASAP7 defined, an array over FlopMaxBits bits is tiled in width and
 // depth onto one type of the platform's single-port fakeram macros (axl_ram_1p_asap7: the type
 // with the least footprint for this shape); smaller arrays stay as flops, in synthesis each word
@@ -131,13 +131,16 @@ module axl_ram_1p #(
 
     initial begin : p_fill
       logic [Width-1:0] word;
+      longint unsigned rng;
       bit zero;
       zero = $test$plusargs("axl_ram_zero") != 0;
+      rng  = axl_pkg::sim_ram_seed($sformatf("%m"));
       for (int unsigned i = 0; i < Depth; i++) begin
         word = '0;
         if (!zero) begin
-          for (int unsigned j = 0; j < (Width + 31) / 32; j++) begin
-            word = Width'({word, $urandom()});
+          for (int unsigned j = 0; j < (Width + 63) / 64; j++) begin
+            rng  = axl_pkg::sim_ram_next(rng);
+            word = Width'({word, rng});
           end
         end
         mem[i] = word;

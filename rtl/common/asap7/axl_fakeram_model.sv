@@ -2,7 +2,8 @@
 // mask, used only inside the macro black-box modules of this folder.
 //
 // Latency: rd_out is valid the cycle after a read (ce_in high, we_in low) and holds otherwise;
-// a write leaves rd_out unchanged. The array starts with random content ($urandom) unless the
+// a write leaves rd_out unchanged. The array starts with pseudo-random content of its own
+// generator (axl_pkg::sim_ram_seed, no draw from the simulator's random stream) unless the
 // plusarg +axl_ram_zero is given. Pins keep the macro's names (clk, ce_in, we_in, addr_in,
 // wd_in, rd_out) so that the black-box modules connect them one to one.
 `include "axl_assert.svh"
@@ -37,13 +38,16 @@ module axl_fakeram_model #(
 
   initial begin : p_fill
     logic [Width-1:0] word;
+    longint unsigned rng;
     bit zero;
     zero = $test$plusargs("axl_ram_zero") != 0;
+    rng  = axl_pkg::sim_ram_seed($sformatf("%m"));
     for (int unsigned i = 0; i < Depth; i++) begin
       word = '0;
       if (!zero) begin
-        for (int unsigned j = 0; j < (Width + 31) / 32; j++) begin
-          word = Width'({word, $urandom()});
+        for (int unsigned j = 0; j < (Width + 63) / 64; j++) begin
+          rng  = axl_pkg::sim_ram_next(rng);
+          word = Width'({word, rng});
         end
       end
       mem[i] = word;

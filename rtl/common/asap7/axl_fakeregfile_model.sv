@@ -7,8 +7,9 @@
 // A read of the word written at the same edge returns the old word. The platform's Liberty and
 // LEF views give pins and timing but no function: the active-high enables and mask, the held
 // read data and the old-data rule are this model's, the same as the single-port model's. The
-// array starts with random content ($urandom) unless the plusarg +axl_ram_zero is given. Pins
-// keep the macro's names so that the black-box modules connect them one to one.
+// array starts with pseudo-random content of its own generator (axl_pkg::sim_ram_seed, no draw
+// from the simulator's random stream) unless the plusarg +axl_ram_zero is given. Pins keep the
+// macro's names so that the black-box modules connect them one to one.
 `include "axl_assert.svh"
 
 module axl_fakeregfile_model #(
@@ -47,13 +48,16 @@ module axl_fakeregfile_model #(
 
   initial begin : p_fill
     logic [Width-1:0] word;
+    longint unsigned rng;
     bit zero;
     zero = $test$plusargs("axl_ram_zero") != 0;
+    rng  = axl_pkg::sim_ram_seed($sformatf("%m"));
     for (int unsigned i = 0; i < Depth; i++) begin
       word = '0;
       if (!zero) begin
-        for (int unsigned j = 0; j < (Width + 31) / 32; j++) begin
-          word = Width'({word, $urandom()});
+        for (int unsigned j = 0; j < (Width + 63) / 64; j++) begin
+          rng  = axl_pkg::sim_ram_next(rng);
+          word = Width'({word, rng});
         end
       end
       mem[i] = word;
