@@ -24,7 +24,7 @@ Files and parameters
      - Content
    * - ``rtl/pf/axl_pf_pkg.sv``
      - private constants and records: page geometry, stream table entry, training event after
-       intake, update action
+       intake, update action, the varying fields of an issued request
    * - ``rtl/pf/axl_pf.sv``
      - top: intake, training and issue connected; interface assertions
    * - ``rtl/pf/axl_pf_evt.sv``
@@ -198,7 +198,11 @@ Pipeline
        picks one, the lowest free slot below ``B`` (``axl_prio_enc``) becomes its tag, and the
        entry's ``next`` advances by ``stride``. The request enters the spill register.
    * - out
-     - ``axl_spill_reg``: ``req_valid_o`` from a flop, one request per cycle.
+     - ``axl_spill_reg`` of the fields that vary (``axl_pf_req_t``: line address, slot tag,
+       partition, hint; 45 bits per entry): ``req_valid_o`` from a flop, one request per cycle.
+       ``req_o`` is that record with the constant fields added after the register (operation
+       ``AXL_OP_PREFETCH``, source ``AXL_SRC_PF``, ``alloc`` set, byte offset and every other
+       field zero).
 
 Latency: a bank event is in U two cycles after ``pf_evt_valid_o`` (FIFO empty, output register
 free), the table is written at the end of U, and a line that becomes eligible is on

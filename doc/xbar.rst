@@ -19,9 +19,13 @@ Files and parameters
    * - File
      - Content
    * - ``rtl/xbar/axl_xbar_pkg.sv``
-     - the request record split into header and data part (private to the crossbar)
+     - the request record split into header and data part; the narrow request and response
+       records of the auxiliary requesters (private to the crossbar)
    * - ``rtl/xbar/axl_xbar_voq.sv``
      - input side of one requester: a header queue and a data slot per bank
+   * - ``rtl/xbar/axl_xbar_stage.sv``
+     - request register of one bank: two header entries, one data register, the data of the
+       skid entry's request kept in its requester's data slot
    * - ``rtl/xbar/axl_xbar.sv``
      - top: input registers of the auxiliary requesters with the bank hash, one
        ``axl_xbar_voq`` per requester, per-bank arbiters and request registers, per-requester
@@ -35,7 +39,10 @@ parameters of the port list: ``NumReq = Cfg.NumPorts + 2`` and ``NumBanks = Cfg.
 Local parameters: ``QueueDepth = 2`` (header entries per requester and bank), one data slot
 per port and bank, ``QosClassW = 2``
 (``AxQOS[3:2]`` is the QoS class). Common cells used: ``axl_qos_wrr_arb``, ``axl_rr_arb``,
-``axl_spill_reg``, ``axl_fifo``, ``axl_prio_enc``.
+``axl_spill_reg``, ``axl_fifo``, ``axl_cg_reg``. The data slots and the request registers' header
+entries and data register are ``axl_cg_reg`` groups: one clock gate per entry and no enable
+multiplexer per bit. The payload of the spill registers and queues is whatever ``axl_spill_reg``
+and ``axl_fifo`` build.
 
 .. list-table:: Sizes per configuration
    :header-rows: 1
@@ -52,29 +59,41 @@ per port and bank, ``QosClassW = 2``
      - 4, 2
      - 1, 0
      - 2, 1
-   * - Header queues (``NumReq x NumBanks``, two entries of 87 header bits each)
-     - 24
+   * - Header queues of the ports (``NumPorts x NumBanks``, two entries of 96 header bits
+       each)
+     - 16
+     - 2
+     - 6
+   * - Header queues of the prefetcher and the maintenance engine (``2 x NumBanks``, two
+       entries of the 60 bits of ``xbar_aux_t`` each)
+     - 8
+     - 2
      - 4
-     - 10
    * - Data slots per port, one per bank (640 bits: ``wdata``, ``wstrb``, ``amo_cmp``)
      - 4
      - 1
      - 2
-   * - Request registers (``axl_req_t``, 727 bits, two entries each)
+   * - Request registers (two 96-bit header entries and one 640-bit data register each)
      - 4
      - 1
      - 2
-   * - Input registers of the prefetcher and the maintenance engine (request header and the
-       bank index, two entries each)
+   * - Input registers of the prefetcher and the maintenance engine (the 60 bits of
+       ``xbar_aux_t`` and the bank index, two entries each)
      - 2
      - 2
      - 2
-   * - Response registers (``axl_rsp_t``, 537 bits, two entries each)
-     - 6
+   * - Response registers of the ports (``axl_rsp_t``, 537 bits, two entries each)
      - 4
-     - 5
+     - 2
+     - 3
+   * - Response registers of the prefetcher and the maintenance engine (every response field
+       but ``rdata`` and ``poison``: 17 bits, two entries each)
+     - 2
+     - 2
+     - 2
 
-Storage of the request path in bits (payload flops; pointers, counts and busy bits apart):
+Storage of the request path in bits (payload flops; pointers, counts, busy bits and the
+request registers' source bits apart):
 
 .. list-table::
    :header-rows: 1
@@ -83,31 +102,38 @@ Storage of the request path in bits (payload flops; pointers, counts and busy bi
      - Gateway
      - Controller
      - Smoke point
-   * - header queues: ``NumReq x NumBanks x 2 x 87``
-     - 4,176
-     - 696
-     - 1,740
+   * - header queues: ``NumPorts x NumBanks x 2 x 96 + 2 x NumBanks x 2 x 60``
+     - 4,032
+     - 624
+     - 1,632
    * - data slots: ``NumPorts x NumBanks x 640``
      - 10,240
      - 1,280
      - 3,840
-   * - input registers of the auxiliary requesters: ``2 x 2 x (87 + bank index)``
-     - 356
-     - 352
-     - 352
-   * - request registers toward the banks: ``NumBanks x 2 x 727``
-     - 5,816
-     - 1,454
-     - 2,908
+   * - input registers of the auxiliary requesters: ``2 x 2 x (60 + bank index)``
+     - 248
+     - 244
+     - 244
+   * - request registers toward the banks: ``NumBanks x (2 x 96 + 640)``
+     - 3,328
+     - 832
+     - 1,664
    * - total
-     - 20,588
-     - 3,782
-     - 8,840
+     - 17,848
+     - 2,980
+     - 7,380
 
-Queues that carried the whole 727-bit record would need ``NumReq x NumBanks x 2 x 727`` bits,
-34,896 on Gateway for the queues alone, against 14,416 for the header queues and data slots.
-A crossbar without queues (one head register per requester) holds 8,732 bits on this path on
-Gateway, but blocks a requester's requests to every bank behind one busy bank.
+Response registers: ``NumPorts x 2 x 537 + 2 x 2 x 17`` bits, 4,364 on Gateway, 2,216 on
+Controller, 3,290 at the smoke point.
+
+The request registers of the crossbar before this structure were spill registers of the whole
+736-bit record (``NumBanks x 2 x 736``, 5,888 bits on Gateway), the auxiliary input registers
+and queues held the 96-bit header (392 and 1,536 bits) and every response register the whole
+537-bit record (6,444 bits on Gateway): 21,128 bits on the request path and 6,444 in the
+response registers on Gateway. Queues that carried the whole record would need
+``NumReq x NumBanks x 2 x 736`` bits, 35,328 on Gateway for the queues alone, against 14,272 for
+the header queues and data slots. A crossbar without queues (one head register per requester)
+blocks a requester's requests to every bank behind one busy bank.
 
 Ports for the integrator
 ------------------------
@@ -156,7 +182,12 @@ before its request register). The prefetcher and the maintenance engine may leav
 ``bank_valid`` clear; the crossbar hashes their requests. The data part of a request (``wdata``,
 ``wstrb``, ``amo_cmp``) is carried only for the operations WRITE, ATOMIC and SPM_WRITE; every
 other operation reaches the bank with it zero (the front end drives it zero for reads). The
-prefetcher and the maintenance engine issue no operation with data (assertion).
+prefetcher and the maintenance engine issue no operation with data (assertion), and drive only
+the fields of ``xbar_aux_t`` (operation, line address, tag, partition, prefetch hint,
+``alloc``, ``setway``, ``part_match``, ``range_match``, ``bank_valid``, ``bank``, ``way``):
+their ``src`` is their own source code and every other field, the byte offset of the address
+included, is zero (assertion ``a_aux_fields``). The crossbar rebuilds their request from those
+fields, and drives ``rdata`` and ``poison`` of their responses zero (they read neither).
 Bank ``k`` of the crossbar is ``axl_bank`` with ``BankIdx = k``.
 
 Request path
@@ -176,23 +207,30 @@ Bank of a request
 
 Input register of the auxiliary requesters
   The prefetcher and the maintenance engine each feed an ``axl_spill_reg`` that stores the
-  request header and its bank index. ``req_ready_o`` of these two requesters comes from its
-  flop; their requests reach the queues one cycle later than a port's. Neither is on the
-  hit-latency path.
+  fields they drive (``xbar_aux_t``, 60 bits) and the bank index; the 96-bit header is rebuilt
+  after it with the requester's source code and zero constant fields (``join_aux``).
+  ``req_ready_o`` of these two requesters comes from its flop; their requests reach the queues
+  one cycle later than a port's. Neither is on the hit-latency path.
 
 Queues per requester and bank (``axl_xbar_voq``)
   Each requester ``r`` has one header queue per bank (``axl_fifo``, ``QueueDepth = 2``,
-  fall-through) and, for a port, one data slot per bank. A request is accepted
+  fall-through) and, for a port, one data slot per bank. The queues of the prefetcher and the
+  maintenance engine hold the 60 bits of ``xbar_aux_t`` per entry and rebuild the header at
+  their output (``join_aux``, the requester's source as a parameter). A request is accepted
   (``req_ready_o[r]``) when the queue of its bank is not full and, for an operation with data,
   that bank's data slot is free; both are flops, selected by the request's bank and operation.
   While the queue of its bank is empty the request is presented to that bank's arbiter in the
   cycle it arrives; if it wins there and the request register has room it passes straight
-  through and is stored nowhere, else it is stored in the queue and its data part, if any, in
-  the bank's data slot. A queue therefore holds at most one operation with data, and when that
-  operation is the head its data is the slot's: no slot index and no slot search. The head of
-  queue ``(r, k)`` is a request of bank ``k``'s arbiter; a grant pops it and frees the data slot
-  in the same cycle (the request register captures the data at that edge; the slot takes new
-  data from the next cycle). The heads of one requester's queues compete at their own banks
+  through and is stored nowhere in the queue, else it is stored in the queue and its data
+  part, if any, in the bank's data slot. The head of queue ``(r, k)`` is a request of bank
+  ``k``'s arbiter; a grant pops it. The data slot of ``(r, k)`` is busy from the acceptance of
+  an operation with data that is stored, or from the transfer of one into the skid entry of
+  bank ``k``'s request register (below), until that data moves into the request register's data
+  register; it frees at that edge and takes new data from the next cycle. So at most one
+  operation with data of ``r`` for ``k`` is between acceptance and the data register, and the
+  data of the one that waits, in the queue or in the skid entry, is always the slot's: no slot
+  index and no slot search. The queue outputs the slot's data while it is busy and the input's
+  otherwise (a head with data whose slot is free is the input passing through). The heads of one requester's queues compete at their own banks
   independently, so a request waiting at a busy bank does not block the requester's requests
   to other banks, and one requester may be served by several banks in one cycle. A requester
   is held only when the queue of its next request's bank is full (two requests already wait
@@ -201,24 +239,54 @@ Queues per requester and bank (``axl_xbar_voq``)
 
 Write data only for writes
   The ``axl_req_t`` record is unchanged at both sides. Inside the crossbar it is split
-  (``axl_xbar_pkg``) into a header of 87 bits (every field but ``wdata``, ``wstrb`` and
+  (``axl_xbar_pkg``) into a header of 96 bits (every field but ``wdata``, ``wstrb`` and
   ``amo_cmp``) and a data part of 640 bits. Every queued request stores its header; only an
-  operation with data stores its data part, in its bank's data slot. The data part of a head is
-  the input's (queue empty, pass-through) or the slot's, and zero for an operation without
-  data, joined again with the header before the bank's selection.
+  operation with data stores its data part, in its bank's data slot, and only the ports have
+  data slots and data paths. The request register selects the header and the data separately
+  and joins them at its output; an operation without data leaves it with the data part zero.
 
 Per-bank arbitration
   Bank ``k`` has an ``axl_qos_wrr_arb`` over the ``NumReq`` queue heads for ``k``. QoS is the
   head's ``qos`` (AxQOS, carried by the front end). The arbiter advances (takes a credit) only
   in a cycle in which the grant is transferred. The rule is in "QoS and bandwidth share" below.
 
-Request register
-  The winner's request, selected by the one-hot grant (an AND-OR, no index encoder), enters the
-  bank's ``axl_spill_reg``: ``bank_req_valid_o`` one cycle after the request handshake of a port
-  (budget cycle 2: pass-through of the empty queue, arbitration and this register), two cycles
-  after that of the prefetcher or the maintenance engine. The spill register takes one request
-  per cycle while the bank takes one per cycle, holds a second when the bank stalls, and its
-  ``in_ready_o`` comes from a flop, so ``bank_req_ready_i`` never reaches a requester.
+Request register (``axl_xbar_stage``)
+  The winner's header, selected by the one-hot grant (an AND-OR over the ``NumReq`` heads, no
+  index encoder), enters the bank's request register: ``bank_req_valid_o`` one cycle after the
+  request handshake of a port (budget cycle 2: pass-through of the empty queue, arbitration and
+  this register), two cycles after that of the prefetcher or the maintenance engine. The
+  register is a spill register of headers, output entry A and skid entry B, whose ``in_ready``
+  is the flop "B empty", so ``bank_req_ready_i`` never reaches a requester. Beside A it has one
+  640-bit data register and no data storage for B:
+
+  - a request taken while A is free or freed in this cycle goes to A; its data part (the
+    granted port's input or data slot, an AND-OR over the ``NumPorts`` ports) goes to the data
+    register in the same edge, and the port's slot, if it held the data, frees;
+  - a request taken while A stays full (the bank stalls) goes to B; an operation with data
+    leaves its data in the port's slot (``hold``: a pass-through writes its data there at that
+    edge, a stored head keeps the slot busy), and B records which port holds it;
+  - when A is freed with B full, B's header moves to A and the data register loads the slot of
+    B's port, which frees (``release``); no request is taken in that cycle (B was full), as in a
+    spill register.
+
+  An operation without data loads zero into the data register.
+
+Throughput with one data register
+  Reads and writes go through the same two header entries, so the request register takes one
+  request in every cycle in which B is empty, exactly as a spill register of the whole record
+  does: with the bank taking a request per cycle A is loaded in every cycle and B stays empty,
+  and a write's data passes from its input or slot into the data register in its transfer
+  cycle. A second data register would only hold B's data, and B's data is already held, in the
+  data slot of its port that the write came through (or was written into in that cycle), for
+  exactly the cycles B is full. So the bank sees one request per cycle, read or write, in every
+  cycle it accepts one, and a stalled bank resumes at one per cycle, as before. The one
+  difference: while a write of port ``r`` waits in B, the slot ``(r, k)`` is busy, so a second
+  write of ``r`` to the stalled bank ``k`` is not accepted before B moves to A (the old
+  structure freed the slot at the transfer into B and could accept it). Such a write could not
+  reach bank ``k`` earlier either: B full stops every transfer to ``k``, and the write would
+  have waited in the queue behind B. It waits instead in the port's request register, where it
+  holds back that port's later requests to other banks for the cycles bank ``k`` stalls with a
+  write of ``r`` in B.
 
 Concurrency
   All bank arbiters work in the same cycle, so up to ``NumBanks`` requests are transferred per
@@ -277,6 +345,9 @@ Destination
 Per-requester arbitration and register
   Requester ``r`` has an ``axl_rr_arb`` over the banks holding a response for it, and an
   ``axl_spill_reg``: ``rsp_valid_o[r]`` one cycle after the bank handshake (budget cycle 8).
+  A port's register holds the whole response; the prefetcher's and the maintenance engine's
+  hold every field but ``rdata`` and ``poison`` (``xbar_rsp_meta_t``, 17 bits), and their
+  ``rsp_o`` has those two fields zero.
   ``bank_rsp_ready_o[k]`` is the grant of ``k`` by its destination's arbiter and that
   requester's register having room (a flop). A bank that loses arbitration holds its response
   (the bank's response queue absorbs it). Round robin bounds the wait of a bank at
@@ -316,9 +387,10 @@ Queues, backpressure, reset
      - no ``req_ready_o`` for a request of that bank
    * - data slot per port and bank
      - 1
-     - no ``req_ready_o`` for an operation with data to that bank
-   * - request register per bank (``axl_spill_reg``)
-     - 2
+     - no ``req_ready_o`` for an operation with data to that bank (the slot holds the data of
+       a stored request or of the request in the bank's skid entry)
+   * - request register per bank (``axl_xbar_stage``)
+     - 2 headers, 1 data register
      - the bank's arbiter transfers nothing; the queue heads wait
    * - response register per requester (``axl_spill_reg``)
      - 2
@@ -327,9 +399,12 @@ Queues, backpressure, reset
 No queue depends on another: a header queue drains only into its bank's request register, a
 request register only into its bank and a response register only into its requester, so the crossbar
 adds no cycle in the dependency chain between requests and responses and cannot deadlock by itself.
+A data slot held for a skid entry frees when that entry moves into the output entry, which
+depends only on the bank taking the output entry.
 
 Reset: the spill registers' occupancy, the queues' pointers and counts, the data slots' busy
-flags, the arbiters' round-robin masks and the credits are reset (credits to zero: the first
+flags, the request registers' record of the port whose data the skid entry left in its slot,
+the arbiters' round-robin masks and the credits are reset (credits to zero: the first
 request reloads them). Payload registers are not reset. ``req_ready_o`` is the full flag of a
 queue and the busy flag of a data slot (flops), selected by the request's bank and
 operation; ``bank_rsp_ready_o`` is an arbiter grant ANDed with a flop; no valid depends on a
@@ -387,18 +462,31 @@ address. Concurrent (Verilator with ``--assert``):
 - in ``axl_xbar_voq``: ``a_queue_bound`` (a queue holds at most ``QueueDepth``),
   ``a_push_refused`` (an accepted request always enters its queue), ``a_order`` (the request
   taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (a queue holds at most
-  one operation with data), ``a_slot_overwrite``, ``a_release_free``, ``a_release_write`` (a
-  slot is written only when free and freed only when busy), ``a_one_push``,
-  ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no data operation),
-  ``a_out_stable``, ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while
-  another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``;
+  one operation with data), ``a_slot_owner`` and ``a_slot_two_owners`` (a slot is busy exactly
+  while the queue or the bank's skid entry, not both, holds an operation with data of this
+  requester), ``a_hold_no_data``, ``a_release_not_held``, ``a_release_take`` (a hold comes only
+  with the transfer of a head with data, a release only for held data and never with a
+  transfer), ``a_slot_overwrite``, ``a_release_free``, ``a_release_write`` (a slot is written
+  only when free and freed only when busy), ``a_one_push``, ``a_data_op_no_slot`` (the
+  prefetcher and the maintenance engine issue no data operation), ``a_aux_hdr`` (an auxiliary
+  header has only the fields its queue stores), ``a_out_stable`` (the header, and the data of a
+  head with data), ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while
+  another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``,
+  ``c_data_held`` (an operation with data taken into a skid entry keeps its data in its slot);
+- in ``axl_xbar_stage``: ``a_b_without_a``, ``a_gnt_onehot``, ``a_gnt_valid``,
+  ``a_b_src_onehot``, ``a_b_src_empty``, ``a_b_src_op`` (the skid entry records one port
+  exactly when it holds an operation with data), ``a_aux_data`` (no auxiliary request carries
+  data), ``a_out_no_data`` (an operation without data leaves with its data part zero),
+  ``a_out_stable``;
 - in ``axl_qos_wrr_arb``: ``a_starve_bound`` (the bound above, per requester),
   ``a_credit_bound`` (no count above 120), ``a_gnt_no_credit``, ``a_no_idle``;
 - ``a_rsp_one_dest``: every bank response has exactly one destination requester;
   ``a_rsp_one_taker``: it is taken by at most one requester; ``a_rsp_ready_valid``: a bank is
   never told ready without a response;
 - ``a_req_src``: a request's ``src`` names the requester it is connected as;
-  ``a_req_bank_range``: an explicit bank is below ``NumBanks``; ``a_port_bank_valid``: a port
+  ``a_req_bank_range``: an explicit bank is below ``NumBanks``; ``a_aux_fields``: a request of
+  the prefetcher or the maintenance engine equals the request rebuilt from its ``xbar_aux_t``
+  fields and its source; ``a_port_bank_valid``: a port
   request carries its bank; ``a_port_bank_hash``: for a cacheable port request (read, write,
   atomic) that bank is the hash of its line;
 - handshake stability on every interface: ``a_req_stable`` and ``a_bank_rsp_stable`` check the

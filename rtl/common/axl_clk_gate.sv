@@ -44,8 +44,9 @@ module axl_clk_gate (
   // Assertions (no reset port: a check is vacuous while the latched enable is unknown)
   // ---------------------------------------------------------------------------------------------
   // Sampled at the falling edge of clk_i: during the high phase that just ended, clk_o was high
-  // exactly when the latched enable was.
-  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i, 1'b1)
+  // exactly when the latched enable was. Not at time 0, where a falling edge can be sampled with
+  // the random initial values of clk_o and the latch (two-state simulation with random init).
+  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i, $time > 0)
 `endif
 
 endmodule

@@ -2,16 +2,16 @@
 // credits, re-issue of dropped lines, the request output, and slot release on responses.
 //
 // I1 registers, per stream, whether it may issue its next line (valid, not held by the training
-// unit, inside its page, its partition enabled, outside the scratchpad window, in_reach its
-// run-ahead) and the line's bank
-// (crossbar hash). A bank has a credit when this unit's prefetches outstanding there are below
-// NumMshr - reserve and the bank's registered free MSHR count is above the reserve. I2 first
-// re-issues a slot whose prefetch the bank dropped, when its bank has a credit; otherwise it
-// picks one candidate stream round-robin (eligible, not written by the update stage now or last
-// cycle, not issued last cycle, its bank with a credit) and the lowest free slot below the
-// budget in use. The request enters a spill register. A stream issues at most every other
-// cycle; the unit issues one line per cycle. A response frees its credit one cycle after it
-// arrives, and its slot too unless it says the bank dropped the line.
+// unit, inside its page, its partition enabled, outside the scratchpad window, in reach of its
+// run-ahead) and the line's bank (crossbar hash). A bank has a credit when this unit's
+// prefetches outstanding there are below NumMshr - reserve and the bank's registered free MSHR
+// count is above the reserve. I2 first re-issues a slot whose prefetch the bank dropped, when
+// its bank has a credit; otherwise it picks one candidate stream round-robin (eligible, not
+// written by the update stage now or last cycle, not issued last cycle, its bank with a credit)
+// and the lowest free slot below the budget in use. The request enters a spill register that
+// holds its varying fields only (axl_pf_req_t); the record's constant fields are added after it.
+// A stream issues at most every other cycle; the unit issues one line per cycle. A response
+// frees its credit one cycle after it arrives, and its slot too unless the bank dropped the line.
 // Latency: I1 to req_valid_o is two cycles. Handshakes: req valid/ready through the spill
 // register (req_valid_o from a flop, never dependent on req_ready_i); rsp valid/ready with
 // rsp_ready_o always high, since every response has a slot waiting for it.
@@ -201,7 +201,8 @@ module axl_pf_issue #(
   logic issue_new;  // a stream's next line goes
   logic release_retry;  // off: a waiting slot is freed
   logic spill_ready;
-  axl_req_t req_d;
+  axl_pf_req_t req_d;  // request entering the output register
+  axl_pf_req_t req_q;  // request in the output register
   // The winner's line comes from line[]; its other fields but part and hint are not read here.
   /* verilator lint_off UNUSEDSIGNAL */
   axl_pf_stream_t win;  // winning entry
@@ -260,26 +261,23 @@ module axl_pf_issue #(
   assign issue_bank    = issue_retry ? slot_bank_q[retry_idx] : line_bank_s[gnt_idx];
 
   always_comb begin : p_req
-    req_d       = '0;
-    req_d.op    = AXL_OP_PREFETCH;
-    req_d.src   = AXL_SRC_PF;
-    req_d.qos   = '0;
-    req_d.alloc = 1'b1;
+    req_d = '0;
     if (issue_retry) begin
-      req_d.addr           = {slot_line_q[retry_idx], OffW'(0)};
+      req_d.line           = slot_line_q[retry_idx];
       req_d.tag[SlotW-1:0] = retry_idx;
       req_d.part           = slot_part_q[retry_idx];
       req_d.pf_hint        = slot_hint_q[retry_idx];
     end else begin
-      req_d.addr           = {line[gnt_idx], OffW'(0)};
+      req_d.line           = line[gnt_idx];
       req_d.tag[SlotW-1:0] = slot_idx;
       req_d.part           = win.part;
       req_d.pf_hint        = win.hint;
     end
   end
 
+  // The output register holds the varying fields only; the constant ones are added after it.
   axl_spill_reg #(
-      .Width($bits(axl_req_t))
+      .Width($bits(axl_pf_req_t))
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -288,8 +286,20 @@ module axl_pf_issue #(
       .in_data_i  (req_d),
       .out_valid_o(req_valid_o),
       .out_ready_i(req_ready_i),
-      .out_data_o (req_o)
+      .out_data_o (req_q)
   );
+
+  always_comb begin : p_req_out
+    req_o         = '0;
+    req_o.op      = AXL_OP_PREFETCH;
+    req_o.src     = AXL_SRC_PF;
+    req_o.qos     = '0;
+    req_o.alloc   = 1'b1;
+    req_o.addr    = {req_q.line, OffW'(0)};
+    req_o.tag     = req_q.tag;
+    req_o.part    = req_q.part;
+    req_o.pf_hint = req_q.pf_hint;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Responses and slot accounting
@@ -416,7 +426,7 @@ module axl_pf_issue #(
     end
   end
 
-  assign spm_line = (req_d.addr[AddrW-1:WinLog] == spm_base_i[AddrW-1:WinLog]);
+  assign spm_line = (req_d.line[LineAddrW-1:WinLog-OffW] == spm_base_i[AddrW-1:WinLog]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_gen
     if (!rst_ni) begin

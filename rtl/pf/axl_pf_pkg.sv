@@ -64,4 +64,14 @@ package axl_pf_pkg;
     AXL_PFA_RSVD  = 2'd3   // not used
   } axl_pf_act_e;
 
+  // The fields of a prefetch request that vary, as held in the issue unit's output register;
+  // the request record is built from them with its constant fields (AXL_OP_PREFETCH,
+  // AXL_SRC_PF, alloc set, every other field zero) at the output.
+  typedef struct packed {
+    logic [LineAddrW-1:0] line;     // line address
+    logic [ReqTagW-1:0]   tag;      // budget slot
+    logic [PartW-1:0]     part;     // partition of the stream
+    axl_pf_hint_e         pf_hint;  // hint of the stream
+  } axl_pf_req_t;
+
 endpackage

@@ -2,18 +2,20 @@
 // to the banks, and bank responses back to the requester named in rsp.src.
 //
 // Request path: a port's request carries its bank (req.bank_valid, set by the front end); the
-// prefetcher and the maintenance engine pass an input spill register that stores the bank hash
-// of the line. Each requester has a header queue and a write-data slot per bank (axl_xbar_voq), so a request waiting for a busy bank does not block its requests to other
-// banks. Each bank has an axl_qos_wrr_arb over the queue heads: credits per round
-// port_weight << AxQOS[3:2] (base weight 1 for the auxiliary requesters), order within a round
-// by AxQOS; and a spill register toward the bank.
+// prefetcher and the maintenance engine pass an input spill register that stores the fields they
+// drive and the bank hash of the line. Each requester has a header queue and a write-data slot
+// per bank (axl_xbar_voq), so a request waiting for a busy bank does not block its requests to
+// other banks. Each bank has an axl_qos_wrr_arb over the queue heads (credits per round
+// port_weight << AxQOS[3:2], base weight 1 for the auxiliary requesters, order within a round by
+// AxQOS) and a request register of two headers and one line of data (axl_xbar_stage).
 // Latency: one cycle from a port's request handshake to bank_req_valid_o (empty queues pass the
 // request through), two for the prefetcher and the maintenance engine; one request per bank per
 // cycle on every bank at once. Response path: per requester a round-robin arbiter over the banks
-// whose response names it and a spill register; one cycle from the bank handshake to rsp_valid_o.
-// Order: requests of one requester to one bank and responses of one bank to one requester keep
-// their order (one FIFO path each). Handshakes: valid/ready; req_ready_o depends on flops and on
-// the request's bank and operation, bank_rsp_ready_o on the valids and flops only.
+// whose response names it and a spill register (without rdata and poison for the prefetcher and
+// the maintenance engine); one cycle from the bank handshake to rsp_valid_o. Order: requests of
+// one requester to one bank and responses of one bank to one requester keep their order.
+// Handshakes: valid/ready; req_ready_o depends on flops and on the request's bank and operation,
+// bank_rsp_ready_o on the valids and flops only.
 `include "axl_assert.svh"
 
 module axl_xbar #(
@@ -49,8 +51,8 @@ module axl_xbar #(
   localparam int unsigned BankIdxW = idx_w(NumBanks);  // bank index width, at least 1
   localparam int unsigned ReqIdxW = idx_w(NumReq);  // requester index width
   localparam int unsigned WeightW = 4;  // width of csr_i.port_weight entries
-  localparam int unsigned ReqW = $bits(axl_req_t);
   localparam int unsigned RspW = $bits(axl_rsp_t);
+  localparam int unsigned RspMetaW = $bits(axl_xbar_pkg::xbar_rsp_meta_t);
   localparam logic [WeightW-1:0] AuxWeight = 1;  // prefetcher and maintenance base credits
   localparam int unsigned QosClassW = 2;  // AxQOS[3:2]: credits per round = weight << class
   localparam int unsigned QueueDepth = 2;  // header entries per requester and bank
@@ -104,33 +106,65 @@ module axl_xbar #(
   // A port's request register already holds its bank (req.bank_valid is set by the front end).
   // The prefetcher and the maintenance engine are not on the hit-latency path: their requests
   // take one more cycle through an input spill register that stores the hashed bank, so that
-  // the hash never sits in front of the queues and their ready comes from a flop. Neither
-  // issues an operation with data, so that register holds only the request header.
-  localparam int unsigned HdrW = $bits(axl_xbar_pkg::xbar_hdr_t);
-  localparam int unsigned AuxW = HdrW + BankIdxW;  // input register payload: header, bank
+  // the hash never sits in front of the queues and their ready comes from a flop. That register
+  // holds only the fields these requesters drive (xbar_aux_t); the header is completed with the
+  // constant fields after it.
+  localparam int unsigned AuxRecW = $bits(axl_xbar_pkg::xbar_aux_t);
+  localparam int unsigned AuxW = AuxRecW + BankIdxW;  // input register payload: fields, bank
 
-  logic     [NumReq-1:0]               in_valid;  // request at the queues
-  logic     [NumReq-1:0]               in_ready;
-  axl_req_t [NumReq-1:0]               in_req;
-  logic     [NumReq-1:0][BankIdxW-1:0] in_bank;  // its bank
-  logic     [NumReq-1:0][NumBanks-1:0] voq_valid;  // head of queue (r, k)
-  logic     [NumReq-1:0][NumBanks-1:0] voq_ready;  // taken by bank k
-  axl_req_t [NumReq-1:0][NumBanks-1:0] voq_req;
+  logic [NumReq-1:0] in_valid;  // request at the queues
+  logic [NumReq-1:0] in_ready;
+  axl_xbar_pkg::xbar_hdr_t [NumReq-1:0] in_hdr;
+  axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0] in_data;  // data part of the ports' requests
+  logic [NumReq-1:0][BankIdxW-1:0] in_bank;  // its bank
+  logic [NumReq-1:0][NumBanks-1:0] voq_valid;  // head of queue (r, k)
+  logic [NumReq-1:0][NumBanks-1:0] voq_ready;  // taken by bank k
+  logic [NumReq-1:0][NumBanks-1:0] voq_hold;  // taken into bank k's skid entry, data kept
+  logic [NumReq-1:0][NumBanks-1:0] voq_release;  // held data moves into bank k's register
+  axl_xbar_pkg::xbar_hdr_t [NumReq-1:0][NumBanks-1:0] voq_hdr;
+  axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0][NumBanks-1:0] voq_data;
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_in
     if (r < Cfg.NumPorts) begin : gen_port
       assign in_valid[r]    = req_valid_i[r];
       assign req_ready_o[r] = in_ready[r];
-      assign in_req[r]      = req_i[r];
+      assign in_hdr[r]      = axl_xbar_pkg::split_hdr(req_i[r]);
+      assign in_data[r]     = axl_xbar_pkg::split_data(req_i[r]);
       if (NumBanks == 1) begin : gen_one_bank
         assign in_bank[r] = '0;
       end else begin : gen_banks
         assign in_bank[r] = req_i[r].bank[BankIdxW-1:0];
       end
+
+      axl_xbar_voq #(
+          .NumBanks  (NumBanks),
+          .QueueDepth(QueueDepth),
+          .HasData   (1'b1)
+      ) u_voq (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (in_valid[r]),
+          .in_ready_o (in_ready[r]),
+          .in_hdr_i   (in_hdr[r]),
+          .in_data_i  (in_data[r]),
+          .in_bank_i  (in_bank[r]),
+          .out_valid_o(voq_valid[r]),
+          .out_ready_i(voq_ready[r]),
+          .out_hdr_o  (voq_hdr[r]),
+          .out_data_o (voq_data[r]),
+          .hold_i     (voq_hold[r]),
+          .release_i  (voq_release[r])
+      );
     end else begin : gen_aux
+      localparam axl_src_e AuxSrc = (r == Cfg.NumPorts) ? AXL_SRC_PF : AXL_SRC_MAINT;
       logic [AuxW-1:0] aux_in;
       logic [AuxW-1:0] aux_out;
-      assign aux_in = {req_bank_of(req_i[r], csr_i.hash_mask), axl_xbar_pkg::split_hdr(req_i[r])};
+      // The auxiliary requesters send no data: the data port of their queues is not read, and
+      // their queues' data output is zero.
+      /* verilator lint_off UNUSEDSIGNAL */
+      axl_xbar_pkg::xbar_data_t [NumBanks-1:0] aux_voq_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign aux_in = {req_bank_of(req_i[r], csr_i.hash_mask), axl_xbar_pkg::split_aux(req_i[r])};
       axl_spill_reg #(
           .Width(AuxW)
       ) u_aux_stage (
@@ -143,25 +177,34 @@ module axl_xbar #(
           .out_ready_i(in_ready[r]),
           .out_data_o (aux_out)
       );
-      assign in_req[r]  = axl_xbar_pkg::join_req(aux_out[HdrW-1:0], '0);
-      assign in_bank[r] = aux_out[HdrW+:BankIdxW];
-    end
+      assign in_hdr[r] = axl_xbar_pkg::join_aux(
+          axl_xbar_pkg::xbar_aux_t'(aux_out[AuxW-BankIdxW-1:0]), AuxSrc
+      );
+      assign in_bank[r] = aux_out[AuxW-1-:BankIdxW];
+      assign voq_hold[r] = '0;  // no data: nothing is held
+      assign voq_release[r] = '0;
 
-    axl_xbar_voq #(
-        .NumBanks  (NumBanks),
-        .QueueDepth(QueueDepth),
-        .HasData   (r < Cfg.NumPorts)
-    ) u_voq (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (in_valid[r]),
-        .in_ready_o (in_ready[r]),
-        .in_req_i   (in_req[r]),
-        .in_bank_i  (in_bank[r]),
-        .out_valid_o(voq_valid[r]),
-        .out_ready_i(voq_ready[r]),
-        .out_req_o  (voq_req[r])
-    );
+      axl_xbar_voq #(
+          .NumBanks  (NumBanks),
+          .QueueDepth(QueueDepth),
+          .HasData   (1'b0),
+          .AuxSrc    (AuxSrc)
+      ) u_voq (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (in_valid[r]),
+          .in_ready_o (in_ready[r]),
+          .in_hdr_i   (in_hdr[r]),
+          .in_data_i  ('0),
+          .in_bank_i  (in_bank[r]),
+          .out_valid_o(voq_valid[r]),
+          .out_ready_i(voq_ready[r]),
+          .out_hdr_o  (voq_hdr[r]),
+          .out_data_o (aux_voq_data),
+          .hold_i     (voq_hold[r]),
+          .release_i  (voq_release[r])
+      );
+    end
   end
 
   // Arbiter weights shared by every bank.
@@ -186,13 +229,23 @@ module axl_xbar #(
 
   for (genvar k = 0; k < NumBanks; k++) begin : gen_bank
     logic [NumReq-1:0][QosW-1:0] head_qos;  // QoS of each requester's head for this bank
-    logic [ReqW-1:0] gnt_req;  // request of the granted requester
-    logic [ReqIdxW-1:0] gnt_idx;  // its index, for the checks only
+    axl_xbar_pkg::xbar_hdr_t [NumReq-1:0] head_hdr;  // each requester's head for this bank
+    axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0] head_data;  // each port's data for this bank
+    logic [Cfg.NumPorts-1:0] hold;  // port's data op taken into the skid entry
+    logic [Cfg.NumPorts-1:0] release_held;  // the skid entry's data op moves into the register
+    logic [ReqIdxW-1:0] gnt_idx;  // index of the granted requester, for the checks only
 
     for (genvar r = 0; r < NumReq; r++) begin : gen_req
       assign bank_req[k][r]  = voq_valid[r][k];
-      assign head_qos[r]     = voq_req[r][k].qos;
+      assign head_qos[r]     = voq_hdr[r][k].qos;
+      assign head_hdr[r]     = voq_hdr[r][k];
       assign voq_ready[r][k] = bank_take[k][r];
+    end
+
+    for (genvar r = 0; r < Cfg.NumPorts; r++) begin : gen_port
+      assign head_data[r]      = voq_data[r][k];
+      assign voq_hold[r][k]    = hold[r];
+      assign voq_release[r][k] = release_held[r];
     end
 
     axl_qos_wrr_arb #(
@@ -214,14 +267,6 @@ module axl_xbar #(
 
     assign bank_take[k] = stage_ready[k] ? bank_gnt[k] : '0;
 
-    // AND-OR selection by the one-hot grant: no encoder between the arbiter and the payload.
-    always_comb begin : p_gnt_req
-      gnt_req = '0;
-      for (int unsigned r = 0; r < NumReq; r++) begin
-        gnt_req = gnt_req | (ReqW'(voq_req[r][k]) & {ReqW{bank_gnt[k][r]}});
-      end
-    end
-
 `ifndef AXL_ASSERT_OFF
     // The payload is selected by the one-hot grant; the index must name the same requester.
     /* verilator lint_off SYNCASYNCNET */
@@ -229,17 +274,22 @@ module axl_xbar #(
     /* verilator lint_on SYNCASYNCNET */
 `endif
 
-    axl_spill_reg #(
-        .Width(ReqW)
+    axl_xbar_stage #(
+        .NumReq  (NumReq),
+        .NumPorts(Cfg.NumPorts)
     ) u_req_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (bank_gnt_valid[k]),
         .in_ready_o (stage_ready[k]),
-        .in_data_i  (gnt_req),
+        .in_gnt_i   (bank_gnt[k]),
+        .in_hdr_i   (head_hdr),
+        .in_data_i  (head_data),
+        .hold_o     (hold),
+        .release_o  (release_held),
         .out_valid_o(bank_req_valid_o[k]),
         .out_ready_i(bank_req_ready_i[k]),
-        .out_data_o (bank_req_o[k])
+        .out_req_o  (bank_req_o[k])
     );
   end
 
@@ -281,18 +331,37 @@ module axl_xbar #(
 
     assign rsp_take[r] = rsp_stage_ready[r] ? rsp_gnt[r] : '0;
 
-    axl_spill_reg #(
-        .Width(RspW)
-    ) u_rsp_stage (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (rsp_gnt_valid[r]),
-        .in_ready_o (rsp_stage_ready[r]),
-        .in_data_i  (bank_rsp_i[gnt_idx]),
-        .out_valid_o(rsp_valid_o[r]),
-        .out_ready_i(rsp_ready_i[r]),
-        .out_data_o (rsp_o[r])
-    );
+    // A port reads the line; the prefetcher and the maintenance engine read no response data,
+    // so their registers hold every field but rdata and poison, which they drive zero.
+    if (r < Cfg.NumPorts) begin : gen_port_rsp
+      axl_spill_reg #(
+          .Width(RspW)
+      ) u_rsp_stage (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (rsp_gnt_valid[r]),
+          .in_ready_o (rsp_stage_ready[r]),
+          .in_data_i  (bank_rsp_i[gnt_idx]),
+          .out_valid_o(rsp_valid_o[r]),
+          .out_ready_i(rsp_ready_i[r]),
+          .out_data_o (rsp_o[r])
+      );
+    end else begin : gen_aux_rsp
+      axl_xbar_pkg::xbar_rsp_meta_t rsp_meta;
+      axl_spill_reg #(
+          .Width(RspMetaW)
+      ) u_rsp_stage (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (rsp_gnt_valid[r]),
+          .in_ready_o (rsp_stage_ready[r]),
+          .in_data_i  (axl_xbar_pkg::split_rsp_meta(bank_rsp_i[gnt_idx])),
+          .out_valid_o(rsp_valid_o[r]),
+          .out_ready_i(rsp_ready_i[r]),
+          .out_data_o (rsp_meta)
+      );
+      assign rsp_o[r] = axl_xbar_pkg::join_rsp_meta(rsp_meta);
+    end
   end
 
   // A response names one requester, so at most one requester takes it.
@@ -339,6 +408,14 @@ module axl_xbar #(
       `AXL_ASSERT(
           a_port_bank_hash,
           req_valid_i[r] && cacheable |-> req_bank_of(req_hashed, csr_i.hash_mask) == in_bank[r])
+    end else begin : gen_chk_aux
+      axl_req_t req_rebuilt;  // the request as the crossbar rebuilds it from its input register
+      assign req_rebuilt = axl_xbar_pkg::join_req(
+          axl_xbar_pkg::join_aux(axl_xbar_pkg::split_aux(req_i[r]), req_i[r].src), '0
+      );
+      // An auxiliary request drives only the fields of its input register; the rest are the
+      // constants the crossbar puts back.
+      `AXL_ASSERT(a_aux_fields, req_valid_i[r] |-> (req_rebuilt == req_i[r]))
     end
     `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_i[r], req_ready_o[r], req_i[r])
     `AXL_ASSERT_NEVER(a_req_take_no_head, |(voq_ready[r] & ~voq_valid[r]))

@@ -6,11 +6,13 @@
 // carries data (WRITE, ATOMIC, SPM_WRITE), that bank's data slot is free: in_ready_o depends on
 // flops and on the request's bank and operation only. Each header queue (axl_fifo, QueueDepth
 // entries, fall-through) passes a request to its bank's arbiter in the cycle it arrives when
-// the queue is empty; a request taken in that cycle is stored nowhere. A request that waits is
-// stored in its bank's queue and its data part, if any, in the bank's data slot, so a queue
-// holds at most one operation with data and its head's data is always that slot's.
-// out_req_o[k] is the head of queue k joined with its data (the input's while the queue is
-// empty, zero for an operation without data).
+// the queue is empty. The data of an operation with data is held in the bank's slot from its
+// acceptance, or from its transfer into the bank stage's skid entry (hold_i), until it moves
+// into the bank stage's output register (at the transfer, or with release_i); data that goes
+// straight from the input into that register is stored nowhere here. So one operation with data
+// at most is between acceptance and the bank's output register per requester and bank, and the
+// slot always holds the data of the one that waits. out_hdr_o[k] is the head of queue k,
+// out_data_o[k] the slot's data while it is busy and the input's otherwise.
 // Latency: none from in_valid_i to out_valid_o[k] (combinational, empty queue). Throughput: one
 // request accepted per cycle; one request per bank taken per cycle, on all banks at once.
 // Order: requests to one bank leave in acceptance order (one FIFO per bank).
@@ -19,26 +21,40 @@
 module axl_xbar_voq #(
     parameter int unsigned NumBanks = 4,  // banks
     parameter int unsigned QueueDepth = 2,  // header entries per bank
-    parameter bit HasData = 1'b1,  // 0: the requester issues no operation with data
+    parameter bit HasData = 1'b1,  // 0: an auxiliary requester, no operation with data
+    parameter axl_pkg::axl_src_e AuxSrc = axl_pkg::AXL_SRC_PF,  // its source, without HasData
     localparam int unsigned BankIdxW = axl_pkg::idx_w(NumBanks)  // bank index width
 ) (
-    input  logic                             clk_i,        // clock
-    input  logic                             rst_ni,       // asynchronous reset, low
+    input  logic                                    clk_i,        // clock
+    input  logic                                    rst_ni,       // asynchronous reset, low
     // Requester side
-    input  logic                             in_valid_i,   // request valid
-    output logic                             in_ready_o,   // request accepted
-    input  axl_pkg::axl_req_t                in_req_i,     // request
-    input  logic              [BankIdxW-1:0] in_bank_i,    // its bank
-    // Bank side: head of each bank's queue, to that bank's arbiter
-    output logic              [NumBanks-1:0] out_valid_o,  // head valid
-    input  logic              [NumBanks-1:0] out_ready_i,  // head taken by the bank
-    output axl_pkg::axl_req_t [NumBanks-1:0] out_req_o     // head request
+    input  logic                                    in_valid_i,   // request valid
+    output logic                                    in_ready_o,   // request accepted
+    input  axl_xbar_pkg::xbar_hdr_t                 in_hdr_i,     // request header
+    // Data part of the request; not read without HasData
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axl_xbar_pkg::xbar_data_t                in_data_i,    // data part
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     [BankIdxW-1:0] in_bank_i,    // its bank
+    // Bank side: head of each bank's queue, to that bank's arbiter and stage
+    output logic                     [NumBanks-1:0] out_valid_o,  // head valid
+    input  logic                     [NumBanks-1:0] out_ready_i,  // head taken by the bank
+    output axl_xbar_pkg::xbar_hdr_t  [NumBanks-1:0] out_hdr_o,    // head header
+    output axl_xbar_pkg::xbar_data_t [NumBanks-1:0] out_data_o,   // slot's or input's data
+    // From the bank stages; not read without HasData
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     [NumBanks-1:0] hold_i,       // head with data taken
+                                                                  // into the skid entry
+    input  logic                     [NumBanks-1:0] release_i     // held data leaves now
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   import axl_pkg::*;
   import axl_xbar_pkg::*;
 
-  localparam int unsigned HdrW = $bits(xbar_hdr_t);
+  // An auxiliary requester's queues hold the fields of xbar_aux_t only; the header is rebuilt
+  // with the constant fields at the queue output.
+  localparam int unsigned HdrW = HasData ? $bits(xbar_hdr_t) : $bits(xbar_aux_t);
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
 
   logic                in_data_op;  // the input request carries data
@@ -48,15 +64,21 @@ module axl_xbar_voq #(
   logic [NumBanks-1:0] q_store;  // request stored in queue k
   logic [NumBanks-1:0] slot_busy_q;  // data slot k holds the data of a stored request
 
-  assign in_data_op = HasData && op_has_data(in_req_i.op);
+  logic [    HdrW-1:0] in_bits;  // queue entry of the input request
+
+  assign in_data_op = HasData && op_has_data(in_hdr_i.op);
+  if (HasData) begin : gen_hdr_bits
+    assign in_bits = in_hdr_i;
+  end else begin : gen_aux_bits
+    assign in_bits = hdr_to_aux(in_hdr_i);
+  end
   assign in_ready_o = !q_full[in_bank_i] && (!in_data_op || !slot_busy_q[in_bank_i]);
 
   for (genvar k = 0; k < NumBanks; k++) begin : gen_bank
-    logic       [  HdrW-1:0] head_bits;
-    xbar_hdr_t               head;
-    logic       [CountW-1:0] count;
-    logic                    fifo_in_ready;
-    xbar_data_t              head_data;
+    logic      [  HdrW-1:0] head_bits;
+    xbar_hdr_t              head;
+    logic      [CountW-1:0] count;
+    logic                   fifo_in_ready;
 
     assign q_push[k] = in_valid_i && in_ready_o && (in_bank_i == BankIdxW'(unsigned'(k)));
 
@@ -70,15 +92,19 @@ module axl_xbar_voq #(
         .flush_i    (1'b0),
         .in_valid_i (q_push[k]),
         .in_ready_o (fifo_in_ready),
-        .in_data_i  (split_hdr(in_req_i)),
+        .in_data_i  (in_bits),
         .out_valid_o(out_valid_o[k]),
         .out_ready_i(out_ready_i[k]),
         .out_data_o (head_bits),
         .count_o    (count)
     );
 
-    assign head = xbar_hdr_t'(head_bits);
-    assign q_full[k] = (count == CountW'(QueueDepth));
+    if (HasData) begin : gen_head
+      assign head = xbar_hdr_t'(head_bits);
+    end else begin : gen_aux_head
+      assign head = join_aux(xbar_aux_t'(head_bits), AuxSrc);
+    end
+    assign q_full[k]  = (count == CountW'(QueueDepth));
     assign q_empty[k] = (count == '0);
     // Passed through when the empty queue's request is taken in the same cycle.
     assign q_store[k] = q_push[k] && !(q_empty[k] && out_ready_i[k]);
@@ -88,14 +114,15 @@ module axl_xbar_voq #(
     // ---------------------------------------------------------------------------------------------
     if (HasData) begin : gen_slot
       logic       slot_write;
-      logic       slot_release;  // stored head with data taken: the slot frees
+      logic       slot_release;  // the held data moves into the bank stage: the slot frees
+      logic       head_data_op;  // the stored head carries data: its data is the slot's
       xbar_data_t slot_data_q;
-      xbar_data_t in_data;
 
-      assign in_data = split_data(in_req_i);
-
-      assign slot_write = q_store[k] && in_data_op;
-      assign slot_release = out_valid_o[k] && out_ready_i[k] && !q_empty[k] && op_has_data(head.op);
+      // Stored in the queue, or passed through into the bank stage's skid entry.
+      assign slot_write = in_data_op && q_push[k] && (q_store[k] || hold_i[k]);
+      assign head_data_op = !q_empty[k] && op_has_data(head.op);
+      assign slot_release = (out_valid_o[k] && out_ready_i[k] && head_data_op && !hold_i[k]) ||
+          release_i[k];
 
       // A slot freed in this cycle takes no new data before the next one (in_ready_o reads the
       // busy flop).
@@ -109,18 +136,18 @@ module axl_xbar_voq #(
         end
       end
 
-      always_ff @(posedge clk_i) begin : p_slot_data
-        if (slot_write) begin
-          slot_data_q <= in_data;
-        end
-      end
+      axl_cg_reg #(
+          .Width($bits(xbar_data_t))
+      ) u_slot_data (
+          .clk_i(clk_i),
+          .en_i (slot_write),
+          .d_i  (in_data_i),
+          .q_o  (slot_data_q)
+      );
 
-      always_comb begin
-        head_data = '0;
-        if (op_has_data(head.op)) begin
-          head_data = q_empty[k] ? in_data : slot_data_q;
-        end
-      end
+      // A busy slot holds the data of the stored head with data or of the skid entry's request;
+      // a free one none, so a head with data is then the input passing through.
+      assign out_data_o[k] = slot_busy_q[k] ? slot_data_q : in_data_i;
 
 `ifndef AXL_ASSERT_OFF
       // The assertion macros sample the asynchronous reset synchronously in "disable iff".
@@ -128,25 +155,32 @@ module axl_xbar_voq #(
       `AXL_ASSERT_NEVER(a_slot_overwrite, slot_write && slot_busy_q[k])
       `AXL_ASSERT_NEVER(a_release_free, slot_release && !slot_busy_q[k])
       `AXL_ASSERT_NEVER(a_release_write, slot_release && slot_write)
+      `AXL_ASSERT_NEVER(a_release_take, release_i[k] && out_valid_o[k] && out_ready_i[k])
+      // An operation with data is taken into the bank's skid entry and keeps its data here.
+      c_data_held :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) hold_i[k] && out_ready_i[k]);
       /* verilator lint_on SYNCASYNCNET */
 `endif
     end else begin : gen_no_slot
       assign slot_busy_q[k] = 1'b0;
-      assign head_data = '0;
+      assign out_data_o[k]  = '0;
     end
 
-    assign out_req_o[k] = join_req(head, head_data);
+    assign out_hdr_o[k] = head;
 
 `ifndef AXL_ASSERT_OFF
     // The assertion macros sample the asynchronous reset synchronously in "disable iff".
     /* verilator lint_off SYNCASYNCNET */
     `AXL_ASSERT_NEVER(a_push_refused, q_push[k] && !fifo_in_ready)
     `AXL_ASSERT(a_queue_bound, 32'(count) <= QueueDepth)
-    `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o[k], out_ready_i[k], out_req_o[k])
+    // The data of a head with data is stable too; a head without data has none.
+    `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o[k], out_ready_i[k], {
+                          out_hdr_o[k], op_has_data(out_hdr_o[k].op) ? out_data_o[k] : '0})
 
     // Order per bank: a record of the accepted requests' (op, address, tag); the request taken
     // by bank k is always the oldest accepted for it. The same record counts the operations with
-    // data held by queue k: at most one, and exactly one while the slot is busy.
+    // data held by queue k; with held_q (an operation with data of this requester in bank k's
+    // skid entry) exactly one of the two owns the slot while it is busy, none while it is free.
     typedef struct packed {
       axl_op_e            op;
       logic [AddrW-1:0]   addr;
@@ -155,13 +189,14 @@ module axl_xbar_voq #(
     order_t order_q   [$];
     order_t taken;
     int     data_held;
-    assign taken = '{op: out_req_o[k].op, addr: out_req_o[k].addr, tag: out_req_o[k].tag};
+    logic   held_q;
+    assign taken = '{op: out_hdr_o[k].op, addr: out_hdr_o[k].addr, tag: out_hdr_o[k].tag};
     always @(posedge clk_i) begin : p_chk_order
       if (!rst_ni) begin
         order_q.delete();
       end else begin
         if (q_push[k]) begin
-          order_q.push_back('{op: in_req_i.op, addr: in_req_i.addr, tag: in_req_i.tag});
+          order_q.push_back('{op: in_hdr_i.op, addr: in_hdr_i.addr, tag: in_hdr_i.tag});
         end
         if (out_valid_o[k] && out_ready_i[k]) begin
           a_order :
@@ -173,6 +208,15 @@ module axl_xbar_voq #(
         end
       end
     end
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_held
+      if (!rst_ni) begin
+        held_q <= 1'b0;
+      end else if (out_valid_o[k] && out_ready_i[k] && hold_i[k]) begin
+        held_q <= 1'b1;
+      end else if (release_i[k]) begin
+        held_q <= 1'b0;
+      end
+    end
     always_comb begin
       data_held = 0;
       foreach (order_q[i]) begin
@@ -181,8 +225,14 @@ module axl_xbar_voq #(
         end
       end
     end
-    // Sampled before the clock edge: a queued operation with data always has its slot.
+    // Sampled before the clock edge: a queued or held operation with data always has its slot.
     `AXL_ASSERT(a_slot_held, !HasData || (data_held <= 1))
+    `AXL_ASSERT(a_slot_owner, !HasData || (slot_busy_q[k] == ((data_held == 1) || held_q)))
+    `AXL_ASSERT_NEVER(a_slot_two_owners, (data_held == 1) && held_q)
+    `AXL_ASSERT_NEVER(a_hold_no_data,
+                      hold_i[k] && !(out_valid_o[k] && out_ready_i[k] && op_has_data(out_hdr_o[k].op
+                      )))
+    `AXL_ASSERT_NEVER(a_release_not_held, release_i[k] && !held_q)
     /* verilator lint_on SYNCASYNCNET */
 `else
     logic unused_ready;
@@ -202,9 +252,13 @@ module axl_xbar_voq #(
 
 `ifndef AXL_ASSERT_OFF
   `AXL_ASSERT_ONEHOT0(a_one_push, q_push)
-  `AXL_ASSERT_NEVER(a_data_op_no_slot, in_valid_i && !HasData && op_has_data(in_req_i.op))
+  `AXL_ASSERT_NEVER(a_data_op_no_slot, in_valid_i && !HasData && op_has_data(in_hdr_i.op))
+  // An auxiliary requester's header has only the fields of xbar_aux_t and its own source.
+  `AXL_ASSERT(a_aux_hdr, in_valid_i && !HasData |-> (join_aux(hdr_to_aux(in_hdr_i), AuxSrc
+                         ) == in_hdr_i))
   `AXL_ASSERT(a_bank_range, in_valid_i |-> 32'(in_bank_i) < NumBanks)
-  `AXL_ASSERT_HANDSHAKE(a_in_stable, in_valid_i, in_ready_o, in_req_i)
+  `AXL_ASSERT_HANDSHAKE(a_in_stable, in_valid_i, in_ready_o, {in_hdr_i, in_data_op ? in_data_i : '0
+                        })
   `AXL_ASSERT_KNOWN(a_known_ctrl, {in_ready_o, out_valid_o})
 
   // Cover points: a request is taken by one bank while another bank's queue holds a request
