@@ -424,30 +424,58 @@ Cycle 2 from the front end's request register, whose bank index, operation, QoS 
 flops: the full flag of the request's queue and its data slot's busy flag (a 4-to-1 select and
 an AND), the queue's pass-through when empty, then the arbiter (the reload test beside the credit
 shift, the QoS compare matrix of 4-bit compares, the logarithmic round-robin search), the
-one-hot grant into an AND-OR selection of the 727-bit request (each input a 2-to-1 select of
-the input's or the slot's data) and the spill register's input multiplexer; in parallel the
-grant pops the queue and frees the data slot. ``req_ready_o`` depends on no grant.
+one-hot grant into the AND-OR selection of the 96-bit header over the ``NumReq`` heads and of
+the 640-bit data part over the ``NumPorts`` ports (each port's data a 2-to-1 select of its slot
+and its input, the "carries data" flag of each head decoded before the grant) and the header
+entries' input multiplexer. In parallel the grant pops the queue and, with the bank's ready,
+decides whether a write's data stays in its slot (the slot's clock-gate enable and busy flag).
+``req_ready_o`` depends on no grant.
 
-``make synth-units SYNTH_UNITS=xbar`` on the crossbar described here (Gateway; stock synthesis step
-and OpenSTA at the slow corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings
-in ``synthesis.rst``): 161,248 cells, 27,374 flops, area 22,506 um2, worst setup slack +693.4 ps
-(port 1's ``req_i.op`` through its pass-through request and bank 0's arbiter into that arbiter's
-credit register: 13 logic levels), worst register-to-register slack +999.7 ps (the prefetcher's
-input register through bank 1's arbiter into its request register), hold +35.3 ps, no failing
-endpoint. For comparison, the same target on a crossbar without queues (one head per requester,
-``axl_wrr_arb``) gave 88,549 cells, 15,118 flops, area 12,657 um2, +461.6 ps (``req_ready_o``) and
-+1,099.2 ps; queues with a shared pool of four data slots per port (slot index in the header entry,
-a 4-to-1 slot read per bank) gave 214,827 cells, 27,438 flops, area 27,416 um2 and +621.7 ps for the
-same storage. The queues and data slots add 12,256 flops and most of the remaining cells are the
-640-bit data selection of each bank (the input's or the slot's data of each port). Wire delay of the
-727-bit selection across four banks remains the open risk (no placement run).
+``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step and OpenSTA at the slow
+corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
+``synthesis.rst``; clock gates mapped onto the platform's ICG), before and after the narrowing
+of this section's structure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossbar
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst setup slack
+     - Register to register
+     - Hold
+   * - request registers and input registers of the whole record, queues of the whole header
+       for every requester, response registers of the whole record
+     - 157,439
+     - 27,914
+     - 22,389
+     - +643.3 ps
+     - +959.5 ps
+     - +35.3 ps
+   * - this document (narrow auxiliary records, one data register per bank, clock-gated data
+       slots and request registers)
+     - SYNTH_CELLS
+     - SYNTH_FLOPS
+     - SYNTH_AREA
+     - SYNTH_WNS
+     - SYNTH_REG
+     - SYNTH_HOLD
+
+SYNTH_PATHS No failing endpoint in either run. The flops removed are the request registers' second
+data entry (2,560), the data part of the auxiliary response registers (2,080) and the header
+bits the auxiliary input registers and queues do not need (720); the cells removed are
+mostly their enable multiplexers and the selection logic of those bits, and the enable
+multiplexers of the data slots and request registers, now clock-gated (28 ICG cells). Wire
+delay of the 640-bit selection across four banks remains the open risk (no placement run).
 
 Cycle 8: a 3-bit source decode, a round-robin arbiter over at most four banks and a 4-to-1
-multiplexer of 537 bits.
+multiplexer of 537 bits (17 bits for the prefetcher and the maintenance engine).
 
-Area: the storage table above (20,684 payload bits on the Gateway request path, 6,444 in the
-response registers), plus about 300 control flops (queue pointers and counts, slot busy bits,
-7-bit credits, round-robin masks): 27,374 flops in the synthesis above.
+Area: the storage tables above (17,848 payload bits on the Gateway request path, 4,364 in the
+response registers), plus about 360 control flops (queue pointers and counts, slot busy bits,
+the request registers' source bits, 7-bit credits, round-robin masks).
 
 Assertions
 ----------

@@ -48,6 +48,7 @@ module axl_xbar_stage #(
   logic                     b_load;  // skid entry takes the granted request
   logic      [    HdrW-1:0] gnt_hdr;  // header of the granted request
   logic                     gnt_data_op;  // it carries data
+  logic      [NumPorts-1:0] head_data_op;  // port's head carries data
   logic      [NumPorts-1:0] gnt_data_src;  // port whose data the granted request carries
   logic      [NumPorts-1:0] b_src_q;  // port whose data the skid entry's request left in its slot
   logic      [NumPorts-1:0] data_sel;  // port whose data A takes now, none for a request without
@@ -76,10 +77,16 @@ module axl_xbar_stage #(
     end
   end
 
-  assign gnt_hdr_s    = xbar_hdr_t'(gnt_hdr);
-  assign b_hdr_s      = xbar_hdr_t'(b_hdr_q);
-  assign gnt_data_op  = op_has_data(gnt_hdr_s.op);
-  assign gnt_data_src = gnt_data_op ? in_gnt_i[NumPorts-1:0] : '0;
+  assign gnt_hdr_s   = xbar_hdr_t'(gnt_hdr);
+  assign b_hdr_s     = xbar_hdr_t'(b_hdr_q);
+  assign gnt_data_op = op_has_data(gnt_hdr_s.op);
+
+  // Which heads carry data is decoded per port before the grant, so that the data selection
+  // waits for the grant only, not for the selected header's operation.
+  for (genvar r = 0; r < NumPorts; r++) begin : gen_head_data
+    assign head_data_op[r] = op_has_data(in_hdr_i[r].op);
+  end
+  assign gnt_data_src = in_gnt_i[NumPorts-1:0] & head_data_op;
   assign hold_o       = b_load ? gnt_data_src : '0;
   assign release_o    = a_from_b ? b_src_q : '0;
   assign data_sel     = a_from_b ? b_src_q : gnt_data_src;
