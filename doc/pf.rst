@@ -546,6 +546,23 @@ drops and demand misses in the banks. Without the lead and at the
 reserve of 4, every bank stayed at its 12 credits from about 110 to 500 cycles after the
 streams started ("Lines in flight at the start").
 
+Synthesis of the request output register (Gateway, stock synthesis step and OpenSTA at the slow
+corner, 2 ns clock, settings in ``synthesis.rst``), before and after the output register held only
+``axl_pf_req_t`` (45 bits per entry) instead of the whole 736-bit ``axl_req_t``:
+
+- ``make synth-units SYNTH_UNITS=pf NUM_CORES=2`` (hierarchy flattened): 41,090 cells, 5,236
+  flops, 5,553 um2, worst setup slack +123.5 ps (``csr_i`` into ``u_issue.inflight_q``, an input
+  path with the flow's 400 ps input delay), register to register +407.3 ps, before; 40,987 cells,
+  5,236 flops, 5,553 um2, +115.4 ps (the same kind of path), +415.4 ps, after. Flattened, the
+  synthesis already dropped the constant fields of the register, so the figures barely move.
+- The same unit with hierarchy kept (a flow configuration with ``SYNTH_HIERARCHICAL = 1`` on a copy,
+  outside the repository, as the whole-top ``make synth`` keeps it): the prefetcher 48,569 cells,
+  6,585 flops, 6,541 um2 before (its output register ``u_issue.u_out`` alone 6,391 cells and 1,474
+  flops), 42,275 cells, 5,203 flops, 5,672 um2 after: 1,382 flops (2 x (736 - 45)) and 6,294
+  cells fewer. Both runs have negative register-to-register slack inside the training unit
+  (``u_train.u_valid_q`` into ``u_train.table_o``, 22 logic levels: -38.3 ps before, -85.7 ps
+  after; that logic is unchanged), which the flattened runs do not show; see "Known limitations".
+
 Known limitations
 -----------------
 
@@ -565,7 +582,10 @@ Known limitations
   demand pointer by one event.
 - The credit rule's second condition reads the bank's free count, which does not yet show
   prefetches on their way; such a prefetch may be dropped and is then issued again.
-- Timing at 500 MHz has not been measured. The longest paths by inspection: in M, the 28-bit
+- Timing at 500 MHz was measured only by the unit synthesis above (no layout). With hierarchy
+  kept the update path of the training unit (``u_train.u_valid_q`` into ``u_train.table_o``, 22
+  logic levels) misses the cycle by 38 to 86 ps; it meets it flattened. The longest paths by
+  inspection: in M, the 28-bit
   page compare of 16 entries, the destination select and the age-matrix selection of the donor;
   in I1, the run-ahead product ``depth * |stride|`` and the bank hash; in U, the 16-way select of
   the entry, the start-depth thermometer, two 7-bit adds, a compare and the write select.

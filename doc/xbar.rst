@@ -230,12 +230,13 @@ Queues per requester and bank (``axl_xbar_voq``)
   operation with data of ``r`` for ``k`` is between acceptance and the data register, and the
   data of the one that waits, in the queue or in the skid entry, is always the slot's: no slot
   index and no slot search. The queue outputs the slot's data while it is busy and the input's
-  otherwise (a head with data whose slot is free is the input passing through). The heads of one requester's queues compete at their own banks
-  independently, so a request waiting at a busy bank does not block the requester's requests
-  to other banks, and one requester may be served by several banks in one cycle. A requester
-  is held only when the queue of its next request's bank is full (two requests already wait
-  there) or, for an operation with data, when an operation with data already waits for that
-  bank.
+  otherwise (a head with data whose slot is free is the input passing through). The heads of
+  one requester's queues compete at their own banks independently, so a request waiting at a
+  busy bank does not block the requester's requests to other banks, and one requester may be
+  served by several banks in one cycle. A requester is held only when the queue of its next
+  request's bank is full (two requests already wait there) or, for an operation with data,
+  when an operation with data of the requester already waits for that bank (in its queue or in
+  the bank's skid entry).
 
 Write data only for writes
   The ``axl_req_t`` record is unchanged at both sides. Inside the crossbar it is split
@@ -288,6 +289,19 @@ Throughput with one data register
   holds back that port's later requests to other banks for the cycles bank ``k`` stalls with a
   write of ``r`` in B.
 
+  Measured (Gateway, Verilator, ``dv/scripts/run_test.sh`` as ``make test`` runs it,
+  ``COVERAGE=0``): ``gateway/perf_hit_under_miss``, whose port 0 keeps bank 0 stalled with
+  misses, atomics and stores, gives 0.990 on seed 1 with this structure, 0.998 with the same
+  crossbar and a second data register for B (a copy, outside the repository), and 0.998 on the
+  crossbar with spill registers of the whole record; seeds 2 to 5 give 0.993, 0.982, 0.978,
+  0.962 against 0.997, 0.988, 0.976, 0.962 for the latter. The figure stays above its target
+  of 0.95 but is 0.008 lower on seed 1: the cost of the 640 bits per bank saved. Seed 1 of the
+  other performance tests of Gateway with this structure: ``perf_miss_bw`` 0.917,
+  ``perf_prefetch`` 92.292% and ``perf_miss_bw_dirty`` 0.980 (0.917, 92.292% and 0.979 with
+  spill registers of the whole record), ``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 3.993,
+  ``perf_atomic`` 2.000 and ``perf_miss_latency`` 115 cycles (the figures of the known issues
+  document; not run on the crossbar with spill registers of the whole record).
+
 Concurrency
   All bank arbiters work in the same cycle, so up to ``NumBanks`` requests are transferred per
   cycle, also several of one requester (from its different queues). Each requester offers one
@@ -330,9 +344,8 @@ No starvation
 Head-of-line blocking
   Removed across banks: a head that waits at a busy bank holds back only the requests behind it
   to the same bank, whose order must be kept anyway. A requester still stops when the queue of
-  its next request's bank is full or, for a write, when a write already waits for that bank;
-  the other
-  requesters are not affected.
+  its next request's bank is full or, for a write, when a write of it already waits for that
+  bank (in its queue or in the bank's skid entry); the other requesters are not affected.
 
 Response path
 -------------
@@ -456,14 +469,19 @@ of this section's structure:
      - +35.3 ps
    * - this document (narrow auxiliary records, one data register per bank, clock-gated data
        slots and request registers)
-     - SYNTH_CELLS
-     - SYNTH_FLOPS
-     - SYNTH_AREA
-     - SYNTH_WNS
-     - SYNTH_REG
-     - SYNTH_HOLD
+     - 99,266
+     - 22,570
+     - 15,653
+     - +734.4 ps
+     - +1,086.4 ps
+     - +35.3 ps
 
-SYNTH_PATHS No failing endpoint in either run. The flops removed are the request registers' second
+Worst setup paths: before, port 1's ``req_i.op`` through its pass-through request and bank 0's
+arbiter into bank 0's request register (14 logic levels), register to register the maintenance
+engine's input register into the same request register; after, ``bank_rsp_i`` of bank 1 into
+``bank_rsp_ready_o[3]`` (the response path, input to output, 10 logic levels), register to
+register the maintenance engine's input register into bank 1's data register (12 logic levels).
+No failing endpoint in either run. The flops removed are the request registers' second
 data entry (2,560), the data part of the auxiliary response registers (2,080) and the header
 bits the auxiliary input registers and queues do not need (720); the cells removed are
 mostly their enable multiplexers and the selection logic of those bits, and the enable
