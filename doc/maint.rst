@@ -594,7 +594,12 @@ which a timing-driven synthesis maps as a prefix incrementer. That synthesis pre
 filter, which adds the 34-bit subtract ``line_hi - line_lo`` and the OR of its upper bits at the
 queue input (beside the magnitude compare, from the same flops into the queue storage), a
 two-way select of the first and last position at the walker's load, and the 68-bit range
-register. The engine has not been timed with the platform library.
+register. ``make synth-units SYNTH_UNITS=maint NUM_CORES=2`` (Gateway, stock synthesis step and
+OpenSTA at the slow corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
+``synthesis.rst``) on the engine described here: 5,971 cells, 835 flops, 775 um2, worst setup
+slack +900.5 ps (``csr_i`` into a context count ``ctx_cnt_q``, an input path), register to
+register +1,183.1 ps, hold +37.1 ps, no failing endpoint. Its output register already holds only
+the 53 bits of ``axl_mnt_issue_t``; the request record is built after it.
 
 In the bank the filter adds to S3 the two 34-bit magnitude compares of the selected way's line
 address (after the tag's ECC correction and the way select) with the registered range, ANDed
