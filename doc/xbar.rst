@@ -297,8 +297,8 @@ Throughput with one data register
   0.962 against 0.997, 0.988, 0.976, 0.962 for the latter. The figure stays above its target
   of 0.95 but is 0.008 lower on seed 1: the cost of the 640 bits per bank saved. On the
   configurations without a target the loss is larger: ``controller/perf_hit_under_miss.1`` 0.786
-  against 0.807, ``smoke/perf_hit_under_miss.1`` 0.982 against 0.995 (crossbar with spill
-  registers of the whole record). Seed 1 of the
+  against 0.807, ``smoke/perf_hit_under_miss.1`` 0.982 against 0.995 (the same with the
+  second data register for B and with spill registers of the whole record). Seed 1 of the
   other performance tests of Gateway with this structure: ``perf_miss_bw`` 0.917,
   ``perf_prefetch`` 92.292% and ``perf_miss_bw_dirty`` 0.980 (0.917, 92.292% and 0.979 with
   spill registers of the whole record), ``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 3.993,
