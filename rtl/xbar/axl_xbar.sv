@@ -7,7 +7,7 @@
 // per bank (axl_xbar_voq), so a request waiting for a busy bank does not block its requests to
 // other banks. Each bank has an axl_qos_wrr_arb over the queue heads (credits per round
 // port_weight << AxQOS[3:2], base weight 1 for the auxiliary requesters, order within a round by
-// AxQOS) and a request register of two headers and one line of data (axl_xbar_stage).
+// AxQOS) and a request register of two requests, headers and data parts apart (axl_xbar_stage).
 // Latency: one cycle from a port's request handshake to bank_req_valid_o (empty queues pass the
 // request through), two for the prefetcher and the maintenance engine; one request per bank per
 // cycle on every bank at once. Response path: per requester a round-robin arbiter over the banks
@@ -119,8 +119,6 @@ module axl_xbar #(
   logic [NumReq-1:0][BankIdxW-1:0] in_bank;  // its bank
   logic [NumReq-1:0][NumBanks-1:0] voq_valid;  // head of queue (r, k)
   logic [NumReq-1:0][NumBanks-1:0] voq_ready;  // taken by bank k
-  logic [NumReq-1:0][NumBanks-1:0] voq_hold;  // taken into bank k's skid entry, data kept
-  logic [NumReq-1:0][NumBanks-1:0] voq_release;  // held data moves into bank k's register
   axl_xbar_pkg::xbar_hdr_t [NumReq-1:0][NumBanks-1:0] voq_hdr;
   axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0][NumBanks-1:0] voq_data;
 
@@ -151,9 +149,7 @@ module axl_xbar #(
           .out_valid_o(voq_valid[r]),
           .out_ready_i(voq_ready[r]),
           .out_hdr_o  (voq_hdr[r]),
-          .out_data_o (voq_data[r]),
-          .hold_i     (voq_hold[r]),
-          .release_i  (voq_release[r])
+          .out_data_o (voq_data[r])
       );
     end else begin : gen_aux
       localparam axl_src_e AuxSrc = (r == Cfg.NumPorts) ? AXL_SRC_PF : AXL_SRC_MAINT;
@@ -181,8 +177,6 @@ module axl_xbar #(
           axl_xbar_pkg::xbar_aux_t'(aux_out[AuxW-BankIdxW-1:0]), AuxSrc
       );
       assign in_bank[r] = aux_out[AuxW-1-:BankIdxW];
-      assign voq_hold[r] = '0;  // no data: nothing is held
-      assign voq_release[r] = '0;
 
       axl_xbar_voq #(
           .NumBanks  (NumBanks),
@@ -200,9 +194,7 @@ module axl_xbar #(
           .out_valid_o(voq_valid[r]),
           .out_ready_i(voq_ready[r]),
           .out_hdr_o  (voq_hdr[r]),
-          .out_data_o (aux_voq_data),
-          .hold_i     (voq_hold[r]),
-          .release_i  (voq_release[r])
+          .out_data_o (aux_voq_data)
       );
     end
   end
@@ -231,8 +223,6 @@ module axl_xbar #(
     logic [NumReq-1:0][QosW-1:0] head_qos;  // QoS of each requester's head for this bank
     axl_xbar_pkg::xbar_hdr_t [NumReq-1:0] head_hdr;  // each requester's head for this bank
     axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0] head_data;  // each port's data for this bank
-    logic [Cfg.NumPorts-1:0] hold;  // port's data op taken into the skid entry
-    logic [Cfg.NumPorts-1:0] release_held;  // the skid entry's data op moves into the register
     logic [ReqIdxW-1:0] gnt_idx;  // index of the granted requester, for the checks only
 
     for (genvar r = 0; r < NumReq; r++) begin : gen_req
@@ -243,9 +233,7 @@ module axl_xbar #(
     end
 
     for (genvar r = 0; r < Cfg.NumPorts; r++) begin : gen_port
-      assign head_data[r]      = voq_data[r][k];
-      assign voq_hold[r][k]    = hold[r];
-      assign voq_release[r][k] = release_held[r];
+      assign head_data[r] = voq_data[r][k];
     end
 
     axl_qos_wrr_arb #(
@@ -285,8 +273,6 @@ module axl_xbar #(
         .in_gnt_i   (bank_gnt[k]),
         .in_hdr_i   (head_hdr),
         .in_data_i  (head_data),
-        .hold_o     (hold),
-        .release_o  (release_held),
         .out_valid_o(bank_req_valid_o[k]),
         .out_ready_i(bank_req_ready_i[k]),
         .out_req_o  (bank_req_o[k])

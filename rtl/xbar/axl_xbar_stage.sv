@@ -1,17 +1,16 @@
-// Request crossbar, request register of one bank: a spill register of request headers (output
-// entry A and skid entry B, as axl_spill_reg) with a single data register beside entry A.
+// Request crossbar, request register of one bank: a spill register of requests (output entry A
+// and skid entry B, as axl_spill_reg) whose headers and data parts are stored apart.
 //
 // The request granted by the bank's arbiter (one-hot in_gnt_i) is selected by an AND-OR of the
-// requesters' queue heads. A header goes to A when A is free or freed in this cycle, else to B.
-// The data part of an operation with data (WRITE, ATOMIC, SPM_WRITE) goes only to A's data
-// register: a request that enters B leaves its data in its requester's data slot for this bank
-// (hold_o), and the data is read from that slot when B moves into A (release_o frees the slot).
-// So the stage holds two headers and one line of data and still takes one request per cycle for
-// reads and writes alike. Every other operation leaves with its data part zero.
+// requesters' queue heads. A request goes to A when A is free or freed in this cycle, else to B.
+// The data part of an operation with data (WRITE, ATOMIC, SPM_WRITE) is selected from the ports'
+// data inputs by the grant masked with a per-port decode of the heads' operation, and goes into
+// A's or B's data register with its header; A takes B's data when B moves up. Every other
+// operation leaves with its data part zero. So the stage takes one request per cycle for reads
+// and writes alike, and a request in B holds no storage of its requester.
 // Latency: one cycle from a transfer to out_valid_o. in_ready_o and out_valid_o come from
-// flops; hold_o and release_o depend on out_ready_i. Handshakes: valid/ready; the arbiter's
-// grant is the input valid and is transferred when in_ready_o is high. Order is kept: B always
-// drains into A before a new request is taken.
+// flops. Handshakes: valid/ready; the arbiter's grant is the input valid and is transferred when
+// in_ready_o is high. Order is kept: B always drains into A before a new request is taken.
 `include "axl_assert.svh"
 
 module axl_xbar_stage #(
@@ -25,9 +24,7 @@ module axl_xbar_stage #(
     output logic                                    in_ready_o,   // skid entry free
     input  logic                     [  NumReq-1:0] in_gnt_i,     // one-hot grant
     input  axl_xbar_pkg::xbar_hdr_t  [  NumReq-1:0] in_hdr_i,     // queue heads
-    input  axl_xbar_pkg::xbar_data_t [NumPorts-1:0] in_data_i,    // ports' head or slot data
-    output logic                     [NumPorts-1:0] hold_o,       // data op of port r enters B
-    output logic                     [NumPorts-1:0] release_o,    // B's data op of r moves to A
+    input  axl_xbar_pkg::xbar_data_t [NumPorts-1:0] in_data_i,    // ports' head data
     // Bank side
     output logic                                    out_valid_o,  // request valid
     input  logic                                    out_ready_i,  // bank takes the request
@@ -50,10 +47,10 @@ module axl_xbar_stage #(
   logic                     gnt_data_op;  // it carries data
   logic      [NumPorts-1:0] head_data_op;  // port's head carries data
   logic      [NumPorts-1:0] gnt_data_src;  // port whose data the granted request carries
-  logic      [NumPorts-1:0] b_src_q;  // port whose data the skid entry's request left in its slot
-  logic      [NumPorts-1:0] data_sel;  // port whose data A takes now, none for a request without
+  logic      [   DataW-1:0] gnt_data;  // data of the granted request, zero for one without
   logic      [   DataW-1:0] a_data_d;
   logic      [   DataW-1:0] a_data_q;
+  logic      [   DataW-1:0] b_data_q;
   logic      [    HdrW-1:0] a_hdr_d;
   logic      [    HdrW-1:0] a_hdr_q;
   logic      [    HdrW-1:0] b_hdr_q;
@@ -87,20 +84,18 @@ module axl_xbar_stage #(
     assign head_data_op[r] = op_has_data(in_hdr_i[r].op);
   end
   assign gnt_data_src = in_gnt_i[NumPorts-1:0] & head_data_op;
-  assign hold_o       = b_load ? gnt_data_src : '0;
-  assign release_o    = a_from_b ? b_src_q : '0;
-  assign data_sel     = a_from_b ? b_src_q : gnt_data_src;
 
-  // The data selection: the granted port's (its input or its slot), or, when B moves into A, the
-  // slot of B's port; zero for a request without data.
-  always_comb begin : p_a_data
-    a_data_d = '0;
+  // The data selection: the granted port's head data (its input or its slot), zero for a request
+  // without data. It feeds both data registers; A takes B's data when B moves up.
+  always_comb begin : p_gnt_data
+    gnt_data = '0;
     for (int unsigned r = 0; r < NumPorts; r++) begin
-      a_data_d = a_data_d | (DataW'(in_data_i[r]) & {DataW{data_sel[r]}});
+      gnt_data = gnt_data | (DataW'(in_data_i[r]) & {DataW{gnt_data_src[r]}});
     end
   end
 
-  assign a_hdr_d = a_from_b ? b_hdr_q : gnt_hdr;
+  assign a_hdr_d  = a_from_b ? b_hdr_q : gnt_hdr;
+  assign a_data_d = a_from_b ? b_data_q : gnt_data;
 
   // Occupancy. When B is full the input is stalled, so A refills from B only.
   always_comb begin
@@ -119,20 +114,13 @@ module axl_xbar_stage #(
     end
   end
 
-  // b_src_q drives release_o, which frees a slot: control state, reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
     if (!rst_ni) begin
       a_full_q <= 1'b0;
       b_full_q <= 1'b0;
-      b_src_q  <= '0;
     end else begin
       a_full_q <= a_full_d;
       b_full_q <= b_full_d;
-      if (b_load) begin
-        b_src_q <= gnt_data_src;
-      end else if (a_from_b) begin
-        b_src_q <= '0;
-      end
     end
   end
 
@@ -163,6 +151,15 @@ module axl_xbar_stage #(
       .q_o  (a_data_q)
   );
 
+  axl_cg_reg #(
+      .Width(DataW)
+  ) u_b_data (
+      .clk_i(clk_i),
+      .en_i (b_load),
+      .d_i  (gnt_data),
+      .q_o  (b_data_q)
+  );
+
   assign in_ready_o  = !b_full_q;
   assign out_valid_o = a_full_q;
   assign out_req_o   = join_req(xbar_hdr_t'(a_hdr_q), xbar_data_t'(a_data_q));
@@ -178,15 +175,22 @@ module axl_xbar_stage #(
   `AXL_ASSERT_NEVER(a_b_without_a, b_full_q && !a_full_q)
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, in_gnt_i)
   `AXL_ASSERT(a_gnt_valid, in_valid_i == |in_gnt_i)
-  `AXL_ASSERT_ONEHOT0(a_b_src_onehot, b_src_q)
-  // Only a request of a port carries data; a skid entry without a request holds no slot.
+  // Only a request of a port carries data, and the per-port decode agrees with the selected
+  // header's operation.
   `AXL_ASSERT_NEVER(a_aux_data, in_valid_i && gnt_data_op && !(|gnt_data_src))
-  `AXL_ASSERT_NEVER(a_b_src_empty, !b_full_q && (|b_src_q))
-  `AXL_ASSERT(a_b_src_op, b_full_q |-> ((|b_src_q) == op_has_data(b_hdr_s.op)))
+  `AXL_ASSERT_NEVER(a_data_src_op, in_valid_i && (|gnt_data_src) && !gnt_data_op)
+  // A request without data has a zero data part, in the skid entry and at the output.
+  `AXL_ASSERT(a_b_no_data, b_full_q && !op_has_data(b_hdr_s.op) |-> (b_data_q == '0))
   `AXL_ASSERT(a_out_no_data, out_valid_o && !op_has_data(out_req_o.op
                              ) |-> (xbar_data_t'(a_data_q) == '0))
   `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o, out_ready_i, out_req_o)
-  `AXL_ASSERT_KNOWN(a_known_ctrl, {in_ready_o, out_valid_o, hold_o, release_o})
+  `AXL_ASSERT_KNOWN(a_known_ctrl, {in_ready_o, out_valid_o})
+
+`ifndef AXL_ASSERT_OFF
+  // Cover point: an operation with data waits in the skid entry and moves up with its data.
+  c_b_data :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) a_from_b && op_has_data(b_hdr_s.op));
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

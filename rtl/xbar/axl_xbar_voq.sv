@@ -6,13 +6,11 @@
 // carries data (WRITE, ATOMIC, SPM_WRITE), that bank's data slot is free: in_ready_o depends on
 // flops and on the request's bank and operation only. Each header queue (axl_fifo, QueueDepth
 // entries, fall-through) passes a request to its bank's arbiter in the cycle it arrives when
-// the queue is empty. The data of an operation with data is held in the bank's slot from its
-// acceptance, or from its transfer into the bank stage's skid entry (hold_i), until it moves
-// into the bank stage's output register (at the transfer, or with release_i); data that goes
-// straight from the input into that register is stored nowhere here. So one operation with data
-// at most is between acceptance and the bank's output register per requester and bank, and the
-// slot always holds the data of the one that waits. out_hdr_o[k] is the head of queue k,
-// out_data_o[k] the slot's data while it is busy and the input's otherwise.
+// the queue is empty; a request taken in that cycle is stored nowhere. A request that waits is
+// stored in its bank's queue and its data part, if any, in the bank's data slot, so a queue
+// holds at most one operation with data and its head's data is always that slot's.
+// out_hdr_o[k] is the head of queue k, out_data_o[k] the slot's data while it is busy and the
+// input's otherwise.
 // Latency: none from in_valid_i to out_valid_o[k] (combinational, empty queue). Throughput: one
 // request accepted per cycle; one request per bank taken per cycle, on all banks at once.
 // Order: requests to one bank leave in acceptance order (one FIFO per bank).
@@ -40,13 +38,7 @@ module axl_xbar_voq #(
     output logic                     [NumBanks-1:0] out_valid_o,  // head valid
     input  logic                     [NumBanks-1:0] out_ready_i,  // head taken by the bank
     output axl_xbar_pkg::xbar_hdr_t  [NumBanks-1:0] out_hdr_o,    // head header
-    output axl_xbar_pkg::xbar_data_t [NumBanks-1:0] out_data_o,   // slot's or input's data
-    // From the bank stages; not read without HasData
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     [NumBanks-1:0] hold_i,       // head with data taken
-                                                                  // into the skid entry
-    input  logic                     [NumBanks-1:0] release_i     // held data leaves now
-    /* verilator lint_on UNUSEDSIGNAL */
+    output axl_xbar_pkg::xbar_data_t [NumBanks-1:0] out_data_o    // slot's or input's data
 );
 
   import axl_pkg::*;
@@ -114,15 +106,13 @@ module axl_xbar_voq #(
     // ---------------------------------------------------------------------------------------------
     if (HasData) begin : gen_slot
       logic       slot_write;
-      logic       slot_release;  // the held data moves into the bank stage: the slot frees
+      logic       slot_release;  // stored head with data taken: the slot frees
       logic       head_data_op;  // the stored head carries data: its data is the slot's
       xbar_data_t slot_data_q;
 
-      // Stored in the queue, or passed through into the bank stage's skid entry.
-      assign slot_write = in_data_op && q_push[k] && (q_store[k] || hold_i[k]);
+      assign slot_write   = q_store[k] && in_data_op;
       assign head_data_op = !q_empty[k] && op_has_data(head.op);
-      assign slot_release = (out_valid_o[k] && out_ready_i[k] && head_data_op && !hold_i[k]) ||
-          release_i[k];
+      assign slot_release = out_valid_o[k] && out_ready_i[k] && head_data_op;
 
       // A slot freed in this cycle takes no new data before the next one (in_ready_o reads the
       // busy flop).
@@ -145,8 +135,8 @@ module axl_xbar_voq #(
           .q_o  (slot_data_q)
       );
 
-      // A busy slot holds the data of the stored head with data or of the skid entry's request;
-      // a free one none, so a head with data is then the input passing through.
+      // A busy slot holds the data of the stored operation with data, the head's when the head
+      // carries data; a free one none, so a head with data is then the input passing through.
       assign out_data_o[k] = slot_busy_q[k] ? slot_data_q : in_data_i;
 
 `ifndef AXL_ASSERT_OFF
@@ -155,10 +145,6 @@ module axl_xbar_voq #(
       `AXL_ASSERT_NEVER(a_slot_overwrite, slot_write && slot_busy_q[k])
       `AXL_ASSERT_NEVER(a_release_free, slot_release && !slot_busy_q[k])
       `AXL_ASSERT_NEVER(a_release_write, slot_release && slot_write)
-      `AXL_ASSERT_NEVER(a_release_take, release_i[k] && out_valid_o[k] && out_ready_i[k])
-      // An operation with data is taken into the bank's skid entry and keeps its data here.
-      c_data_held :
-      cover property (@(posedge clk_i) disable iff (!rst_ni) hold_i[k] && out_ready_i[k]);
       /* verilator lint_on SYNCASYNCNET */
 `endif
     end else begin : gen_no_slot
@@ -179,8 +165,7 @@ module axl_xbar_voq #(
 
     // Order per bank: a record of the accepted requests' (op, address, tag); the request taken
     // by bank k is always the oldest accepted for it. The same record counts the operations with
-    // data held by queue k; with held_q (an operation with data of this requester in bank k's
-    // skid entry) exactly one of the two owns the slot while it is busy, none while it is free.
+    // data held by queue k: at most one, and exactly one while the slot is busy.
     typedef struct packed {
       axl_op_e            op;
       logic [AddrW-1:0]   addr;
@@ -189,7 +174,6 @@ module axl_xbar_voq #(
     order_t order_q   [$];
     order_t taken;
     int     data_held;
-    logic   held_q;
     assign taken = '{op: out_hdr_o[k].op, addr: out_hdr_o[k].addr, tag: out_hdr_o[k].tag};
     always @(posedge clk_i) begin : p_chk_order
       if (!rst_ni) begin
@@ -208,15 +192,6 @@ module axl_xbar_voq #(
         end
       end
     end
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_held
-      if (!rst_ni) begin
-        held_q <= 1'b0;
-      end else if (out_valid_o[k] && out_ready_i[k] && hold_i[k]) begin
-        held_q <= 1'b1;
-      end else if (release_i[k]) begin
-        held_q <= 1'b0;
-      end
-    end
     always_comb begin
       data_held = 0;
       foreach (order_q[i]) begin
@@ -225,14 +200,10 @@ module axl_xbar_voq #(
         end
       end
     end
-    // Sampled before the clock edge: a queued or held operation with data always has its slot.
+    // Sampled before the clock edge: a queued operation with data always has its slot, and a
+    // busy slot always belongs to a queued operation with data.
     `AXL_ASSERT(a_slot_held, !HasData || (data_held <= 1))
-    `AXL_ASSERT(a_slot_owner, !HasData || (slot_busy_q[k] == ((data_held == 1) || held_q)))
-    `AXL_ASSERT_NEVER(a_slot_two_owners, (data_held == 1) && held_q)
-    `AXL_ASSERT_NEVER(a_hold_no_data,
-                      hold_i[k] && !(out_valid_o[k] && out_ready_i[k] && op_has_data(out_hdr_o[k].op
-                      )))
-    `AXL_ASSERT_NEVER(a_release_not_held, release_i[k] && !held_q)
+    `AXL_ASSERT(a_slot_owner, !HasData || (slot_busy_q[k] == (data_held == 1)))
     /* verilator lint_on SYNCASYNCNET */
 `else
     logic unused_ready;
