@@ -24,8 +24,8 @@ Files and parameters
    * - ``rtl/xbar/axl_xbar_voq.sv``
      - input side of one requester: a header queue and a data slot per bank
    * - ``rtl/xbar/axl_xbar_stage.sv``
-     - request register of one bank: two header entries, one data register, the data of the
-       skid entry's request kept in its requester's data slot
+     - request register of one bank: a spill register of two entries, each a header register
+       and a data register
    * - ``rtl/xbar/axl_xbar.sv``
      - top: input registers of the auxiliary requesters with the bank hash, one
        ``axl_xbar_voq`` per requester, per-bank arbiters and request registers, per-requester
@@ -40,7 +40,7 @@ Local parameters: ``QueueDepth = 2`` (header entries per requester and bank), on
 per port and bank, ``QosClassW = 2``
 (``AxQOS[3:2]`` is the QoS class). Common cells used: ``axl_qos_wrr_arb``, ``axl_rr_arb``,
 ``axl_spill_reg``, ``axl_fifo``, ``axl_cg_reg``. The data slots and the request registers' header
-entries and data register are ``axl_cg_reg`` groups: one clock gate per entry and no enable
+and data registers are ``axl_cg_reg`` groups: one clock gate per entry and no enable
 multiplexer per bit. The payload of the spill registers and queues is whatever ``axl_spill_reg``
 and ``axl_fifo`` build.
 
@@ -73,7 +73,7 @@ and ``axl_fifo`` build.
      - 4
      - 1
      - 2
-   * - Request registers (two 96-bit header entries and one 640-bit data register each)
+   * - Request registers (two entries of a 96-bit header and a 640-bit data part each)
      - 4
      - 1
      - 2
@@ -92,8 +92,7 @@ and ``axl_fifo`` build.
      - 2
      - 2
 
-Storage of the request path in bits (payload flops; pointers, counts, busy bits and the
-request registers' source bits apart):
+Storage of the request path in bits (payload flops; pointers, counts and busy bits apart):
 
 .. list-table::
    :header-rows: 1
@@ -114,14 +113,14 @@ request registers' source bits apart):
      - 248
      - 244
      - 244
-   * - request registers toward the banks: ``NumBanks x (2 x 96 + 640)``
-     - 3,328
-     - 832
-     - 1,664
+   * - request registers toward the banks: ``NumBanks x 2 x (96 + 640)``
+     - 5,888
+     - 1,472
+     - 2,944
    * - total
-     - 17,848
-     - 2,980
-     - 7,380
+     - 20,408
+     - 3,620
+     - 8,660
 
 Response registers: ``NumPorts x 2 x 537 + 2 x 2 x 17`` bits, 4,364 on Gateway, 2,216 on
 Controller, 3,290 at the smoke point.
@@ -130,10 +129,13 @@ The request registers of the crossbar before this structure were spill registers
 736-bit record (``NumBanks x 2 x 736``, 5,888 bits on Gateway), the auxiliary input registers
 and queues held the 96-bit header (392 and 1,536 bits) and every response register the whole
 537-bit record (6,444 bits on Gateway): 21,128 bits on the request path and 6,444 in the
-response registers on Gateway. Queues that carried the whole record would need
-``NumReq x NumBanks x 2 x 736`` bits, 35,328 on Gateway for the queues alone, against 14,272 for
-the header queues and data slots. A crossbar without queues (one head register per requester)
-blocks a requester's requests to every bank behind one busy bank.
+response registers on Gateway. The request registers keep the bits of that structure (two
+whole requests per bank); a structure with one data register per bank, the data of a request
+in the skid entry left in its requester's slot, would save 640 bits per bank but lowers
+``perf_hit_under_miss`` (see "Throughput of the request register"). Queues that carried the
+whole record would need ``NumReq x NumBanks x 2 x 736`` bits, 35,328 on Gateway for the queues
+alone, against 14,272 for the header queues and data slots. A crossbar without queues (one
+head register per requester) blocks a requester's requests to every bank behind one busy bank.
 
 Ports for the integrator
 ------------------------
@@ -222,21 +224,18 @@ Queues per requester and bank (``axl_xbar_voq``)
   While the queue of its bank is empty the request is presented to that bank's arbiter in the
   cycle it arrives; if it wins there and the request register has room it passes straight
   through and is stored nowhere in the queue, else it is stored in the queue and its data
-  part, if any, in the bank's data slot. The head of queue ``(r, k)`` is a request of bank
-  ``k``'s arbiter; a grant pops it. The data slot of ``(r, k)`` is busy from the acceptance of
-  an operation with data that is stored, or from the transfer of one into the skid entry of
-  bank ``k``'s request register (below), until that data moves into the request register's data
-  register; it frees at that edge and takes new data from the next cycle. So at most one
-  operation with data of ``r`` for ``k`` is between acceptance and the data register, and the
-  data of the one that waits, in the queue or in the skid entry, is always the slot's: no slot
-  index and no slot search. The queue outputs the slot's data while it is busy and the input's
-  otherwise (a head with data whose slot is free is the input passing through). The heads of
+  part, if any, in the bank's data slot. A queue therefore holds at most one operation with
+  data, and when that operation is the head its data is the slot's: no slot index and no slot
+  search. The head of queue ``(r, k)`` is a request of bank ``k``'s arbiter; a grant pops it
+  and frees the data slot in the same cycle (the request register captures the data at that
+  edge, into its output or its skid entry; the slot takes new data from the next cycle). The
+  queue outputs the slot's data while it is busy and the input's otherwise (a head with data
+  whose slot is free is the input passing through). The heads of
   one requester's queues compete at their own banks independently, so a request waiting at a
   busy bank does not block the requester's requests to other banks, and one requester may be
   served by several banks in one cycle. A requester is held only when the queue of its next
   request's bank is full (two requests already wait there) or, for an operation with data,
-  when an operation with data of the requester already waits for that bank (in its queue or in
-  the bank's skid entry).
+  when an operation with data of the requester already waits in its queue for that bank.
 
 Write data only for writes
   The ``axl_req_t`` record is unchanged at both sides. Inside the crossbar it is split
@@ -256,54 +255,43 @@ Request register (``axl_xbar_stage``)
   index encoder), enters the bank's request register: ``bank_req_valid_o`` one cycle after the
   request handshake of a port (budget cycle 2: pass-through of the empty queue, arbitration and
   this register), two cycles after that of the prefetcher or the maintenance engine. The
-  register is a spill register of headers, output entry A and skid entry B, whose ``in_ready``
-  is the flop "B empty", so ``bank_req_ready_i`` never reaches a requester. Beside A it has one
-  640-bit data register and no data storage for B:
+  register is a spill register, output entry A and skid entry B, whose ``in_ready`` is the
+  flop "B empty", so ``bank_req_ready_i`` never reaches a requester. Each entry is a 96-bit
+  header register and a 640-bit data register (``axl_cg_reg`` groups, each with its own clock
+  gate, loaded with the entry):
 
-  - a request taken while A is free or freed in this cycle goes to A; its data part (the
-    granted port's input or data slot, an AND-OR over the ``NumPorts`` ports) goes to the data
-    register in the same edge, and the port's slot, if it held the data, frees;
-  - a request taken while A stays full (the bank stalls) goes to B; an operation with data
-    leaves its data in the port's slot (``hold``: a pass-through writes its data there at that
-    edge, a stored head keeps the slot busy), and B records which port holds it;
-  - when A is freed with B full, B's header moves to A and the data register loads the slot of
-    B's port, which frees (``release``); no request is taken in that cycle (B was full), as in a
-    spill register.
+  - the data part of the granted request is the granted port's input or data slot, an AND-OR
+    over the ``NumPorts`` ports by the grant masked with a per-port "head carries data" decode,
+    zero for an operation without data or a request of the prefetcher or the maintenance
+    engine;
+  - a request taken while A is free or freed in this cycle goes to A, header and data part in
+    the same edge; a request taken while A stays full (the bank stalls) goes to B, header and
+    data part alike; in both cases the port's slot, if it held the data, frees at that edge;
+  - when A is freed with B full, B's header and data part move to A; no request is taken in
+    that cycle (B was full), as in a spill register.
 
-  An operation without data loads zero into the data register.
+Throughput of the request register
+  The register takes one request in every cycle in which B is empty, exactly as a spill
+  register of the whole record does: with the bank taking a request per cycle A is loaded in
+  every cycle and B stays empty, and a stalled bank resumes at one per cycle. A write that
+  waits in B holds no storage of its port, so the slot ``(r, k)`` frees when the write leaves
+  the queue, and a further write of port ``r`` to the stalled bank ``k`` is accepted into the
+  queue behind B instead of waiting in the port's request register, where it would hold back
+  that port's later requests to other banks.
 
-Throughput with one data register
-  Reads and writes go through the same two header entries, so the request register takes one
-  request in every cycle in which B is empty, exactly as a spill register of the whole record
-  does: with the bank taking a request per cycle A is loaded in every cycle and B stays empty,
-  and a write's data passes from its input or slot into the data register in its transfer
-  cycle. A second data register would only hold B's data, and B's data is already held, in the
-  data slot of its port that the write came through (or was written into in that cycle), for
-  exactly the cycles B is full. So the bank sees one request per cycle, read or write, in every
-  cycle it accepts one, and a stalled bank resumes at one per cycle, as before. The one
-  difference: while a write of port ``r`` waits in B, the slot ``(r, k)`` is busy, so a second
-  write of ``r`` to the stalled bank ``k`` is not accepted before B moves to A (the old
-  structure freed the slot at the transfer into B and could accept it). Such a write could not
-  reach bank ``k`` earlier either: B full stops every transfer to ``k``, and the write would
-  have waited in the queue behind B. It waits instead in the port's request register, where it
-  holds back that port's later requests to other banks for the cycles bank ``k`` stalls with a
-  write of ``r`` in B.
-
-  Measured (Gateway, Verilator, ``dv/scripts/run_test.sh`` as ``make test`` runs it,
-  ``COVERAGE=0``): ``gateway/perf_hit_under_miss``, whose port 0 keeps bank 0 stalled with
-  misses, atomics and stores, gives 0.990 on seed 1 with this structure, 0.998 with the same
-  crossbar and a second data register for B (a copy, outside the repository), and 0.998 on the
-  crossbar with spill registers of the whole record; seeds 2 to 5 give 0.993, 0.982, 0.978,
-  0.962 against 0.997, 0.988, 0.976, 0.962 for the latter. The figure stays above its target
-  of 0.95 but is 0.008 lower on seed 1: the cost of the 640 bits per bank saved. On the
-  configurations without a target the loss is larger: ``controller/perf_hit_under_miss.1`` 0.786
-  against 0.807, ``smoke/perf_hit_under_miss.1`` 0.982 against 0.995 (the same with the
-  second data register for B and with spill registers of the whole record). Seed 1 of the
-  other performance tests of Gateway with this structure: ``perf_miss_bw`` 0.917,
-  ``perf_prefetch`` 92.292% and ``perf_miss_bw_dirty`` 0.980 (0.917, 92.292% and 0.979 with
-  spill registers of the whole record), ``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 3.993,
-  ``perf_atomic`` 2.000 and ``perf_miss_latency`` 115 cycles (the figures of the known issues
-  document; not run on the crossbar with spill registers of the whole record).
+  Measured with a structure of one data register per bank beside A, whose skid entry left a
+  write's data in its port's slot until B moved up (Verilator, ``dv/scripts/run_test.sh`` as
+  ``make test`` runs it, ``COVERAGE=0``): ``perf_hit_under_miss`` seed 1, whose port 0 keeps
+  bank 0 stalled with misses, atomics and stores, gave 0.990 on Gateway, 0.786 on Controller
+  and 0.982 at the smoke point, against 0.998, 0.807 and 0.995 with a data register for each
+  entry and with spill registers of the whole record. This document's structure keeps the
+  data register of B for that reason (640 bits per bank). Measured on it in the same way, seed
+  1: ``gateway/perf_hit_under_miss`` 0.998, ``controller/perf_hit_under_miss`` 0.807,
+  ``smoke/perf_hit_under_miss`` 0.995; Gateway ``perf_hit_bw`` 3.993, ``perf_hit_latency`` 7
+  cycles, ``perf_miss_bw`` 0.917, ``perf_miss_bw_dirty`` 0.979, ``perf_prefetch`` 92.292%,
+  ``perf_atomic`` 2.000, ``perf_miss_latency`` 115 cycles. Every test of
+  ``dv/tests/tests_gateway.list``, ``tests_controller.list`` and ``tests_smoke.list`` passed
+  on it (``COVERAGE=0``; other seeds and the test-only configurations not run).
 
 Concurrency
   All bank arbiters work in the same cycle, so up to ``NumBanks`` requests are transferred per
@@ -404,9 +392,9 @@ Queues, backpressure, reset
    * - data slot per port and bank
      - 1
      - no ``req_ready_o`` for an operation with data to that bank (the slot holds the data of
-       a stored request or of the request in the bank's skid entry)
+       a stored request)
    * - request register per bank (``axl_xbar_stage``)
-     - 2 headers, 1 data register
+     - 2
      - the bank's arbiter transfers nothing; the queue heads wait
    * - response register per requester (``axl_spill_reg``)
      - 2
@@ -415,12 +403,9 @@ Queues, backpressure, reset
 No queue depends on another: a header queue drains only into its bank's request register, a
 request register only into its bank and a response register only into its requester, so the crossbar
 adds no cycle in the dependency chain between requests and responses and cannot deadlock by itself.
-A data slot held for a skid entry frees when that entry moves into the output entry, which
-depends only on the bank taking the output entry.
 
 Reset: the spill registers' occupancy, the queues' pointers and counts, the data slots' busy
-flags, the request registers' record of the port whose data the skid entry left in its slot,
-the arbiters' round-robin masks and the credits are reset (credits to zero: the first
+flags, the arbiters' round-robin masks and the credits are reset (credits to zero: the first
 request reloads them). Payload registers are not reset. ``req_ready_o`` is the full flag of a
 queue and the busy flag of a data slot (flops), selected by the request's bank and
 operation; ``bank_rsp_ready_o`` is an arbiter grant ANDed with a flop; no valid depends on a
@@ -443,14 +428,14 @@ shift, the QoS compare matrix of 4-bit compares, the logarithmic round-robin sea
 one-hot grant into the AND-OR selection of the 96-bit header over the ``NumReq`` heads and of
 the 640-bit data part over the ``NumPorts`` ports (each port's data a 2-to-1 select of its slot
 and its input, the "carries data" flag of each head decoded before the grant) and the header
-entries' input multiplexer. In parallel the grant pops the queue and, with the bank's ready,
-decides whether a write's data stays in its slot (the slot's clock-gate enable and busy flag).
-``req_ready_o`` depends on no grant.
+entries' input multiplexer (A: the granted request or B's, a 2-to-1 select; B: the granted
+request). In parallel the grant pops the queue and frees the data slot. ``req_ready_o`` depends
+on no grant.
 
 ``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step and OpenSTA at the slow
 corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
-``synthesis.rst``; clock gates mapped onto the platform's ICG), before and after the narrowing
-of this section's structure:
+``synthesis.rst``; clock gates mapped onto the platform's ICG), before the narrowing of this
+section's structure, after it with one data register per bank, and as this document describes:
 
 .. list-table::
    :header-rows: 1
@@ -470,33 +455,47 @@ of this section's structure:
      - +643.3 ps
      - +959.5 ps
      - +35.3 ps
-   * - this document (narrow auxiliary records, one data register per bank, clock-gated data
-       slots and request registers)
+   * - narrow auxiliary records, one data register per bank (the skid entry's data left in
+       its port's slot), clock-gated data slots and request registers
      - 99,266
      - 22,570
      - 15,653
      - +734.4 ps
      - +1,086.4 ps
      - +35.3 ps
+   * - this document (as the row above, with a data register for each of the two entries)
+     - 111,892
+     - 25,114
+     - 17,194
+     - +684.8 ps
+     - +997.6 ps
+     - +35.3 ps
 
-Worst setup paths: before, port 1's ``req_i.op`` through its pass-through request and bank 0's
-arbiter into bank 0's request register (14 logic levels), register to register the maintenance
-engine's input register into the same request register; after, ``bank_rsp_i`` of bank 1 into
-``bank_rsp_ready_o[3]`` (the response path, input to output, 10 logic levels), register to
-register the maintenance engine's input register into bank 1's data register (12 logic levels).
-No failing endpoint in either run. The flops removed are the request registers' second
-data entry (2,560), the data part of the auxiliary response registers (2,080) and the header
-bits the auxiliary input registers and queues do not need (720); the cells removed are
-mostly their enable multiplexers and the selection logic of those bits, and the enable
-multiplexers of the data slots and request registers, now clock-gated (28 ICG cells). Wire
-delay of the 640-bit selection across four banks remains the open risk (no placement run).
+Worst setup paths: first row, port 1's ``req_i.op`` through its pass-through request and bank
+0's arbiter into bank 0's request register (14 logic levels), register to register the
+maintenance engine's input register into the same request register; second row,
+``bank_rsp_i`` of bank 1 into ``bank_rsp_ready_o[3]`` (the response path, input to output, 10
+logic levels), register to register the maintenance engine's input register into bank 1's data
+register (12 logic levels); this document, port 2's ``req_i`` into an entry of its header queue
+for bank 1 (13 logic levels), register to register the maintenance engine's input register
+into the same queue entry (13 logic levels). No failing endpoint in any run. From the first row
+to the second the flops removed are the request registers' second data entry (2,560), the data
+part of the auxiliary response registers (2,080) and the header bits the auxiliary input
+registers and queues do not need (720); the cells removed are mostly their enable multiplexers
+and the selection logic of those bits, and the enable multiplexers of the data slots and
+request registers, now clock-gated (28 ICG cells). From the second row to this document the
+skid entries' data registers add 2,560 flops and the skid entries' source records, removed,
+take 16 away (2,544 more in all); the cells grow by 12,626, 4 of them ICG cells (32 in all).
+That difference was not broken down further; it contains the new flops, the 2-to-1 select of
+A's data input and the drive of the data selection into two registers. Wire delay of the
+640-bit selection across four banks remains the open risk (no placement run).
 
 Cycle 8: a 3-bit source decode, a round-robin arbiter over at most four banks and a 4-to-1
 multiplexer of 537 bits (17 bits for the prefetcher and the maintenance engine).
 
-Area: the storage tables above (17,848 payload bits on the Gateway request path, 4,364 in the
-response registers), plus about 360 control flops (queue pointers and counts, slot busy bits,
-the request registers' source bits, 7-bit credits, round-robin masks).
+Area: the storage tables above (20,408 payload bits on the Gateway request path, 4,364 in the
+response registers), plus about 340 control flops (queue pointers and counts, slot busy bits,
+7-bit credits, round-robin masks).
 
 Assertions
 ----------
@@ -511,22 +510,20 @@ address. Concurrent (Verilator with ``--assert``):
 - in ``axl_xbar_voq``: ``a_queue_bound`` (a queue holds at most ``QueueDepth``),
   ``a_push_refused`` (an accepted request always enters its queue), ``a_order`` (the request
   taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (a queue holds at most
-  one operation with data), ``a_slot_owner`` and ``a_slot_two_owners`` (a slot is busy exactly
-  while the queue or the bank's skid entry, not both, holds an operation with data of this
-  requester), ``a_hold_no_data``, ``a_release_not_held``, ``a_release_take`` (a hold comes only
-  with the transfer of a head with data, a release only for held data and never with a
-  transfer), ``a_slot_overwrite``, ``a_release_free``, ``a_release_write`` (a slot is written
-  only when free and freed only when busy), ``a_one_push``, ``a_data_op_no_slot`` (the
-  prefetcher and the maintenance engine issue no data operation), ``a_aux_hdr`` (an auxiliary
+  one operation with data), ``a_slot_owner`` (a slot is busy exactly while the queue holds an
+  operation with data of this requester), ``a_slot_overwrite``, ``a_release_free``,
+  ``a_release_write`` (a slot is written only when free and freed only when busy),
+  ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
+  data operation), ``a_aux_hdr`` (an auxiliary
   header has only the fields its queue stores), ``a_out_stable`` (the header, and the data of a
   head with data), ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while
-  another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``,
-  ``c_data_held`` (an operation with data taken into a skid entry keeps its data in its slot);
-- in ``axl_xbar_stage``: ``a_b_without_a``, ``a_gnt_onehot``, ``a_gnt_valid``,
-  ``a_b_src_onehot``, ``a_b_src_empty``, ``a_b_src_op`` (the skid entry records one port
-  exactly when it holds an operation with data), ``a_aux_data`` (no auxiliary request carries
-  data), ``a_out_no_data`` (an operation without data leaves with its data part zero),
-  ``a_out_stable``;
+  another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``;
+- in ``axl_xbar_stage``: ``a_b_without_a``, ``a_gnt_onehot``, ``a_gnt_valid``, ``a_aux_data``
+  (no auxiliary request carries data), ``a_data_src_op`` (the per-port data decode selects a
+  port only for a granted operation with data), ``a_b_no_data`` and ``a_out_no_data`` (an
+  operation without data has its data part zero in the skid entry and at the output),
+  ``a_out_stable``; cover point ``c_b_data`` (an operation with data moves from the skid entry
+  to the output entry with its data);
 - in ``axl_qos_wrr_arb``: ``a_starve_bound`` (the bound above, per requester),
   ``a_credit_bound`` (no count above 120), ``a_gnt_no_credit``, ``a_no_idle``;
 - ``a_rsp_one_dest``: every bank response has exactly one destination requester;
