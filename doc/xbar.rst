@@ -19,9 +19,13 @@ Files and parameters
    * - File
      - Content
    * - ``rtl/xbar/axl_xbar_pkg.sv``
-     - the request record split into header and data part (private to the crossbar)
+     - the request record split into header and data part; the narrow request and response
+       records of the auxiliary requesters (private to the crossbar)
    * - ``rtl/xbar/axl_xbar_voq.sv``
      - input side of one requester: a header queue and a data slot per bank
+   * - ``rtl/xbar/axl_xbar_stage.sv``
+     - request register of one bank: a spill register of two entries, each a header register
+       and a data register
    * - ``rtl/xbar/axl_xbar.sv``
      - top: input registers of the auxiliary requesters with the bank hash, one
        ``axl_xbar_voq`` per requester, per-bank arbiters and request registers, per-requester
@@ -35,7 +39,10 @@ parameters of the port list: ``NumReq = Cfg.NumPorts + 2`` and ``NumBanks = Cfg.
 Local parameters: ``QueueDepth = 2`` (header entries per requester and bank), one data slot
 per port and bank, ``QosClassW = 2``
 (``AxQOS[3:2]`` is the QoS class). Common cells used: ``axl_qos_wrr_arb``, ``axl_rr_arb``,
-``axl_spill_reg``, ``axl_fifo``, ``axl_prio_enc``.
+``axl_spill_reg``, ``axl_fifo``, ``axl_cg_reg``. The data slots and the request registers' header
+and data registers are ``axl_cg_reg`` groups: one clock gate per entry and no enable
+multiplexer per bit. The payload of the spill registers and queues is whatever ``axl_spill_reg``
+and ``axl_fifo`` build.
 
 .. list-table:: Sizes per configuration
    :header-rows: 1
@@ -52,27 +59,38 @@ per port and bank, ``QosClassW = 2``
      - 4, 2
      - 1, 0
      - 2, 1
-   * - Header queues (``NumReq x NumBanks``, two entries of 87 header bits each)
-     - 24
+   * - Header queues of the ports (``NumPorts x NumBanks``, two entries of 96 header bits
+       each)
+     - 16
+     - 2
+     - 6
+   * - Header queues of the prefetcher and the maintenance engine (``2 x NumBanks``, two
+       entries of the 60 bits of ``xbar_aux_t`` each)
+     - 8
+     - 2
      - 4
-     - 10
    * - Data slots per port, one per bank (640 bits: ``wdata``, ``wstrb``, ``amo_cmp``)
      - 4
      - 1
      - 2
-   * - Request registers (``axl_req_t``, 727 bits, two entries each)
+   * - Request registers (two entries of a 96-bit header and a 640-bit data part each)
      - 4
      - 1
      - 2
-   * - Input registers of the prefetcher and the maintenance engine (request header and the
-       bank index, two entries each)
+   * - Input registers of the prefetcher and the maintenance engine (the 60 bits of
+       ``xbar_aux_t`` and the bank index, two entries each)
      - 2
      - 2
      - 2
-   * - Response registers (``axl_rsp_t``, 537 bits, two entries each)
-     - 6
+   * - Response registers of the ports (``axl_rsp_t``, 537 bits, two entries each)
      - 4
-     - 5
+     - 2
+     - 3
+   * - Response registers of the prefetcher and the maintenance engine (every response field
+       but ``rdata`` and ``poison``: 17 bits, two entries each)
+     - 2
+     - 2
+     - 2
 
 Storage of the request path in bits (payload flops; pointers, counts and busy bits apart):
 
@@ -83,31 +101,41 @@ Storage of the request path in bits (payload flops; pointers, counts and busy bi
      - Gateway
      - Controller
      - Smoke point
-   * - header queues: ``NumReq x NumBanks x 2 x 87``
-     - 4,176
-     - 696
-     - 1,740
+   * - header queues: ``NumPorts x NumBanks x 2 x 96 + 2 x NumBanks x 2 x 60``
+     - 4,032
+     - 624
+     - 1,632
    * - data slots: ``NumPorts x NumBanks x 640``
      - 10,240
      - 1,280
      - 3,840
-   * - input registers of the auxiliary requesters: ``2 x 2 x (87 + bank index)``
-     - 356
-     - 352
-     - 352
-   * - request registers toward the banks: ``NumBanks x 2 x 727``
-     - 5,816
-     - 1,454
-     - 2,908
+   * - input registers of the auxiliary requesters: ``2 x 2 x (60 + bank index)``
+     - 248
+     - 244
+     - 244
+   * - request registers toward the banks: ``NumBanks x 2 x (96 + 640)``
+     - 5,888
+     - 1,472
+     - 2,944
    * - total
-     - 20,588
-     - 3,782
-     - 8,840
+     - 20,408
+     - 3,620
+     - 8,660
 
-Queues that carried the whole 727-bit record would need ``NumReq x NumBanks x 2 x 727`` bits,
-34,896 on Gateway for the queues alone, against 14,416 for the header queues and data slots.
-A crossbar without queues (one head register per requester) holds 8,732 bits on this path on
-Gateway, but blocks a requester's requests to every bank behind one busy bank.
+Response registers: ``NumPorts x 2 x 537 + 2 x 2 x 17`` bits, 4,364 on Gateway, 2,216 on
+Controller, 3,290 at the smoke point.
+
+The request registers of the crossbar before this structure were spill registers of the whole
+736-bit record (``NumBanks x 2 x 736``, 5,888 bits on Gateway), the auxiliary input registers
+and queues held the 96-bit header (392 and 1,536 bits) and every response register the whole
+537-bit record (6,444 bits on Gateway): 21,128 bits on the request path and 6,444 in the
+response registers on Gateway. The request registers keep the bits of that structure (two
+whole requests per bank); a structure with one data register per bank, the data of a request
+in the skid entry left in its requester's slot, would save 640 bits per bank but lowers
+``perf_hit_under_miss`` (see "Throughput of the request register"). Queues that carried the
+whole record would need ``NumReq x NumBanks x 2 x 736`` bits, 35,328 on Gateway for the queues
+alone, against 14,272 for the header queues and data slots. A crossbar without queues (one
+head register per requester) blocks a requester's requests to every bank behind one busy bank.
 
 Ports for the integrator
 ------------------------
@@ -156,7 +184,12 @@ before its request register). The prefetcher and the maintenance engine may leav
 ``bank_valid`` clear; the crossbar hashes their requests. The data part of a request (``wdata``,
 ``wstrb``, ``amo_cmp``) is carried only for the operations WRITE, ATOMIC and SPM_WRITE; every
 other operation reaches the bank with it zero (the front end drives it zero for reads). The
-prefetcher and the maintenance engine issue no operation with data (assertion).
+prefetcher and the maintenance engine issue no operation with data (assertion), and drive only
+the fields of ``xbar_aux_t`` (operation, line address, tag, partition, prefetch hint,
+``alloc``, ``setway``, ``part_match``, ``range_match``, ``bank_valid``, ``bank``, ``way``):
+their ``src`` is their own source code and every other field, the byte offset of the address
+included, is zero (assertion ``a_aux_fields``). The crossbar rebuilds their request from those
+fields, and drives ``rdata`` and ``poison`` of their responses zero (they read neither).
 Bank ``k`` of the crossbar is ``axl_bank`` with ``BankIdx = k``.
 
 Request path
@@ -176,49 +209,89 @@ Bank of a request
 
 Input register of the auxiliary requesters
   The prefetcher and the maintenance engine each feed an ``axl_spill_reg`` that stores the
-  request header and its bank index. ``req_ready_o`` of these two requesters comes from its
-  flop; their requests reach the queues one cycle later than a port's. Neither is on the
-  hit-latency path.
+  fields they drive (``xbar_aux_t``, 60 bits) and the bank index; the 96-bit header is rebuilt
+  after it with the requester's source code and zero constant fields (``join_aux``).
+  ``req_ready_o`` of these two requesters comes from its flop; their requests reach the queues
+  one cycle later than a port's. Neither is on the hit-latency path.
 
 Queues per requester and bank (``axl_xbar_voq``)
   Each requester ``r`` has one header queue per bank (``axl_fifo``, ``QueueDepth = 2``,
-  fall-through) and, for a port, one data slot per bank. A request is accepted
+  fall-through) and, for a port, one data slot per bank. The queues of the prefetcher and the
+  maintenance engine hold the 60 bits of ``xbar_aux_t`` per entry and rebuild the header at
+  their output (``join_aux``, the requester's source as a parameter). A request is accepted
   (``req_ready_o[r]``) when the queue of its bank is not full and, for an operation with data,
   that bank's data slot is free; both are flops, selected by the request's bank and operation.
   While the queue of its bank is empty the request is presented to that bank's arbiter in the
   cycle it arrives; if it wins there and the request register has room it passes straight
-  through and is stored nowhere, else it is stored in the queue and its data part, if any, in
-  the bank's data slot. A queue therefore holds at most one operation with data, and when that
-  operation is the head its data is the slot's: no slot index and no slot search. The head of
-  queue ``(r, k)`` is a request of bank ``k``'s arbiter; a grant pops it and frees the data slot
-  in the same cycle (the request register captures the data at that edge; the slot takes new
-  data from the next cycle). The heads of one requester's queues compete at their own banks
-  independently, so a request waiting at a busy bank does not block the requester's requests
-  to other banks, and one requester may be served by several banks in one cycle. A requester
-  is held only when the queue of its next request's bank is full (two requests already wait
-  there) or, for an operation with data, when an operation with data already waits for that
-  bank.
+  through and is stored nowhere in the queue, else it is stored in the queue and its data
+  part, if any, in the bank's data slot. A queue therefore holds at most one operation with
+  data, and when that operation is the head its data is the slot's: no slot index and no slot
+  search. The head of queue ``(r, k)`` is a request of bank ``k``'s arbiter; a grant pops it
+  and frees the data slot in the same cycle (the request register captures the data at that
+  edge, into its output or its skid entry; the slot takes new data from the next cycle). The
+  queue outputs the slot's data while it is busy and the input's otherwise (a head with data
+  whose slot is free is the input passing through). The heads of
+  one requester's queues compete at their own banks independently, so a request waiting at a
+  busy bank does not block the requester's requests to other banks, and one requester may be
+  served by several banks in one cycle. A requester is held only when the queue of its next
+  request's bank is full (two requests already wait there) or, for an operation with data,
+  when an operation with data of the requester already waits in its queue for that bank.
 
 Write data only for writes
   The ``axl_req_t`` record is unchanged at both sides. Inside the crossbar it is split
-  (``axl_xbar_pkg``) into a header of 87 bits (every field but ``wdata``, ``wstrb`` and
+  (``axl_xbar_pkg``) into a header of 96 bits (every field but ``wdata``, ``wstrb`` and
   ``amo_cmp``) and a data part of 640 bits. Every queued request stores its header; only an
-  operation with data stores its data part, in its bank's data slot. The data part of a head is
-  the input's (queue empty, pass-through) or the slot's, and zero for an operation without
-  data, joined again with the header before the bank's selection.
+  operation with data stores its data part, in its bank's data slot, and only the ports have
+  data slots and data paths. The request register selects the header and the data separately
+  and joins them at its output; an operation without data leaves it with the data part zero.
 
 Per-bank arbitration
   Bank ``k`` has an ``axl_qos_wrr_arb`` over the ``NumReq`` queue heads for ``k``. QoS is the
   head's ``qos`` (AxQOS, carried by the front end). The arbiter advances (takes a credit) only
   in a cycle in which the grant is transferred. The rule is in "QoS and bandwidth share" below.
 
-Request register
-  The winner's request, selected by the one-hot grant (an AND-OR, no index encoder), enters the
-  bank's ``axl_spill_reg``: ``bank_req_valid_o`` one cycle after the request handshake of a port
-  (budget cycle 2: pass-through of the empty queue, arbitration and this register), two cycles
-  after that of the prefetcher or the maintenance engine. The spill register takes one request
-  per cycle while the bank takes one per cycle, holds a second when the bank stalls, and its
-  ``in_ready_o`` comes from a flop, so ``bank_req_ready_i`` never reaches a requester.
+Request register (``axl_xbar_stage``)
+  The winner's header, selected by the one-hot grant (an AND-OR over the ``NumReq`` heads, no
+  index encoder), enters the bank's request register: ``bank_req_valid_o`` one cycle after the
+  request handshake of a port (budget cycle 2: pass-through of the empty queue, arbitration and
+  this register), two cycles after that of the prefetcher or the maintenance engine. The
+  register is a spill register, output entry A and skid entry B, whose ``in_ready`` is the
+  flop "B empty", so ``bank_req_ready_i`` never reaches a requester. Each entry is a 96-bit
+  header register and a 640-bit data register (``axl_cg_reg`` groups, each with its own clock
+  gate, loaded with the entry):
+
+  - the data part of the granted request is the granted port's input or data slot, an AND-OR
+    over the ``NumPorts`` ports by the grant masked with a per-port "head carries data" decode,
+    zero for an operation without data or a request of the prefetcher or the maintenance
+    engine;
+  - a request taken while A is free or freed in this cycle goes to A, header and data part in
+    the same edge; a request taken while A stays full (the bank stalls) goes to B, header and
+    data part alike; in both cases the port's slot, if it held the data, frees at that edge;
+  - when A is freed with B full, B's header and data part move to A; no request is taken in
+    that cycle (B was full), as in a spill register.
+
+Throughput of the request register
+  The register takes one request in every cycle in which B is empty, exactly as a spill
+  register of the whole record does: with the bank taking a request per cycle A is loaded in
+  every cycle and B stays empty, and a stalled bank resumes at one per cycle. A write that
+  waits in B holds no storage of its port, so the slot ``(r, k)`` frees when the write leaves
+  the queue, and a further write of port ``r`` to the stalled bank ``k`` is accepted into the
+  queue behind B instead of waiting in the port's request register, where it would hold back
+  that port's later requests to other banks.
+
+  Measured with a structure of one data register per bank beside A, whose skid entry left a
+  write's data in its port's slot until B moved up (Verilator, ``dv/scripts/run_test.sh`` as
+  ``make test`` runs it, ``COVERAGE=0``): ``perf_hit_under_miss`` seed 1, whose port 0 keeps
+  bank 0 stalled with misses, atomics and stores, gave 0.990 on Gateway, 0.786 on Controller
+  and 0.982 at the smoke point, against 0.998, 0.807 and 0.995 with a data register for each
+  entry and with spill registers of the whole record. This document's structure keeps the
+  data register of B for that reason (640 bits per bank). Measured on it in the same way, seed
+  1: ``gateway/perf_hit_under_miss`` 0.998, ``controller/perf_hit_under_miss`` 0.807,
+  ``smoke/perf_hit_under_miss`` 0.995; Gateway ``perf_hit_bw`` 3.993, ``perf_hit_latency`` 7
+  cycles, ``perf_miss_bw`` 0.917, ``perf_miss_bw_dirty`` 0.979, ``perf_prefetch`` 92.292%,
+  ``perf_atomic`` 2.000, ``perf_miss_latency`` 115 cycles. Every test of
+  ``dv/tests/tests_gateway.list``, ``tests_controller.list`` and ``tests_smoke.list`` passed
+  on it (``COVERAGE=0``; other seeds and the test-only configurations not run).
 
 Concurrency
   All bank arbiters work in the same cycle, so up to ``NumBanks`` requests are transferred per
@@ -262,9 +335,8 @@ No starvation
 Head-of-line blocking
   Removed across banks: a head that waits at a busy bank holds back only the requests behind it
   to the same bank, whose order must be kept anyway. A requester still stops when the queue of
-  its next request's bank is full or, for a write, when a write already waits for that bank;
-  the other
-  requesters are not affected.
+  its next request's bank is full or, for a write, when a write of it already waits for that
+  bank (in its queue or in the bank's skid entry); the other requesters are not affected.
 
 Response path
 -------------
@@ -277,6 +349,9 @@ Destination
 Per-requester arbitration and register
   Requester ``r`` has an ``axl_rr_arb`` over the banks holding a response for it, and an
   ``axl_spill_reg``: ``rsp_valid_o[r]`` one cycle after the bank handshake (budget cycle 8).
+  A port's register holds the whole response; the prefetcher's and the maintenance engine's
+  hold every field but ``rdata`` and ``poison`` (``xbar_rsp_meta_t``, 17 bits), and their
+  ``rsp_o`` has those two fields zero.
   ``bank_rsp_ready_o[k]`` is the grant of ``k`` by its destination's arbiter and that
   requester's register having room (a flop). A bank that loses arbitration holds its response
   (the bank's response queue absorbs it). Round robin bounds the wait of a bank at
@@ -316,8 +391,9 @@ Queues, backpressure, reset
      - no ``req_ready_o`` for a request of that bank
    * - data slot per port and bank
      - 1
-     - no ``req_ready_o`` for an operation with data to that bank
-   * - request register per bank (``axl_spill_reg``)
+     - no ``req_ready_o`` for an operation with data to that bank (the slot holds the data of
+       a stored request)
+   * - request register per bank (``axl_xbar_stage``)
      - 2
      - the bank's arbiter transfers nothing; the queue heads wait
    * - response register per requester (``axl_spill_reg``)
@@ -349,30 +425,77 @@ Cycle 2 from the front end's request register, whose bank index, operation, QoS 
 flops: the full flag of the request's queue and its data slot's busy flag (a 4-to-1 select and
 an AND), the queue's pass-through when empty, then the arbiter (the reload test beside the credit
 shift, the QoS compare matrix of 4-bit compares, the logarithmic round-robin search), the
-one-hot grant into an AND-OR selection of the 727-bit request (each input a 2-to-1 select of
-the input's or the slot's data) and the spill register's input multiplexer; in parallel the
-grant pops the queue and frees the data slot. ``req_ready_o`` depends on no grant.
+one-hot grant into the AND-OR selection of the 96-bit header over the ``NumReq`` heads and of
+the 640-bit data part over the ``NumPorts`` ports (each port's data a 2-to-1 select of its slot
+and its input, the "carries data" flag of each head decoded before the grant) and the header
+entries' input multiplexer (A: the granted request or B's, a 2-to-1 select; B: the granted
+request). In parallel the grant pops the queue and frees the data slot. ``req_ready_o`` depends
+on no grant.
 
-``make synth-units SYNTH_UNITS=xbar`` on the crossbar described here (Gateway; stock synthesis step
-and OpenSTA at the slow corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings
-in ``synthesis.rst``): 161,248 cells, 27,374 flops, area 22,506 um2, worst setup slack +693.4 ps
-(port 1's ``req_i.op`` through its pass-through request and bank 0's arbiter into that arbiter's
-credit register: 13 logic levels), worst register-to-register slack +999.7 ps (the prefetcher's
-input register through bank 1's arbiter into its request register), hold +35.3 ps, no failing
-endpoint. For comparison, the same target on a crossbar without queues (one head per requester,
-``axl_wrr_arb``) gave 88,549 cells, 15,118 flops, area 12,657 um2, +461.6 ps (``req_ready_o``) and
-+1,099.2 ps; queues with a shared pool of four data slots per port (slot index in the header entry,
-a 4-to-1 slot read per bank) gave 214,827 cells, 27,438 flops, area 27,416 um2 and +621.7 ps for the
-same storage. The queues and data slots add 12,256 flops and most of the remaining cells are the
-640-bit data selection of each bank (the input's or the slot's data of each port). Wire delay of the
-727-bit selection across four banks remains the open risk (no placement run).
+``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step and OpenSTA at the slow
+corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
+``synthesis.rst``; clock gates mapped onto the platform's ICG), before the narrowing of this
+section's structure, after it with one data register per bank, and as this document describes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossbar
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst setup slack
+     - Register to register
+     - Hold
+   * - request registers and input registers of the whole record, queues of the whole header
+       for every requester, response registers of the whole record
+     - 157,439
+     - 27,914
+     - 22,389
+     - +643.3 ps
+     - +959.5 ps
+     - +35.3 ps
+   * - narrow auxiliary records, one data register per bank (the skid entry's data left in
+       its port's slot), clock-gated data slots and request registers
+     - 99,266
+     - 22,570
+     - 15,653
+     - +734.4 ps
+     - +1,086.4 ps
+     - +35.3 ps
+   * - this document (as the row above, with a data register for each of the two entries)
+     - 111,892
+     - 25,114
+     - 17,194
+     - +684.8 ps
+     - +997.6 ps
+     - +35.3 ps
+
+Worst setup paths: first row, port 1's ``req_i.op`` through its pass-through request and bank
+0's arbiter into bank 0's request register (14 logic levels), register to register the
+maintenance engine's input register into the same request register; second row,
+``bank_rsp_i`` of bank 1 into ``bank_rsp_ready_o[3]`` (the response path, input to output, 10
+logic levels), register to register the maintenance engine's input register into bank 1's data
+register (12 logic levels); this document, port 2's ``req_i`` into an entry of its header queue
+for bank 1 (13 logic levels), register to register the maintenance engine's input register
+into the same queue entry (13 logic levels). No failing endpoint in any run. From the first row
+to the second the flops removed are the request registers' second data entry (2,560), the data
+part of the auxiliary response registers (2,080) and the header bits the auxiliary input
+registers and queues do not need (720); the cells removed are mostly their enable multiplexers
+and the selection logic of those bits, and the enable multiplexers of the data slots and
+request registers, now clock-gated (28 ICG cells). From the second row to this document the
+skid entries' data registers add 2,560 flops and the skid entries' source records, removed,
+take 16 away (2,544 more in all); the cells grow by 12,626, 4 of them ICG cells (32 in all).
+That difference was not broken down further; it contains the new flops, the 2-to-1 select of
+A's data input and the drive of the data selection into two registers. Wire delay of the
+640-bit selection across four banks remains the open risk (no placement run).
 
 Cycle 8: a 3-bit source decode, a round-robin arbiter over at most four banks and a 4-to-1
-multiplexer of 537 bits.
+multiplexer of 537 bits (17 bits for the prefetcher and the maintenance engine).
 
-Area: the storage table above (20,684 payload bits on the Gateway request path, 6,444 in the
-response registers), plus about 300 control flops (queue pointers and counts, slot busy bits,
-7-bit credits, round-robin masks): 27,374 flops in the synthesis above.
+Area: the storage tables above (20,408 payload bits on the Gateway request path, 4,364 in the
+response registers), plus about 340 control flops (queue pointers and counts, slot busy bits,
+7-bit credits, round-robin masks).
 
 Assertions
 ----------
@@ -387,18 +510,29 @@ address. Concurrent (Verilator with ``--assert``):
 - in ``axl_xbar_voq``: ``a_queue_bound`` (a queue holds at most ``QueueDepth``),
   ``a_push_refused`` (an accepted request always enters its queue), ``a_order`` (the request
   taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (a queue holds at most
-  one operation with data), ``a_slot_overwrite``, ``a_release_free``, ``a_release_write`` (a
-  slot is written only when free and freed only when busy), ``a_one_push``,
-  ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no data operation),
-  ``a_out_stable``, ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while
+  one operation with data), ``a_slot_owner`` (a slot is busy exactly while the queue holds an
+  operation with data of this requester), ``a_slot_overwrite``, ``a_release_free``,
+  ``a_release_write`` (a slot is written only when free and freed only when busy),
+  ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
+  data operation), ``a_aux_hdr`` (an auxiliary
+  header has only the fields its queue stores), ``a_out_stable`` (the header, and the data of a
+  head with data), ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while
   another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``;
+- in ``axl_xbar_stage``: ``a_b_without_a``, ``a_gnt_onehot``, ``a_gnt_valid``, ``a_aux_data``
+  (no auxiliary request carries data), ``a_data_src_op`` (the per-port data decode selects a
+  port only for a granted operation with data), ``a_b_no_data`` and ``a_out_no_data`` (an
+  operation without data has its data part zero in the skid entry and at the output),
+  ``a_out_stable``; cover point ``c_b_data`` (an operation with data moves from the skid entry
+  to the output entry with its data);
 - in ``axl_qos_wrr_arb``: ``a_starve_bound`` (the bound above, per requester),
   ``a_credit_bound`` (no count above 120), ``a_gnt_no_credit``, ``a_no_idle``;
 - ``a_rsp_one_dest``: every bank response has exactly one destination requester;
   ``a_rsp_one_taker``: it is taken by at most one requester; ``a_rsp_ready_valid``: a bank is
   never told ready without a response;
 - ``a_req_src``: a request's ``src`` names the requester it is connected as;
-  ``a_req_bank_range``: an explicit bank is below ``NumBanks``; ``a_port_bank_valid``: a port
+  ``a_req_bank_range``: an explicit bank is below ``NumBanks``; ``a_aux_fields``: a request of
+  the prefetcher or the maintenance engine equals the request rebuilt from its ``xbar_aux_t``
+  fields and its source; ``a_port_bank_valid``: a port
   request carries its bank; ``a_port_bank_hash``: for a cacheable port request (read, write,
   atomic) that bank is the hash of its line;
 - handshake stability on every interface: ``a_req_stable`` and ``a_bank_rsp_stable`` check the
