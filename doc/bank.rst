@@ -437,10 +437,13 @@ Which requests park (the S3 wait conditions of the action table)
        - ``line``: a FILL of its line at S4
      * - maintenance by set and way on a way reserved by an MSHR
        - ``set``: a FILL of a line of its set
-     * - miss (READ, allocating WRITE, ATOMIC) without a free MSHR or without a victim way;
-         ATOMIC miss while another atomic miss allocates or waits for its install (the atomic
-         unit tracks one atomic miss at a time)
+     * - miss (READ, allocating WRITE, ATOMIC) without a free MSHR or without a victim way
        - ``fill``: any FILL (an MSHR and its reserved way are freed)
+     * - ATOMIC miss while another atomic miss allocates or waits for its install (the atomic
+         unit tracks one atomic miss at a time)
+       - ``amo``: the atomic unit tracks no miss (``amo_busy`` low, a level: the FILL of the
+         tracked line has cleared it). Waking such an atomic at every FILL would replay it at
+         each install of another line, each replay taking an S1 slot and parking again
      * - miss with a dirty victim and no write-back entry; WRITE without allocation or clean of
          a dirty line without a write-back entry
        - ``wb``: a write-back entry freed
@@ -452,14 +455,14 @@ Which requests park (the S3 wait conditions of the action table)
   A hit waits only for the merge-buffer entry it writes, never for an MSHR or a write-back entry.
 
 Wake-up
-  An entry becomes ``ready`` when its event happens; an event in the cycle of the park counts,
-  so that an event between the S3 decision and the table write is never lost. Events are
-  compared in the table: the FILL's line (``m_inst_line`` at S4) against every entry's line and
-  set (one 34-bit compare per entry), and the strobes ``wb_free_evt``, ``wmb_free_evt`` and the
-  FILL itself. The decisions that lead to a park are never stale: the MSHR, reserved-way and
-  write-back lookups are registered at S2 without the entries released in that cycle, and a FILL
-  of the set in S4 to S6 is a set hazard for the request in S3; the free counts (MSHR,
-  write-back, merge buffer) are read at S3 in the cycle of the decision.
+  An entry becomes ``ready`` when its event happens; an event in the cycle of the park counts, so
+  that an event between the S3 decision and the table write is never lost. Events are compared in
+  the table: the FILL's line (``m_inst_line`` at S4) against every entry's line and set (one 34-bit
+  compare per entry), the strobes ``wb_free_evt``, ``wmb_free_evt`` and the FILL itself, and the
+  level ``!amo_busy``. The decisions that lead to a park are never stale: the MSHR, reserved-way and
+  write-back lookups are registered at S2 without the entries released in that cycle, and a FILL of
+  the set in S4 to S6 is a set hazard for the request in S3; the free counts (MSHR, write-back,
+  merge buffer) are read at S3 in the cycle of the decision.
 
 Order per line
   At S3 the line of every request that is not a replay is compared with every valid entry (same
@@ -575,7 +578,8 @@ Miss
   allocating again (with the table full, the atomic waits in the window and ``axl_amo`` keeps
   the response in its one register, as only the oldest window request can wait there). An
   atomic that finds an MSHR of its line parks until its install. One atomic miss allocates at a
-  time (``axl_amo`` tracks one): another atomic miss parks, without allocating, until a FILL.
+  time (``axl_amo`` tracks one): another atomic miss parks, without allocating, until the FILL
+  of the tracked line has freed ``axl_amo`` (wake-up reason ``amo``), not at every FILL.
 
 Back-to-back atomics to one line (forwarding)
   A second atomic to the same line would normally meet the first one's set hazard at S3 and

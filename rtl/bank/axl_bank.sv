@@ -657,6 +657,7 @@ module axl_bank #(
       .fill_resp_i(s4_op_q.resp),
       .wb_free_i(wb_free_evt),
       .wmb_free_i(wmb_free_evt),
+      .amo_free_i(!amo_busy),
       .empty_o(wt_empty),
       .free_evt_o(wt_free_evt)
   );

@@ -447,9 +447,9 @@ module axl_bank_ctl #(
       da_wait = 1'b1;
       da_keep = alloc_ok && !amo_busy_i;
       // After its allocation the atomic waits for the install of its line.
-      // The atomic unit tracks one atomic miss: another one waits for an install first.
+      // The atomic unit tracks one atomic miss: another one waits until it is free.
       da_wake = !alloc_ok ? alloc_wake : amo_busy_i ?
-      '{fill: 1'b1, default: 1'b0}
+      '{amo: 1'b1, default: 1'b0}
       :
       '{line: 1'b1, default: 1'b0};
     end

@@ -39,6 +39,7 @@ package axl_bank_pkg;
     logic fill;  // any install (an MSHR or a reserved way is freed)
     logic wb;    // a write-back entry is freed
     logic wmb;   // a merge-buffer entry is freed
+    logic amo;   // the atomic unit tracks no atomic miss (its tracked miss was installed)
   } axl_bk_wake_t;
 
   // Fill queue entry: an MSHR whose refill has completed (last beat) and its response. The line

@@ -1,19 +1,19 @@
 // Wait table of one bank: requests parked at S3 until the event they wait for has happened.
 //
-// A request that cannot complete at S3 for want of an event leaves the request window and is
-// stored here whole (the request record with its write data) with its wake-up reason
-// (axl_bk_wake_t): the install of its line or of a line of its set, any install, a freed
-// write-back entry, a freed merge-buffer entry, or none (it only waits for older parked requests
-// of its line). Order per line: a request whose line (set, for set/way and scratchpad
-// operations) matches a parked entry parks behind it; `dep` records, at the park, every valid
-// entry it matches, and an entry is replayed only when its `dep` entries are gone, so parked
-// requests of one line replay oldest first. An entry is eligible when its event has happened
-// (an event in the cycle of the park counts), it has no dependency and it is not in the
-// pipeline; the lowest eligible entry is offered to S1 (rp_*). An entry stays allocated until its
-// replay commits at S3 (done_i); a replay that must wait again is parked again in place
-// (park_again_i) and keeps its dependants; a replay squashed at S3 by a set hazard, or killed at
-// S1 or S2 by an older squash, is offered again. A parked atomic that allocated its MSHR keeps
-// the response of a failed refill of its line for its replay (rp_resp_o).
+// A request that cannot complete at S3 for want of an event leaves the request window and is stored
+// here whole (the request record with its write data) with its wake-up reason (axl_bk_wake_t): the
+// install of its line or of a line of its set, any install, a freed write-back entry, a freed
+// merge-buffer entry, the atomic unit free of its tracked miss, or none (it only waits for older
+// parked requests of its line). Order per line: a request whose line (set, for set/way and
+// scratchpad operations) matches a parked entry parks behind it; `dep` records, at the park, every
+// valid entry it matches, and an entry is replayed only when its `dep` entries are gone, so parked
+// requests of one line replay oldest first. An entry is eligible when its event has happened (an
+// event in the cycle of the park counts), it has no dependency and it is not in the pipeline; the
+// lowest eligible entry is offered to S1 (rp_*). An entry stays allocated until its replay commits
+// at S3 (done_i); a replay that must wait again is parked again in place (park_again_i) and keeps
+// its dependants; a replay squashed at S3 by a set hazard, or killed at S1 or S2 by an older
+// squash, is offered again. A parked atomic that allocated its MSHR keeps the response of a failed
+// refill of its line for its replay (rp_resp_o).
 // Latency: behind_o and room_o are combinational (S3); a park is visible in the next cycle.
 // Handshakes: park, done, retry, kill are strobes; rp_take_i takes the offered entry.
 `include "axl_assert.svh"
@@ -63,6 +63,7 @@ module axl_bank_wait #(
     input axl_pkg::axl_resp_e fill_resp_i,  // its refill response
     input logic wb_free_i,  // a write-back entry was freed
     input logic wmb_free_i,  // a merge-buffer entry was freed
+    input logic amo_free_i,  // the atomic unit tracks no atomic miss (a level)
     // Status
     output logic empty_o,  // no entry valid
     output logic free_evt_o  // an entry was freed
@@ -141,7 +142,7 @@ module axl_bank_wait #(
       ev[e] = (wake_q[e].line && fill_i && (fill_line_i == line_q[e])) ||
               (wake_q[e].set && fill_i && (fill_line_i[SetLo+:SetW] == line_q[e][SetLo+:SetW])) ||
               (wake_q[e].fill && fill_i) || (wake_q[e].wb && wb_free_i) ||
-              (wake_q[e].wmb && wmb_free_i);
+              (wake_q[e].wmb && wmb_free_i) || (wake_q[e].amo && amo_free_i);
     end
   end
 
@@ -201,7 +202,8 @@ module axl_bank_wait #(
         wake_d[e] = park_wake_i;
         ready_d[e] = (park_wake_i == '0) || (park_wake_i.line && park_fill_line) ||
                      (park_wake_i.set && park_fill_set) || (park_wake_i.fill && fill_i) ||
-                     (park_wake_i.wb && wb_free_i) || (park_wake_i.wmb && wmb_free_i);
+                     (park_wake_i.wb && wb_free_i) || (park_wake_i.wmb && wmb_free_i) ||
+                     (park_wake_i.amo && amo_free_i);
       end
       if (new_oh[e]) begin
         dep_d[e]  = match;
