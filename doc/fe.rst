@@ -21,8 +21,8 @@ Structure
    | axl_fe_rd_split|  | axl_fe_wr_asm           |   | axl_fe_wr_resp          |
    | 32-read count, |  | AW queue (4), checks,   |-->| 16 write entries,       |
    | AR queue (32), |  | atomics, WLAST check,   |   | pending counts, B order |
-   | two contexts,  |  | line buffer, request    |   | per ID, B register      |
-   | checks, split  |  | FIFO (2)                |   +-------------------------+
+   | two contexts,  |  | line buffer, header     |   | per ID, B register      |
+   | checks, split  |  | FIFO (2), payloads (2)  |   +-------------------------+
    +----------------+  +-------------------------+       ^ acks       ^ atomic acks
      |  ^ slot,  |        |  ^ excl slot   |             |            |
      |  | release|        v  |             |             |            |
@@ -40,7 +40,7 @@ Structure
      v                                   v
    +---------------------------------------+     axl_fe_spm_map: scratchpad way table
    | axl_fe_req_mux: round robin, bank,    | --> req_o
-   | request register (spill register)     |
+   | request register (headers), payload   |
    +---------------------------------------+
 
 .. list-table:: Files
@@ -60,13 +60,14 @@ Structure
        R beats, slot releases
    * - ``axl_fe_wr_asm``
      - AW queue, checks, atomic decode, exclusive slot, W merge, WLAST check, per-line
-       scratchpad decode, line request FIFO
+       scratchpad decode, line request header FIFO and write payload store
    * - ``axl_fe_wr_resp``
      - 16 write entries: acknowledgement counts, B ordering per ID, B register
    * - ``axl_fe_excl``
      - eight exclusive slots naming the bank reservations of this port
    * - ``axl_fe_req_mux``
-     - round-robin between read and write line requests, bank hash, request register
+     - round-robin between read and write line requests, bank hash, request register of
+       headers (the payload joined from the write assembler on ``req_o``)
    * - ``axl_port_fe``
      - top: connections and response routing
 
@@ -88,13 +89,20 @@ Acceptance and AR queue
   later by the reorder buffer) lowers it. ``ar_ready_o`` is high while the count is below 32
   (and from the second cycle after reset), so a port takes 32 AXI reads of any legal length,
   independent of the reorder slots in use; it depends on flops only. Accepted ARs wait in a
-  32-entry ``axl_fifo`` that falls through when empty; every accepted AR that has not been fully
-  split is in the queue or in a context, so the queue cannot overflow (asserted).
+  32-entry ``axl_fifo`` without fall-through (registered head), of the AR fields the read path
+  uses (``axl_fe_pkg::ar_rec_t``, 72 bits: no AxCACHE, no AWATOP). An AR that finds the queue
+  empty and a context free does not enter the queue: it loads into the context in its
+  handshake cycle (the bypass of "Split contexts"); any other accepted AR is queued. The queue's
+  storage is thus read only through its registered head, and a RAM-based FIFO with the same
+  ports and behaviour can replace it. Every accepted AR that has not been fully split is in the
+  queue or in a context, so the queue cannot overflow (asserted).
 
 Split contexts and the slot allocation rule
-  Two contexts take ARs from the queue head in AR order; an empty context (context 0 first)
-  works on the head in the cycle it loads it, so an AR that finds the port idle offers its
-  first line request in its handshake cycle. A context holds the AR, the page offset of its
+  Two contexts take ARs in AR order from the queue head, or, while the queue is empty, from the
+  AR input in its handshake cycle; an empty context (context 0 first) works on that AR in the
+  cycle it loads it, so an AR that finds the port idle offers its first line request in its
+  handshake cycle. A context's AR is a clock-gated register group (``axl_cg_reg``) loaded only
+  when the context loads an AR. A context holds the AR, the page offset of its
   current segment, the beats not yet split and a first-segment flag. Each context counts the
   reorder slots it has allocated and that are not yet released (``held``). One segment is
   offered per cycle, by this rule:
@@ -162,10 +170,19 @@ Slot reservation
   The splitter presents a segment while the reorder buffer offers a free slot
   (``alloc_avail``) and allocates it in the cycle the request multiplexer takes the request (a
   data-less slot allocates at once). The free slot index is a register that changes only when
-  the slot is allocated, so a waiting request keeps a stable tag. An atomic that returns data
-  also needs a slot: it is granted only in a cycle in which the splitter is not presenting, and
-  after a refused atomic request the splitter yields for one cycle, so neither can starve the
-  other and a presented request is never withdrawn.
+  the slot is allocated, so a waiting request keeps a stable tag. Its successor (the lowest
+  slot that is free or released in this cycle, the current free slot excluded) is encoded from
+  registers in parallel with the splitter's decision, so the allocation, which depends on the
+  AR inputs, only selects between keeping the free slot and taking the successor. The read
+  ready of the request multiplexer does not depend on the read request's own valid (see
+  "Request multiplexer"), so the allocation does not wait for the arbitration either.
+
+  An atomic that returns data also needs a slot. It is granted when the splitter has nothing
+  to present (``busy``: no context valid, no AR queued and ARVALID low, from registers and the
+  ARVALID input), or in the cycle after a refused atomic request, in which the splitter yields
+  (unless it holds a refused request of its own, which it keeps presenting). The grant thus
+  never depends on the splitter's decision of the same cycle; neither can starve the other and
+  a presented request is never withdrawn.
 
 
 Read reorder buffer
@@ -175,12 +192,20 @@ State per slot (32): ``valid`` (reserved), ``arrived`` (line or error present), 
 (committed to the output), a row of the ordering matrix, the attributes written at allocation
 (``rob_meta_t``: ID, first offset, beats, size, wrap mask, last-of-burst, data-less flag and
 response, exclusive flag, atomic flag and write entry, read flag and split context) and the bank
-response written at arrival (``resp``, ``exokay``, the eight ``poison`` bits).
+response written at arrival (``resp``, ``exokay``, the eight ``poison`` bits). The attributes
+and the bank response of each slot are two clock-gated register groups (``axl_cg_reg``),
+enabled by the slot's allocation and by its response, so each of those events drives one gate
+enable per slot. An atomic's slot that ends without a request (``nd_arrive``) is marked in a
+separate flag per slot, which turns the stored attributes into a data-less SLVERR slot.
 
 Ordering matrix
   ``dep[s][j]`` is set when slot ``j`` is an older, not yet picked slot of the same ID as ``s``.
   At allocation the new row is the set of valid, unpicked slots whose ID equals the new one (32
-  parallel 6-bit compares against the registered IDs); picking a slot clears its column. A slot
+  parallel 6-bit compares against the registered IDs); picking a slot clears its column. The
+  row of the free slot is written in every cycle with the row of the request being presented,
+  so that its write enable is the registered free-slot index, not the allocation decision; a
+  row is read only while its slot is reserved, and the row written in the allocation cycle is
+  the one kept. A slot
   is eligible when it is valid, arrived, not picked and its row is zero. Responses therefore
   leave in request order within an ID, while any ID whose oldest slot is ready goes ahead of
   the others: no ID waits behind another ID's oldest slot.
@@ -218,19 +243,32 @@ Per-beat response
 R output FIFO and credit
   A two-entry ``axl_fifo`` that falls through when empty drives ``r_valid_o``, ``r_data_o``,
   ``r_o``: a beat pushed into an empty FIFO is on the R channel in the same cycle, and is
-  stored only if ``r_ready_i`` is low. The generator issues a read only when the FIFO's entries
+  stored only if ``r_ready_i`` is low. Its input is the in-flight beat while the in-flight
+  register is full, else the bypass beat (a bypass needs an empty in-flight register), so the
+  input select is a register. The generator issues a read only when the FIFO's entries
   plus the read in flight, minus the pop of this cycle, leave an entry; so ``r_ready_i`` low
   stops the generator and nothing is lost, and one beat per cycle is sustained.
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  When the output path is idle (nothing picked or eligible, no read in flight, output FIFO empty)
-  and a response arrives for a slot whose row is zero, its first beat goes from ``rsp_i.rdata``
-  through the FIFO's fall-through to the R channel in the response cycle, and its second beat
-  into the in-flight register, pushed in the next cycle; the generator continues with the third
-  beat from the RAM, which was written in the response cycle. R is valid in the cycle the
-  response arrives, and a whole line follows at one beat per cycle. The line is written to the
-  RAM in every case.
+  One slot at a time is the bypass candidate: a slot with a request (not data-less) becomes
+  the candidate when it is allocated while there is none, and stays it until its response
+  arrives (bypassed or not) or its atomic ends without a request. Its attributes are copied
+  into a candidate register at allocation. When the output path is idle (nothing picked or
+  eligible, no read in flight, output FIFO empty) and the candidate's row is zero, a response
+  whose tag equals the candidate's slot bypasses the line storage: its first beat goes from
+  ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the response cycle, and
+  its second beat into the in-flight register, pushed in the next cycle; the generator
+  continues with the third beat from the RAM, which was written in the response cycle. R is
+  valid in the cycle the response arrives, and a whole line follows at one beat per cycle. The
+  line is written to the RAM in every case. Every bypass condition except the 5-bit compare of
+  the response tag with the candidate comes from registers, and the beat select, the ID, the
+  poison words and RLAST come from the candidate register, so the response's way to the R
+  channel selects nothing by its tag. A response for any other slot takes the storage path
+  (arrival, pick, generator, RAM read): four cycles more to R valid when the output is idle.
+  The candidate is the oldest slot that waits for its response as far as one register can
+  tell: with one read outstanding (the unloaded hit) it is that read's slot; with several, the
+  first one allocated while the candidate was free.
 
 Atomic acknowledgement
   A response for a slot marked atomic also completes the atomic's write entry: the slot's write
@@ -280,13 +318,28 @@ Decode of the AW
 
 W merge and line buffer
   W beats follow AW order (AXI4 has no write interleaving); ``w_ready_o`` is low until the burst
-  is loaded and while the line request FIFO is full. For each beat the assembler computes its
+  is loaded and while the payload store is full. For each beat the assembler computes its
   address by the AXI rules, its position in the line and the byte lanes of its address and size
   (from the address to the end of its aligned transfer); the beat's strobes, masked to those
   lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a segment (same
-  segment rule as the read path) pushes the merged line (buffer plus this beat) into a
-  two-entry request FIFO and clears the strobes. Write bursts to different lines therefore leave
-  one line request per line, back to back, without waiting for acknowledgements.
+  segment rule as the read path) pushes the line request and clears the strobes: its header
+  (``axl_fe_pkg::req_hdr_t``, every field but the payload) into a two-entry header FIFO toward
+  the request multiplexer, its payload (``axl_fe_pkg::wr_pay_t``: the merged line, buffer plus
+  this beat, its strobes and ``amo_cmp``) into the payload store. Write bursts to different
+  lines therefore leave one line request per line, back to back, without waiting for
+  acknowledgements.
+
+Write payload store
+  Two entries, each a clock-gated register group written once by its push. The payload is held
+  only here, not in the multiplexer's request register: an entry stays in use from its push
+  until its request leaves the front end (``req_valid_o`` and ``req_ready_i`` with the write in
+  the register's output entry), when the multiplexer releases it. Requests leave in push order,
+  so the oldest entry belongs to the oldest write request in the register, and ``req_o`` takes
+  its payload from there. A push needs a free entry (``w_ready_o``); the header FIFO then has
+  room, since each header in it holds an entry (asserted). Two entries sustain one line request
+  every two cycles, more than the W channel's one line per four (Gateway) or eight (Controller)
+  beats; with the crossbar stalled, W stops after two assembled lines (the line buffer holds a
+  third).
 
 WLAST check and recovery
   The beat count of every write burst comes from AWLEN: the burst ends on its (AWLEN+1)-th
@@ -431,9 +484,14 @@ Exclusive slot of a read that waits
 Request multiplexer
 -------------------
 
-An ``axl_rr_arb`` of two inputs (read, write) loads the request register when it has room; the
-pointer moves only on a load, so each source is served within two loads. Requests leave in the
-order they enter the register. ``req_valid_o`` and ``req_o`` come from the register.
+A round robin of two inputs (read, write) loads the request register when it has room: when
+both request, the one that did not load last wins; the priority moves only on a load, so each
+source is served within two loads (the order of an ``axl_rr_arb`` of two). Each source's ready
+depends on the register's room and the other source's valid, never on its own valid, so the
+read splitter's allocation, which waits for its ready, does not pass through the arbitration of
+its own request. Requests leave in the order they enter the register. ``req_valid_o`` and the
+header fields of ``req_o`` come from the register; the payload of a write or atomic from the
+write assembler's payload store (its oldest entry, a register), zero for a read.
 
 Bank selection
   Beside the arbitration, each source's request gets its bank: a scratchpad request keeps the
@@ -445,9 +503,13 @@ Bank selection
   requests itself.
 
 Request register
-  An ``axl_spill_reg`` (two entries). Its input ready is a flop, so ``req_ready_i`` (the
-  crossbar's arbitration) reaches only this register and never the splitter, the reorder
-  buffer's allocation or the write assembler in the same cycle. One request per cycle; the first
+  A spill register of two entries of headers, each with a write flag (its payload is in the
+  payload store): entry A drives ``req_o``, entry B takes the request loaded in a cycle in which
+  A stays full, and A refills from B before a new request is taken. Each entry is a clock-gated
+  register group, so the load decision, which depends on the AR inputs through the splitter,
+  drives one gate enable per entry. Its input ready is a flop, so ``req_ready_i`` (the
+  crossbar's arbitration) reaches only this register and the payload release, and never the
+  splitter, the reorder buffer's allocation or the write assembler in the same cycle. One request per cycle; the first
   request of an AR that finds the port idle is loaded at its handshake edge (edge 0) and is
   valid at ``req_valid_o`` in cycle 1.
 
@@ -475,10 +537,13 @@ Queues and depths
    * - AW queue
      - 4 (+ current burst)
      - AWs ahead of their W data
-   * - Line request FIFO (write)
+   * - Line request header FIFO (write)
      - 2
      - lines of one burst back to back while the multiplexer serves reads
-   * - Request register (``axl_spill_reg``)
+   * - Write payload store
+     - 2
+     - payloads of write requests pushed and not yet sent (header FIFO and request register)
+   * - Request register (spill register of headers)
      - 2
      - one request per cycle with a ready from a flop toward the crossbar
    * - Write entries
@@ -499,7 +564,7 @@ Backpressure and deadlock freedom
 ---------------------------------
 
 - ``ar_ready_o`` falls at 32 reads outstanding, ``aw_ready_o`` when the AW queue is full;
-  ``w_ready_o`` is low until the burst's AW is loaded and while the line request FIFO is full. W
+  ``w_ready_o`` is low until the burst's AW is loaded and while the payload store is full. W
   data that comes before its AW waits, which the AXI handshake rules allow.
 - ``req_ready_i`` low holds the request register; the splitter and the write FIFO keep their
   requests (the offering context and the tag of a waiting read request are stable).

@@ -44,8 +44,10 @@ module axl_clk_gate (
   // Assertions (no reset port: a check is vacuous while the latched enable is unknown)
   // ---------------------------------------------------------------------------------------------
   // Sampled at the falling edge of clk_i: during the high phase that just ended, clk_o was high
-  // exactly when the latched enable was.
-  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) |-> (clk_o == en_latch), !clk_i, 1'b1)
+  // exactly when the latched enable was. A falling edge at time 0 is the clock's initial value,
+  // not the end of a high phase: the sampled clk_o has not been computed yet.
+  `AXL_ASSERT(a_gate_high_phase, !$isunknown(en_latch) && ($time != 0) |-> (clk_o == en_latch),
+              !clk_i, 1'b1)
 `endif
 
 endmodule

@@ -191,10 +191,17 @@ module axl_fe_excl #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_res
-    for (int unsigned r = 0; r < N; r++) begin
-      if (set_oh[r]) res_q[r] <= set_i;
-    end
+  // The attributes of each slot are one clock-gated group: the set, which depends on the AR
+  // inputs through the read splitter, drives one gate enable per slot.
+  for (genvar r = 0; r < N; r++) begin : gen_res
+    axl_cg_reg #(
+        .Width($bits(axl_fe_pkg::excl_rec_t))
+    ) u_res (
+        .clk_i(clk_i),
+        .en_i (set_oh[r]),
+        .d_i  (set_i),
+        .q_o  (res_q[r])
+    );
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -42,6 +42,7 @@ module axl_fe_rd_split #(
     input logic alloc_avail_i,  // a slot may be allocated
     input logic [SlotW-1:0] alloc_slot_i,  // the slot
     output logic alloc_present_o,  // a segment is offered
+    output logic busy_o,  // a segment may be offered: a context, a queued AR or AR valid
     output logic alloc_fire_o,  // the slot is allocated
     output axl_fe_pkg::rob_meta_t alloc_meta_o,  // slot attributes
     // Slot releases of read bursts (registered in the reorder buffer)
@@ -51,7 +52,7 @@ module axl_fe_rd_split #(
     // Line requests
     output logic req_valid_o,  // line request valid
     input logic req_ready_i,  // taken by the multiplexer
-    output axl_pkg::axl_req_t req_o,  // line request
+    output axl_fe_pkg::req_hdr_t req_o,  // line request (no payload)
     // Exclusive slots
     output logic excl_set_valid_o,  // exclusive read issued
     output axl_fe_pkg::excl_rec_t excl_set_o,  // its attributes
@@ -82,18 +83,22 @@ module axl_fe_rd_split #(
   // AR acceptance and queue
   logic ar_hs;
   logic [OutW-1:0] out_d, out_q;  // reads outstanding
+  logic q_push;
   logic q_out_valid;
   logic q_out_ready;
-  axl_pkg::axl_ax_t q_out;
+  axl_fe_pkg::ar_rec_t q_head;
   logic [QCntW-1:0] q_count;
   logic q_in_ready;
+  logic src_valid;  // an AR for an empty context: the queue head, else the AR input
+  axl_fe_pkg::ar_rec_t src_rec;
+  axl_pkg::axl_ax_t src_ax;
+  logic take;  // an empty context loads src_rec
 
   // Split contexts: registered state and the view (the queue head while loading)
   logic [NumCtx-1:0] cv_d, cv_q;
   // AxCACHE and AWATOP do not change a read (every access is cacheable).
   /* verilator lint_off UNUSEDSIGNAL */
-  axl_pkg::axl_ax_t cax_d[NumCtx];
-  axl_pkg::axl_ax_t cax_q[NumCtx];
+  axl_fe_pkg::ar_rec_t crec_q[NumCtx];  // the context's AR
   axl_pkg::axl_ax_t vax[NumCtx];
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PageW-1:0] caddr_d[NumCtx];  // page offset of the current segment
@@ -103,7 +108,7 @@ module axl_fe_rd_split #(
   logic [NumCtx-1:0] cfirst_d, cfirst_q;  // no segment of the burst taken yet
   logic [NumCtx-1:0][HeldW-1:0] held_d, held_q;  // slots allocated by the context, unreleased
   logic old_d, old_q;  // older context while both are valid
-  logic [NumCtx-1:0] fill;  // the context loads the queue head this cycle
+  logic [NumCtx-1:0] fill;  // the context loads src_rec this cycle
   logic [NumCtx-1:0] vv;  // view valid
   logic [PageW-1:0] vaddr[NumCtx];
   logic [CntW-1:0] vleft[NumCtx];
@@ -159,38 +164,48 @@ module axl_fe_rd_split #(
     if (rel_valid_i && rel_last_i) out_d = out_d - OutOne;
   end
 
+  // The queue has no fall-through: an AR that finds the queue empty and a context free goes
+  // into the context in its handshake cycle without entering the queue (the bypass below), so
+  // the queue's storage is only read from its registered head.
+  assign q_push = ar_hs && !(take && !q_out_valid);
+
   axl_fifo #(
-      .Width      ($bits(axl_pkg::axl_ax_t)),
+      .Width      ($bits(axl_fe_pkg::ar_rec_t)),
       .Depth      (ArQueueDepth),
-      .FallThrough(1'b1)
+      .FallThrough(1'b0)
   ) u_ar_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ar_hs),
+      .in_valid_i (q_push),
       .in_ready_o (q_in_ready),
-      .in_data_i  (ar_i),
+      .in_data_i  (axl_fe_pkg::ar_rec(ar_i)),
       .out_valid_o(q_out_valid),
       .out_ready_i(q_out_ready),
-      .out_data_o (q_out),
+      .out_data_o (q_head),
       .count_o    (q_count)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Context views and selection
   // ---------------------------------------------------------------------------------------------
-  // The queue head loads into an empty context (context 0 first) and is worked on in the same
-  // cycle, so an AR that finds the port idle offers its first segment at once.
+  // The oldest AR not in a context (the queue head, else the AR of this handshake) loads into an
+  // empty context (context 0 first) and is worked on in the same cycle, so an AR that finds the
+  // port idle offers its first segment at once.
+  assign src_valid = q_out_valid || ar_hs;
+  assign src_rec = q_out_valid ? q_head : axl_fe_pkg::ar_rec(ar_i);
+  assign src_ax = axl_fe_pkg::ar_ax(src_rec);
+  assign take = src_valid && !(cv_q[0] && cv_q[1]);
+  assign q_out_ready = take && q_out_valid;
   assign fill_idx = cv_q[0];
-  assign q_out_ready = q_out_valid && !(cv_q[0] && cv_q[1]);
 
   always_comb begin : p_view
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      fill[c]   = q_out_ready && (fill_idx == 1'(c));
+      fill[c]   = take && (fill_idx == 1'(c));
       vv[c]     = cv_q[c] || fill[c];
-      vax[c]    = cv_q[c] ? cax_q[c] : q_out;
-      vaddr[c]  = cv_q[c] ? caddr_q[c] : q_out.addr[PageW-1:0];
-      vleft[c]  = cv_q[c] ? cleft_q[c] : (CntW'(q_out.len) + OneBeat);
+      vax[c]    = cv_q[c] ? axl_fe_pkg::ar_ax(crec_q[c]) : src_ax;
+      vaddr[c]  = cv_q[c] ? caddr_q[c] : src_rec.addr[PageW-1:0];
+      vleft[c]  = cv_q[c] ? cleft_q[c] : (CntW'(src_rec.len) + OneBeat);
       vfirst[c] = cv_q[c] ? cfirst_q[c] : 1'b1;
     end
   end
@@ -294,6 +309,8 @@ module axl_fe_rd_split #(
   // Slot allocation and line request of the offering context
   // ---------------------------------------------------------------------------------------------
   assign alloc_present_o = pres[sel] && alloc_avail_i;
+  // From registers and ARVALID only: the reorder buffer grants an atomic's slot on it.
+  assign busy_o = (cv_q != '0) || q_out_valid || ar_valid_i;
   assign req_valid_o = alloc_present_o && !no_req[sel];
   assign alloc_fire_o = alloc_present_o && (no_req[sel] || req_ready_i);
   assign hold_d = req_valid_o && !req_ready_i;
@@ -348,7 +365,6 @@ module axl_fe_rd_split #(
   always_comb begin : p_ctx_next
     for (int unsigned c = 0; c < NumCtx; c++) begin
       cv_d[c]     = vv[c];
-      cax_d[c]    = vax[c];
       caddr_d[c]  = vaddr[c];
       cleft_d[c]  = vleft[c];
       cfirst_d[c] = vfirst[c];
@@ -410,10 +426,22 @@ module axl_fe_rd_split #(
   always_ff @(posedge clk_i) begin : p_data
     for (int unsigned c = 0; c < NumCtx; c++) begin
       if (fill[c] || (alloc_fire_o && (sel == 1'(c)))) begin
-        cax_q[c]   <= cax_d[c];
         caddr_q[c] <= caddr_d[c];
       end
     end
+  end
+
+  // A context's AR changes only when the context loads one: one clock-gated group per context,
+  // whose enable does not depend on the allocation.
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_crec
+    axl_cg_reg #(
+        .Width($bits(axl_fe_pkg::ar_rec_t))
+    ) u_crec (
+        .clk_i(clk_i),
+        .en_i (fill[c]),
+        .d_i  (src_rec),
+        .q_o  (crec_q[c])
+    );
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -430,7 +458,7 @@ module axl_fe_rd_split #(
   // Acceptance: never more than 32 reads outstanding, and the queue never overflows.
   `AXL_ASSERT(a_out_bound, out_q <= OutMax)
   `AXL_ASSERT_NEVER(a_out_underflow, rel_valid_i && rel_last_i && (out_q == '0) && !ar_hs)
-  `AXL_ASSERT_NEVER(a_ar_overflow, ar_hs && !q_in_ready)
+  `AXL_ASSERT_NEVER(a_ar_overflow, q_push && !q_in_ready)
   `AXL_ASSERT(a_queue_bound, 32'(q_count) + 32'(cv_q[0]) + 32'(cv_q[1]) <= 32'(out_q))
   // Slot accounting per context stays within the reorder buffer.
   `AXL_ASSERT(a_held_bound, 32'(held_sum) <= axl_fe_pkg::RobSlots)
@@ -444,6 +472,7 @@ module axl_fe_rd_split #(
   assign seg_fits = proto_err[sel] || wrap_in_line[sel] ||
       (seg_beats[sel] <= CntW'(to_line_end[sel]));
   `AXL_ASSERT(a_seg_in_line, vv[sel] |-> seg_fits)
+  `AXL_ASSERT(a_busy, alloc_present_o |-> busy_o)
   `AXL_ASSERT_KNOWN(a_known, {ar_ready_o, req_valid_o, alloc_fire_o})
   /* verilator lint_on SYNCASYNCNET */
 

@@ -28,10 +28,12 @@ module axl_fe_rob #(
     // when its request is taken (or at once for a data-less error slot).
     output logic rd_alloc_avail_o,  // the splitter may allocate
     input logic rd_alloc_present_i,  // splitter offers an allocation
+    input logic rd_busy_i,  // splitter may present this cycle (a context, an AR queued or AR valid)
     input logic rd_alloc_fire_i,  // splitter allocates alloc_slot_o
     input axl_fe_pkg::rob_meta_t rd_alloc_meta_i,  // slot attributes
-    // Allocation for an atomic returning data (write path); granted when the splitter is not
-    // presenting, and the splitter yields for one cycle after a refused atomic request.
+    // Allocation for an atomic returning data (write path); granted when the splitter has
+    // nothing to present, else in the cycle after a refused atomic request, for which the
+    // splitter yields (unless it holds a refused request of its own).
     input logic amo_alloc_req_i,  // atomic needs a slot
     output logic amo_alloc_gnt_o,  // atomic allocates alloc_slot_o
     input axl_fe_pkg::rob_meta_t amo_alloc_meta_i,  // slot attributes
@@ -75,6 +77,12 @@ module axl_fe_rob #(
   localparam int unsigned OutCntW = $clog2(OutDepth + 32'd1);  // count_o width
   localparam int unsigned OutW = DataW + unsigned'($bits(axl_pkg::axl_r_meta_t));
   localparam logic [CntW-1:0] OneBeat = CntW'(1'b1);
+  // Bank response of a slot: resp, exokay, poison bits.
+  localparam int unsigned RspRecW = 2 + 1 + axl_pkg::WordsPerLine;
+  // Select register payload: slot, attributes, response, poison bits.
+  localparam int unsigned SelRecW = SlotW + unsigned'($bits(
+      rob_meta_t
+  )) + 2 + axl_pkg::WordsPerLine;
   // Line storage: RamParts arrays of RamW bits per slot, each over the 4,096 bits up to which
   // the RAM wrapper keeps an array in flops, so that both go onto two-port macros; a beat is
   // read from the one array that holds it. One array per beat position (32 x 128 bits on a
@@ -117,7 +125,9 @@ module axl_fe_rob #(
   logic [N-1:0] arrived_d, arrived_q;  // line (or error) present, beats may be sent
   logic [N-1:0] picked_d, picked_q;  // slot committed to the output (select or generator)
   logic [N-1:0][N-1:0] dep_d, dep_q;  // dep[s][j]: j is an older unpicked slot of s's ID
-  rob_meta_t meta_q[N];  // attributes written at allocation
+  rob_meta_t meta_raw[N];  // attributes as written at allocation
+  rob_meta_t meta_q  [N];  // the same, with the data-less marking of nd_q applied
+  logic [N-1:0] nd_d, nd_q;  // atomic's slot ended without a request: SLVERR, no data
   axl_pkg::axl_resp_e resp_q[N];  // bank response written at arrival
   logic [N-1:0] exokay_q;  // bank set the reservation (exclusive read), written at arrival
   logic [axl_pkg::WordsPerLine-1:0] poison_q[N];  // poisoned words, written at arrival
@@ -138,6 +148,8 @@ module axl_fe_rob #(
   logic [SlotW-1:0] free_slot_d, free_slot_q;
   logic [SlotW-1:0] free_enc_idx;
   logic free_enc_valid;
+  logic [N-1:0] free_oh;  // free_slot_q while free_valid_q, decoded from the registers
+  logic [N-1:0] free_cand;  // free slots other than free_slot_q, from registers and releases
   logic amo_wait_d, amo_wait_q;  // an atomic was refused: the splitter yields
   logic rd_hold_d, rd_hold_q;  // the splitter presented without firing
   logic alloc_fire;
@@ -200,6 +212,18 @@ module axl_fe_rob #(
   logic [DataW-1:0] byp_data;
   logic [BeatsPerLine-1:0][DataW-1:0] rsp_beats;
 
+  // Bypass candidate: the one slot whose response may bypass the line storage, with a copy of
+  // its attributes, so that the response's way to the R channel selects nothing by the
+  // response's tag.
+  logic cand_valid_d, cand_valid_q;  // cand_slot_q is reserved and its response is due
+  logic [SlotW-1:0] cand_slot_d, cand_slot_q;
+  rob_meta_t cand_meta_q;
+  logic [N-1:0] cand_oh;
+  logic cand_hit;  // this cycle's response is the candidate's
+  logic cand_clear;  // the candidate's response arrives, or its slot will get none
+  logic cand_load;  // the slot allocated now becomes the candidate
+  logic byp_ready;  // output path idle and the candidate the oldest unpicked slot of its ID
+
   // R output FIFO
   logic out_push;
   logic out_in_ready;
@@ -220,10 +244,16 @@ module axl_fe_rob #(
   // Allocation
   // ---------------------------------------------------------------------------------------------
   // free_slot_q holds one free slot and changes only when it is allocated, so a presented
-  // request keeps a stable tag. The encoder looks at valid_d, so back-to-back allocations get
-  // distinct slots.
+  // request keeps a stable tag. The successor is encoded from registered state and this cycle's
+  // releases, free_slot_q excluded, in parallel with the allocation decision, so that the
+  // allocation (which depends on the AR inputs through the splitter) only selects between
+  // holding free_slot_q and taking the successor: back-to-back allocations get distinct slots,
+  // and the set of candidates equals that of ~valid_d.
   assign rd_alloc_avail_o = free_valid_q && (!amo_wait_q || rd_hold_q);
-  assign amo_alloc_gnt_o = amo_alloc_req_i && free_valid_q && !rd_alloc_present_i;
+  // The grant does not depend on the splitter's decision of this cycle (which depends on the AR
+  // inputs): an idle splitter cannot present, and a yielding one is not offered a slot.
+  assign amo_alloc_gnt_o = amo_alloc_req_i && free_valid_q &&
+      (!rd_busy_i || (amo_wait_q && !rd_hold_q));
   assign alloc_fire = rd_alloc_fire_i || amo_alloc_gnt_o;
   assign alloc_meta = amo_alloc_gnt_o ? amo_alloc_meta_i : rd_alloc_meta_i;
   assign alloc_slot_o = free_slot_q;
@@ -233,10 +263,16 @@ module axl_fe_rob #(
   axl_prio_enc #(
       .N(N)
   ) u_free_enc (
-      .in_i   (~valid_d),
+      .in_i   (free_cand),
       .idx_o  (free_enc_idx),
       .valid_o(free_enc_valid)
   );
+
+  always_comb begin : p_free_cand
+    free_oh = '0;
+    if (free_valid_q) free_oh[free_slot_q] = 1'b1;
+    free_cand = (~valid_q | rel_oh) & ~free_oh;
+  end
 
   always_comb begin : p_free_slot
     free_valid_d = free_valid_q;
@@ -273,10 +309,14 @@ module axl_fe_rob #(
   end
 
   // A slot's row holds the older slots of its ID that are not yet picked; picking a slot clears
-  // its column, so the next slot of the same ID becomes eligible in the following cycle.
+  // its column, so the next slot of the same ID becomes eligible in the following cycle. The row
+  // of the free slot is written in every cycle, not only in the cycle it is allocated: the row
+  // of a slot that is not reserved is read by nothing (eligible and the bypass need a reserved
+  // slot), so the write enable is the registered free-slot decode and does not wait for the
+  // allocation decision.
   always_comb begin : p_dep
     for (int unsigned s = 0; s < N; s++) begin
-      if (alloc_oh[s]) begin
+      if (free_oh[s]) begin
         dep_d[s] = same_id & ~pick_oh & ~byp_oh;
       end else begin
         dep_d[s] = dep_q[s] & ~pick_oh & ~byp_oh;
@@ -326,14 +366,44 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // Bypass
   // ---------------------------------------------------------------------------------------------
-  // Only on an idle output path: nothing picked, nothing eligible, no read in flight and an
-  // empty output FIFO. The slot is then the oldest of its ID. Its first beat goes straight into
+  // The candidate is the oldest reserved slot that expects a response, as far as one register
+  // tells: a slot with a request (not data-less) becomes the candidate when it is allocated
+  // while there is none, and stays it until its response arrives or its atomic ends without a
+  // request. Its attributes are copied at allocation. Only the candidate's response bypasses,
+  // and only on an idle output path: nothing picked, nothing eligible, no read in flight, an
+  // empty output FIFO, and no older unpicked slot of its ID. Its first beat goes straight into
   // the R output FIFO and its second beat into the in-flight register (pushed in the next
   // cycle), so the generator's first RAM read, one cycle after the line is written, follows
-  // without a gap.
-  assign byp_meta = meta_q[rsp_slot_i];
-  assign byp_fire = rsp_valid_i && head[rsp_slot_i] && !gen_active_q && !sel_valid_q &&
-      (eligible == '0) && !infl_q && (out_count == '0);
+  // without a gap. Every condition but the tag compare comes from registers.
+  assign cand_hit = rsp_valid_i && cand_valid_q && (rsp_slot_i == cand_slot_q);
+  assign cand_clear = cand_hit ||
+      (cand_valid_q && nd_arrive_valid_i && (nd_arrive_slot_i == cand_slot_q));
+  assign cand_load = alloc_fire && !alloc_meta.no_data && (!cand_valid_q || cand_clear);
+
+  always_comb begin : p_cand
+    cand_valid_d = cand_valid_q && !cand_clear;
+    cand_slot_d  = cand_slot_q;
+    if (cand_load) begin
+      cand_valid_d = 1'b1;
+      cand_slot_d  = free_slot_q;
+    end
+    cand_oh = '0;
+    cand_oh[cand_slot_q] = 1'b1;
+  end
+
+  axl_cg_reg #(
+      .Width($bits(rob_meta_t))
+  ) u_cand_meta (
+      .clk_i(clk_i),
+      .en_i (cand_load),
+      .d_i  (alloc_meta),
+      .q_o  (cand_meta_q)
+  );
+
+  assign byp_ready = head[cand_slot_q] && !gen_active_q && !sel_valid_q && (eligible == '0) &&
+      !infl_q && (out_count == '0);
+  assign byp_meta = cand_meta_q;
+  assign byp_fire = cand_hit && byp_ready;
   assign byp_more = (byp_meta.beats != OneBeat);
   assign byp_gen = byp_more && (byp_meta.beats != OneBeat + OneBeat);
   assign byp_addr1 = axl_fe_pkg::next_beat(
@@ -348,7 +418,7 @@ module axl_fe_rob #(
     assign rsp_beats[b] = rsp_rdata_i[b*DataW+:DataW];
   end
   assign byp_data = rsp_beats[byp_meta.offset[OffW-1:BeatLog]];
-  assign byp_oh = byp_fire ? rsp_oh : '0;
+  assign byp_oh = byp_fire ? cand_oh : '0;
 
   // ---------------------------------------------------------------------------------------------
   // Beat generator
@@ -379,7 +449,7 @@ module axl_fe_rob #(
     if (byp_fire) begin
       // Continue the bypassed slot from its third beat.
       gen_active_d = byp_gen;
-      gen_slot_d   = rsp_slot_i;
+      gen_slot_d   = cand_slot_q;
       gen_addr_d   = byp_addr2;
       gen_left_d   = byp_meta.beats - (OneBeat + OneBeat);
       gen_size_d   = byp_meta.size;
@@ -418,7 +488,7 @@ module axl_fe_rob #(
   always_comb begin : p_release
     rel_oh = '0;
     if (gen_final) rel_oh[gen_slot_q] = 1'b1;
-    if (byp_fire && !byp_gen) rel_oh[rsp_slot_i] = 1'b1;
+    if (byp_fire && !byp_gen) rel_oh[cand_slot_q] = 1'b1;
   end
 
   // Release of a read burst's slot toward the splitter, registered.
@@ -512,8 +582,10 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   assign out_push  = infl_q || byp_fire;
 
+  // A bypass needs an empty in-flight register, so the registered infl_q selects the source:
+  // when neither pushes, the FIFO ignores its input.
   always_comb begin : p_push
-    if (byp_fire) begin
+    if (!infl_q) begin
       push_data = byp_data;
       push_meta = '{
           id: byp_meta.id,
@@ -550,7 +622,7 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // Atomic acknowledgement: the response of an atomic also completes its write entry
   // ---------------------------------------------------------------------------------------------
-  assign ack_valid_d = rsp_valid_i && byp_meta.atomic;
+  assign ack_valid_d = rsp_valid_i && meta_q[rsp_slot_i].atomic;
   assign amo_ack_valid_o = ack_valid_q;
   assign amo_ack_entry_o = ack_entry_q;
   assign amo_ack_resp_o = ack_resp_q;
@@ -564,11 +636,14 @@ module axl_fe_rob #(
       arrived_q    <= '0;
       picked_q     <= '0;
       dep_q        <= '0;
+      nd_q         <= '0;
       free_valid_q <= 1'b0;
       free_slot_q  <= '0;
       amo_wait_q   <= 1'b0;
       rd_hold_q    <= 1'b0;
       sel_valid_q  <= 1'b0;
+      cand_valid_q <= 1'b0;
+      cand_slot_q  <= '0;
       gen_active_q <= 1'b0;
       gen_left_q   <= '0;
       infl_q       <= 1'b0;
@@ -578,11 +653,14 @@ module axl_fe_rob #(
       arrived_q    <= arrived_d;
       picked_q     <= picked_d;
       dep_q        <= dep_d;
+      nd_q         <= nd_d;
       free_valid_q <= free_valid_d;
       free_slot_q  <= free_slot_d;
       amo_wait_q   <= amo_wait_d;
       rd_hold_q    <= rd_hold_d;
       sel_valid_q  <= sel_valid_d;
+      cand_valid_q <= cand_valid_d;
+      cand_slot_q  <= cand_slot_d;
       gen_active_q <= gen_active_d;
       gen_left_q   <= gen_left_d;
       infl_q       <= infl_d;
@@ -590,29 +668,62 @@ module axl_fe_rob #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_meta
-    for (int unsigned s = 0; s < N; s++) begin
-      if (alloc_oh[s]) begin
-        meta_q[s] <= alloc_meta;
-      end else if (nd_oh[s]) begin
-        meta_q[s].no_data  <= 1'b1;
-        meta_q[s].err_resp <= axl_pkg::AXL_RESP_SLVERR;
-        meta_q[s].atomic   <= 1'b0;
+  // Slot attributes and the bank response: one clock-gated group per slot and kind, so the
+  // allocation and the response tag each drive one gate enable per slot. An atomic that ended
+  // without a request (nd_arrive) is marked in nd_q, which overrides three fields.
+  assign nd_d = (nd_q & ~alloc_oh) | nd_oh;
+
+  for (genvar s = 0; s < N; s++) begin : gen_slot
+    logic [RspRecW-1:0] rsp_rec_q;
+
+    axl_cg_reg #(
+        .Width($bits(rob_meta_t))
+    ) u_meta (
+        .clk_i(clk_i),
+        .en_i (alloc_oh[s]),
+        .d_i  (alloc_meta),
+        .q_o  (meta_raw[s])
+    );
+
+    axl_cg_reg #(
+        .Width(RspRecW)
+    ) u_rsp (
+        .clk_i(clk_i),
+        .en_i (rsp_oh[s]),
+        .d_i  ({rsp_resp_i, rsp_exokay_i, rsp_poison_i}),
+        .q_o  (rsp_rec_q)
+    );
+
+    assign resp_q[s]   = axl_pkg::axl_resp_e'(rsp_rec_q[RspRecW-1-:2]);
+    assign exokay_q[s] = rsp_rec_q[axl_pkg::WordsPerLine];
+    assign poison_q[s] = rsp_rec_q[axl_pkg::WordsPerLine-1:0];
+
+    always_comb begin : p_meta_view
+      meta_q[s] = meta_raw[s];
+      if (nd_q[s]) begin
+        meta_q[s].no_data  = 1'b1;
+        meta_q[s].err_resp = axl_pkg::AXL_RESP_SLVERR;
+        meta_q[s].atomic   = 1'b0;
       end
-      if (rsp_oh[s]) resp_q[s] <= rsp_resp_i;
-      if (rsp_oh[s]) exokay_q[s] <= rsp_exokay_i;
-      if (rsp_oh[s]) poison_q[s] <= rsp_poison_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_sel_data
-    if (sel_load) begin
-      sel_slot_q   <= sel_slot_d;
-      sel_meta_q   <= sel_meta_d;
-      sel_resp_q   <= sel_resp_d;
-      sel_poison_q <= sel_poison_d;
-    end
-  end
+  // Select register payload, one clock-gated group.
+  logic [SelRecW-1:0] sel_rec_q;
+
+  axl_cg_reg #(
+      .Width(SelRecW)
+  ) u_sel_data (
+      .clk_i(clk_i),
+      .en_i (sel_load),
+      .d_i  ({sel_slot_d, sel_meta_d, sel_resp_d, sel_poison_d}),
+      .q_o  (sel_rec_q)
+  );
+
+  assign sel_slot_q   = sel_rec_q[SelRecW-1-:SlotW];
+  assign sel_meta_q   = rob_meta_t'(sel_rec_q[SelRecW-SlotW-1-:$bits(rob_meta_t)]);
+  assign sel_resp_q   = axl_pkg::axl_resp_e'(sel_rec_q[axl_pkg::WordsPerLine+:2]);
+  assign sel_poison_q = sel_rec_q[axl_pkg::WordsPerLine-1:0];
 
   always_ff @(posedge clk_i) begin : p_gen_data
     if (byp_fire || gen_take_sel || gen_issue) begin
@@ -637,14 +748,21 @@ module axl_fe_rob #(
       infl_nodata_q <= infl_nodata_d;
       infl_byp_q    <= infl_byp_d;
     end
-    if (byp_fire) begin
-      infl_data_q <= byp_data1;
-    end
   end
+
+  // The bypassed slot's second beat, one clock-gated group.
+  axl_cg_reg #(
+      .Width(DataW)
+  ) u_infl_data (
+      .clk_i(clk_i),
+      .en_i (byp_fire),
+      .d_i  (byp_data1),
+      .q_o  (infl_data_q)
+  );
 
   always_ff @(posedge clk_i) begin : p_ack_data
     if (ack_valid_d) begin
-      ack_entry_q <= byp_meta.wr_entry;
+      ack_entry_q <= meta_q[rsp_slot_i].wr_entry;
       ack_resp_q  <= rsp_resp_i;
     end
   end
@@ -708,7 +826,7 @@ module axl_fe_rob #(
     if (alloc_fire) chk_slot_seq_q[free_slot_q] <= chk_seq_q;
   end
 
-  assign chk_rel_slot = gen_final ? gen_slot_q : rsp_slot_i;
+  assign chk_rel_slot = gen_final ? gen_slot_q : cand_slot_q;
 
   always_comb begin : p_chk_older
     for (int unsigned j = 0; j < N; j++) begin

@@ -75,17 +75,28 @@ module axl_fe_wr_asm #(
     input logic excl_chk_room_i,  // the exclusive write may pin its slot now
     output logic excl_drop_o,  // a checked exclusive write ended without its request
     output logic [axl_pkg::ExclSlotW-1:0] excl_drop_slot_o,  // its slot
-    // Line requests
+    // Line requests: the header toward the request multiplexer; the payload stays here until
+    // the request leaves the front end
     output logic req_valid_o,  // line request valid
     input logic req_ready_i,  // taken by the mux
-    output axl_pkg::axl_req_t req_o  // line request
+    output axl_fe_pkg::req_hdr_t req_o,  // line request header
+    output axl_fe_pkg::wr_pay_t pay_o,  // payload of the oldest request not yet on req_o
+    input logic pay_pop_i  // that request leaves the front end
 );
 
   import axl_pkg::*;
 
   localparam int unsigned AwQueueDepth = 4;  // AWs waiting behind the current burst
   localparam int unsigned QCntW = $clog2(AwQueueDepth + 1);
-  localparam int unsigned ReqQueueDepth = 2;  // assembled line requests
+  localparam int unsigned ReqQueueDepth = 2;  // assembled line request headers
+  // Payloads of requests pushed and not yet sent to the crossbar: those in the header queue and
+  // those in the request multiplexer's register.
+  localparam int unsigned PayDepth = 2;
+  localparam int unsigned PayPtrW = idx_w(PayDepth);
+  localparam int unsigned PayCntW = $clog2(PayDepth + 1);
+  localparam logic [PayPtrW-1:0] PayLast = PayPtrW'(PayDepth - 1);
+  localparam logic [PayPtrW-1:0] PayPtrOne = 1;
+  localparam logic [PayCntW-1:0] PayCntOne = PayCntW'(1'b1);
   localparam int unsigned PageW = axl_fe_pkg::PageW;
   localparam int unsigned CntW = axl_fe_pkg::BeatCntW;
   localparam int unsigned BeatBytes = DataW / 8;
@@ -197,11 +208,16 @@ module axl_fe_wr_asm #(
   logic [63:0] cmp_word;
   logic [7:0] cmp_lanes;
 
-  // Request FIFO
+  // Request header FIFO and payload store
   logic lreq_push;
-  logic lreq_in_ready;
-  logic [$clog2(ReqQueueDepth+1)-1:0] lreq_count;  // entries in the request FIFO
+  logic lreq_in_ready;  // a payload entry is free
+  logic hdr_in_ready;
+  logic [$clog2(ReqQueueDepth+1)-1:0] lreq_count;  // entries in the header FIFO
   axl_req_t lreq;
+  logic [PayPtrW-1:0] pay_wr_d, pay_wr_q;  // entry of the next push
+  logic [PayPtrW-1:0] pay_rd_d, pay_rd_q;  // entry of the oldest request not yet sent
+  logic [PayCntW-1:0] pay_cnt_d, pay_cnt_q;  // entries in use
+  axl_fe_pkg::wr_pay_t pay_q[PayDepth];
 
   // ---------------------------------------------------------------------------------------------
   // AW queue
@@ -525,8 +541,13 @@ module axl_fe_wr_asm #(
     end
   end
 
+  // The header goes through a FIFO to the request multiplexer; the payload is written once,
+  // into the payload store, and read from there onto req_o while its request leaves. Requests
+  // leave in push order, so the oldest payload entry is that of the oldest write request in the
+  // multiplexer's register. A push needs a free payload entry; the header FIFO then has room,
+  // since every header in it has a payload entry.
   axl_fifo #(
-      .Width      ($bits(axl_req_t)),
+      .Width      ($bits(axl_fe_pkg::req_hdr_t)),
       .Depth      (ReqQueueDepth),
       .FallThrough(1'b0)
   ) u_req_queue (
@@ -534,13 +555,42 @@ module axl_fe_wr_asm #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (lreq_push),
-      .in_ready_o (lreq_in_ready),
-      .in_data_i  (lreq),
+      .in_ready_o (hdr_in_ready),
+      .in_data_i  (axl_fe_pkg::req_hdr(lreq)),
       .out_valid_o(req_valid_o),
       .out_ready_i(req_ready_i),
       .out_data_o (req_o),
       .count_o    (lreq_count)
   );
+
+  assign lreq_in_ready = (pay_cnt_q != PayCntW'(PayDepth));
+
+  always_comb begin : p_pay_ptr
+    pay_wr_d  = pay_wr_q;
+    pay_rd_d  = pay_rd_q;
+    pay_cnt_d = pay_cnt_q;
+    if (lreq_push) pay_wr_d = (pay_wr_q == PayLast) ? '0 : pay_wr_q + PayPtrOne;
+    if (pay_pop_i) pay_rd_d = (pay_rd_q == PayLast) ? '0 : pay_rd_q + PayPtrOne;
+    if (lreq_push && !pay_pop_i) begin
+      pay_cnt_d = pay_cnt_q + PayCntOne;
+    end else if (pay_pop_i && !lreq_push) begin
+      pay_cnt_d = pay_cnt_q - PayCntOne;
+    end
+  end
+
+  // One clock-gated group per payload entry, written only by its push.
+  for (genvar e = 0; e < PayDepth; e++) begin : gen_pay
+    axl_cg_reg #(
+        .Width($bits(axl_fe_pkg::wr_pay_t))
+    ) u_pay (
+        .clk_i(clk_i),
+        .en_i (lreq_push && (pay_wr_q == PayPtrW'(unsigned'(e)))),
+        .d_i  (axl_fe_pkg::wr_pay(lreq)),
+        .q_o  (pay_q[e])
+    );
+  end
+
+  assign pay_o = pay_q[pay_rd_q];
 
   // ---------------------------------------------------------------------------------------------
   // Write entry events
@@ -572,12 +622,18 @@ module axl_fe_wr_asm #(
       cur_mode_q  <= ModeDrop;
       cur_fault_q <= 1'b0;
       lb_strb_q   <= '0;
+      pay_wr_q    <= '0;
+      pay_rd_q    <= '0;
+      pay_cnt_q   <= '0;
     end else begin
       cur_valid_q <= cur_valid_d;
       cur_fault_q <= cur_fault_d;
       cur_left_q  <= cur_left_d;
       cur_last_q  <= cur_last_d;
       lb_strb_q   <= lb_strb_d;
+      pay_wr_q    <= pay_wr_d;
+      pay_rd_q    <= pay_rd_d;
+      pay_cnt_q   <= pay_cnt_d;
       if (load) cur_mode_q <= hd_mode;
     end
   end
@@ -625,8 +681,11 @@ module axl_fe_wr_asm #(
   `AXL_ELAB_CHECK(gen_chk_port, PortIdx < Cfg.NumPorts, "PortIdx beyond NumPorts")
   `AXL_ELAB_CHECK(gen_chk_width, (DataW == 64) || (DataW == 128), "PortDataW must be 64 or 128")
   `AXL_ASSERT_NEVER(a_aw_overflow, q_in_valid && !q_in_ready)
-  `AXL_ASSERT_NEVER(a_req_overflow, lreq_push && !lreq_in_ready)
-  `AXL_ASSERT(a_req_space, lreq_in_ready == (32'(lreq_count) != ReqQueueDepth))
+  `AXL_ASSERT_NEVER(a_req_overflow, lreq_push && !hdr_in_ready)
+  // Every header in the FIFO has its payload entry; a payload leaves only with its request.
+  `AXL_ASSERT(a_pay_hdr, 32'(lreq_count) <= 32'(pay_cnt_q))
+  `AXL_ASSERT(a_pay_bound, 32'(pay_cnt_q) <= PayDepth)
+  `AXL_ASSERT_NEVER(a_pay_underflow, pay_pop_i && (pay_cnt_q == '0))
   `AXL_ASSERT_HANDSHAKE(a_req_hs, req_valid_o, req_ready_i, req_o)
   // A wrong WLAST is the requester's protocol error, flagged (cur_fault_q, B SLVERR) and never
   // asserted on here. No request leaves from the faulty beat on; the fault flag lives only

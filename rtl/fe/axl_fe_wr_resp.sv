@@ -69,6 +69,8 @@ module axl_fe_wr_resp #(
   logic [EntW-1:0] free_idx_d, free_idx_q;
   logic [EntW-1:0] free_enc_idx;
   logic free_enc_valid;
+  logic [N-1:0] free_oh;  // free_idx_q while free_valid_q
+  logic [N-1:0] free_cand;  // free entries other than free_idx_q, from registers and releases
 
   logic [N-1:0] gnt_oh;
   logic [EntW-1:0] gnt_idx;
@@ -107,16 +109,25 @@ module axl_fe_wr_resp #(
   // ---------------------------------------------------------------------------------------------
   // Allocation: free_idx_q changes only when it is allocated
   // ---------------------------------------------------------------------------------------------
+  // The successor is encoded from registered state and this cycle's releases, free_idx_q
+  // excluded, so the allocation (the assembler's burst load) only selects between holding
+  // free_idx_q and taking the successor; the candidates are those of ~valid_d.
   assign alloc_avail_o = free_valid_q;
   assign alloc_idx_o   = free_idx_q;
 
   axl_prio_enc #(
       .N(N)
   ) u_free_enc (
-      .in_i   (~valid_d),
+      .in_i   (free_cand),
       .idx_o  (free_enc_idx),
       .valid_o(free_enc_valid)
   );
+
+  always_comb begin : p_free_cand
+    free_oh = '0;
+    if (free_valid_q) free_oh[free_idx_q] = 1'b1;
+    free_cand = (~valid_q | rel_oh) & ~free_oh;
+  end
 
   always_comb begin : p_free
     free_valid_d = free_valid_q;

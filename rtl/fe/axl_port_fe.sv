@@ -73,6 +73,7 @@ module axl_port_fe #(
   // Read splitter <-> reorder buffer and multiplexer
   logic rd_alloc_avail;
   logic rd_alloc_present;
+  logic rd_busy;
   logic rd_alloc_fire;
   axl_fe_pkg::rob_meta_t rd_alloc_meta;
   logic [SlotW-1:0] alloc_slot;
@@ -81,7 +82,7 @@ module axl_port_fe #(
   logic rd_rel_last;
   logic rd_req_valid;
   logic rd_req_ready;
-  axl_pkg::axl_req_t rd_req;
+  axl_fe_pkg::req_hdr_t rd_req;
 
   // Write assembler <-> entries, reorder buffer and multiplexer
   logic ent_avail;
@@ -103,7 +104,9 @@ module axl_port_fe #(
   logic [SlotW-1:0] nd_arrive_slot;
   logic wr_req_valid;
   logic wr_req_ready;
-  axl_pkg::axl_req_t wr_req;
+  axl_fe_pkg::req_hdr_t wr_req;
+  axl_fe_pkg::wr_pay_t wr_pay;
+  logic wr_pay_pop;
 
   // Exclusive monitor
   logic excl_set_valid;
@@ -159,6 +162,7 @@ module axl_port_fe #(
       .alloc_avail_i   (rd_alloc_avail),
       .alloc_slot_i    (alloc_slot),
       .alloc_present_o (rd_alloc_present),
+      .busy_o          (rd_busy),
       .alloc_fire_o    (rd_alloc_fire),
       .alloc_meta_o    (rd_alloc_meta),
       .rel_valid_i     (rd_rel_valid),
@@ -179,6 +183,7 @@ module axl_port_fe #(
       .rst_ni            (rst_ni),
       .rd_alloc_avail_o  (rd_alloc_avail),
       .rd_alloc_present_i(rd_alloc_present),
+      .rd_busy_i         (rd_busy),
       .rd_alloc_fire_i   (rd_alloc_fire),
       .rd_alloc_meta_i   (rd_alloc_meta),
       .amo_alloc_req_i   (amo_alloc_req),
@@ -253,7 +258,9 @@ module axl_port_fe #(
       .excl_drop_slot_o (excl_drop_slot),
       .req_valid_o      (wr_req_valid),
       .req_ready_i      (wr_req_ready),
-      .req_o            (wr_req)
+      .req_o            (wr_req),
+      .pay_o            (wr_pay),
+      .pay_pop_i        (wr_pay_pop)
   );
 
   axl_fe_wr_resp u_wr_resp (
@@ -348,18 +355,20 @@ module axl_port_fe #(
   axl_fe_req_mux #(
       .Cfg(Cfg)
   ) u_req_mux (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .hash_mask_i(csr_i.hash_mask),
-      .rd_valid_i (rd_req_valid),
-      .rd_ready_o (rd_req_ready),
-      .rd_req_i   (rd_req),
-      .wr_valid_i (wr_req_valid),
-      .wr_ready_o (wr_req_ready),
-      .wr_req_i   (wr_req),
-      .req_valid_o(req_valid_o),
-      .req_ready_i(req_ready_i),
-      .req_o      (req_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hash_mask_i (csr_i.hash_mask),
+      .rd_valid_i  (rd_req_valid),
+      .rd_ready_o  (rd_req_ready),
+      .rd_req_i    (rd_req),
+      .wr_valid_i  (wr_req_valid),
+      .wr_ready_o  (wr_req_ready),
+      .wr_req_i    (wr_req),
+      .wr_pay_i    (wr_pay),
+      .wr_pay_pop_o(wr_pay_pop),
+      .req_valid_o (req_valid_o),
+      .req_ready_i (req_ready_i),
+      .req_o       (req_o)
   );
 
   // The tag kind bit routes a response; every slot and entry is reserved, so none waits.
