@@ -22,7 +22,7 @@ Structure
    | 32-read count, |  | AW queue (4), checks,   |-->| 16 write entries,       |
    | AR queue (32), |  | atomics, WLAST check,   |   | pending counts, B order |
    | two contexts,  |  | line buffer, header     |   | per ID, B register      |
-   | checks, split  |  | FIFO (2), payloads (2)  |   +-------------------------+
+   | checks, split  |  | FIFO (2), payloads (3)  |   +-------------------------+
    +----------------+  +-------------------------+       ^ acks       ^ atomic acks
      |  ^ slot,  |        |  ^ excl slot   |             |            |
      |  | release|        v  |             |             |            |
@@ -251,10 +251,13 @@ R output FIFO and credit
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  One slot at a time is the bypass candidate: a slot with a request (not data-less) becomes
-  the candidate when it is allocated while there is none, and stays it until its response
-  arrives (bypassed or not) or its atomic ends without a request. Its attributes are copied
-  into a candidate register at allocation. When the output path is idle (nothing picked or
+  One slot at a time is the bypass candidate, with a copy of its attributes in a candidate
+  register. A free candidate register takes the lowest-numbered reserved slot that waits for
+  its response and has no older unpicked slot of its ID (a priority encoder over registered
+  state; the attributes by a select of the slot registers by that index), else the slot
+  allocated in this cycle (its attributes from the allocation). A slot stays the candidate
+  until its response arrives (bypassed or not), its atomic ends without a request, or it is
+  seen arrived (a response in the cycle it was chosen). When the output path is idle (nothing picked or
   eligible, no read in flight, output FIFO empty) and the candidate's row is zero, a response
   whose tag equals the candidate's slot bypasses the line storage: its first beat goes from
   ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the response cycle, and
@@ -266,9 +269,9 @@ Bypass (hit latency)
   poison words and RLAST come from the candidate register, so the response's way to the R
   channel selects nothing by its tag. A response for any other slot takes the storage path
   (arrival, pick, generator, RAM read): four cycles more to R valid when the output is idle.
-  The candidate is the oldest slot that waits for its response as far as one register can
-  tell: with one read outstanding (the unloaded hit) it is that read's slot; with several, the
-  first one allocated while the candidate was free.
+  With one read outstanding (the unloaded hit) the candidate is that read's slot; with several,
+  the lowest-numbered waiting head slot, which is usually an older one, since the free-slot
+  encoder also takes the lowest free slot.
 
 Atomic acknowledgement
   A response for a slot marked atomic also completes the atomic's write entry: the slot's write
@@ -285,7 +288,11 @@ Write path
 ----------
 
 AW queue and burst load
-  A four-entry ``axl_fifo`` (registered output). Its head is decoded and loaded into the
+  Four entries: a head register (a clock-gated group) and a three-entry ``axl_fifo`` behind it;
+  an AW is at the head one cycle after its handshake, and the head refills from the FIFO, or
+  from the AW input when the FIFO is empty, in the cycle it is taken. The head decode, the
+  exclusive check and the burst load thus start from flops, not from a read pointer's select.
+  The head is decoded and loaded into the
   current-burst register when a write entry is free: in the cycle the last W beat of the previous
   burst is taken (no gap), or, for an atomic that returns data, when the assembler is idle and
   the reorder buffer grants a slot (the slot request then depends on registered state only). The
@@ -318,7 +325,7 @@ Decode of the AW
 
 W merge and line buffer
   W beats follow AW order (AXI4 has no write interleaving); ``w_ready_o`` is low until the burst
-  is loaded and while the payload store is full. For each beat the assembler computes its
+  is loaded and while the payload store or the header FIFO is full. For each beat the assembler computes its
   address by the AXI rules, its position in the line and the byte lanes of its address and size
   (from the address to the end of its aligned transfer); the beat's strobes, masked to those
   lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a segment (same
@@ -330,16 +337,17 @@ W merge and line buffer
   acknowledgements.
 
 Write payload store
-  Two entries, each a clock-gated register group written once by its push. The payload is held
+  Three entries, each a clock-gated register group written once by its push. The payload is held
   only here, not in the multiplexer's request register: an entry stays in use from its push
   until its request leaves the front end (``req_valid_o`` and ``req_ready_i`` with the write in
   the register's output entry), when the multiplexer releases it. Requests leave in push order,
   so the oldest entry belongs to the oldest write request in the register, and ``req_o`` takes
-  its payload from there. A push needs a free entry (``w_ready_o``); the header FIFO then has
-  room, since each header in it holds an entry (asserted). Two entries sustain one line request
-  every two cycles, more than the W channel's one line per four (Gateway) or eight (Controller)
-  beats; with the crossbar stalled, W stops after two assembled lines (the line buffer holds a
-  third).
+  its payload from there. A push needs a free entry and room in the header FIFO
+  (``w_ready_o``, from flops); each header in the FIFO holds an entry (asserted). An entry lives at least three cycles
+  (push, request register load, ``req_o``), so three entries sustain one line request per
+  cycle, as with one-beat writes to different lines; with the crossbar stalled, W stops after
+  three assembled lines, where the earlier design (request FIFO and request register each
+  holding whole requests) buffered four.
 
 WLAST check and recovery
   The beat count of every write burst comes from AWLEN: the burst ends on its (AWLEN+1)-th
@@ -541,7 +549,7 @@ Queues and depths
      - 2
      - lines of one burst back to back while the multiplexer serves reads
    * - Write payload store
-     - 2
+     - 3
      - payloads of write requests pushed and not yet sent (header FIFO and request register)
    * - Request register (spill register of headers)
      - 2
@@ -564,7 +572,8 @@ Backpressure and deadlock freedom
 ---------------------------------
 
 - ``ar_ready_o`` falls at 32 reads outstanding, ``aw_ready_o`` when the AW queue is full;
-  ``w_ready_o`` is low until the burst's AW is loaded and while the payload store is full. W
+  ``w_ready_o`` is low until the burst's AW is loaded and while the payload store or the header
+  FIFO is full. W
   data that comes before its AW waits, which the AXI handshake rules allow.
 - ``req_ready_i`` low holds the request register; the splitter and the write FIFO keep their
   requests (the offering context and the tag of a waiting read request are stable).
@@ -594,9 +603,14 @@ front end (the banks hold ``req_ready`` low meanwhile).
 ordering matrices, free-slot registers, the outstanding-read and held-slot counters, context
 valid bits and age, burst registers, generator, select and output valid bits, FIFO pointers,
 exclusive slot valid bits and pin counts, the victim pointer, the burst's last-beat flag and
-WLAST fault flag. Datapath
-registers (attributes, line buffer, RAMs, payload registers) are not reset and are written only
-under their enables; nothing reads them before they are written.
+WLAST fault flag, the bypass candidate's valid bit and slot, the data-less marks of the slots,
+the payload store's pointers and count, the request register's occupancy and the round-robin
+priority. Datapath registers (attributes, line buffer, RAMs, payload registers) are not reset
+and are written only under their enables; nothing reads them before they are written. Most of
+them are clock-gated register groups (``axl_cg_reg``): per reorder slot its attributes and its
+bank response, the select, generator and candidate payloads, the bypassed second beat, each
+split context's AR, each exclusive slot's attributes, the current write burst's attributes, the
+line buffer, each write payload entry and each request register entry.
 
 Errors
 ------
@@ -633,17 +647,17 @@ Timing per stage
 Hit latency (architecture, "Hit-latency budget"). The front end adds no cycle of its own on the
 way in and none on the way out:
 
-- Edge 0 (AR handshake): in the cycle before it, the AR passes the empty AR queue (fall-through)
-  into context 0's view; the checks, the segment, the exclusive slot choice, the slot
+- Edge 0 (AR handshake): in the cycle before it, the AR bypasses the empty AR queue into
+  context 0's view; the checks, the segment, the exclusive slot choice, the slot
   allocation and the bank hash are computed from ``ar_i``, and the request register loads at
   the handshake edge. The crossbar sees ``req_valid_o`` in cycle 1. What each register holds
   after edge 0: the request register the first line request (with its bank), context 0 the AR
   and its next segment, the reorder buffer the reserved slot (attributes, ordering row, new
   free slot).
-- Response cycle: the crossbar's response register drives ``rsp_i``; the bypass selects the
-  first beat of the line (a 32:1 select of the slot's attributes by the tag, a 4:1 beat select
-  on Gateway) and the R output FIFO passes it through to ``r_valid_o`` and ``r_data_o`` in the
-  same cycle; the RAM write, the in-flight register (second beat) and the generator state load
+- Response cycle: the crossbar's response register drives ``rsp_i``; the bypass compares the
+  tag with the candidate slot and selects the first beat of the line (a 4:1 beat select on
+  Gateway, by the candidate register) and the R output FIFO passes it through to ``r_valid_o``
+  and ``r_data_o`` in the same cycle; the RAM write, the in-flight register (second beat) and the generator state load
   at the following edge. R is valid in the cycle the response arrives.
 
 Measured with ``make test``, ``gateway/perf_hit_latency``: 7 cycles from the AR handshake to R
@@ -653,19 +667,76 @@ the request register at the AR handshake edge and the R FIFO fall-through. The g
 R handshake would need a cycle from the crossbar or the bank.
 
 The AR-side paths start at ``ar_i`` (400 ps input budget of the synthesis constraints): the
-queue's fall-through and the context select (two 2:1 levels), the page check (17-bit add) and
-the segment length into ``alloc_fire``, then the reorder buffer's one-hot allocation, the
-32-bit free-slot priority encoder and the free-slot register; in parallel the bank hash (an AND
-and five XOR levels) into the request register, the 32 6-bit ID compares into the new ordering
-row and the exclusive slot choice. The R side adds the FIFO's fall-through select (one 2:1
-level) after the bypass beat select, toward the 400 ps output budget.
+queue bypass and the context select (two 2:1 levels), the page check (17-bit add) and the
+segment length into ``alloc_fire``; after ``alloc_fire`` only selects and gate enables: the
+free-slot register takes the successor encoded beforehand (a 2:1 select), the slot vectors one
+AND-OR each, the slot's attribute group and the candidate register a gate enable each, and the
+request register's entries a gate enable each. In parallel: the bank hash (an AND and five XOR
+levels) into the request register, the 32 6-bit ID compares into the free slot's ordering row
+and the exclusive slot choice. The atomic's slot grant depends on ARVALID only (``busy``), not
+on the splitter's decision. The R side is the tag compare with the candidate, the 4:1 beat
+select by the candidate register and the FIFO's fall-through select, toward the 400 ps output
+budget.
 
-``make synth-units SYNTH_UNITS=port_fe`` (``synthesis.rst``: Gateway, slow corner, before
-placement, ideal clocks) on the front end described here: 155,292 cells, 27,754 flops, worst slack +216.3 ps
-(``rsp_i`` through the bypass and the R FIFO's fall-through to ``r_o``), AR side +386.9 ps
-(``ar_i`` to the exclusive slots' valid bits; to the request register +388.4 ps), register to
-register +464.2 ps (the AR queue's read pointer through the head select into the exclusive
-slots), hold +35.8 ps at the fast corner. Placement, routing and wire delay have not been run.
+Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup target at least
++200 ps on every path, hold met at ``BC``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 10 12 9 34
+
+   * - Run
+     - Cells
+     - Flops
+     - Std um2
+     - WNS (ps)
+     - Failing
+     - Worst path; register to register; hold
+   * - ``make synth-units SYNTH_UNITS=port_fe`` (Gateway, flat), before
+     - 67,355
+     - 10,963
+     - 9,088
+     - -56.8
+     - 125
+     - ``rsp_i`` to ``r_o`` (bypass, 32:1 select by the tag, 7 buffers on the tag); register
+       +489.0 (AR queue read pointer to the free-slot register); hold +31.0
+   * - the same, this design
+     - 42,686
+     - 7,030
+     - 5,823
+     - +345.5
+     - 0
+     - ``rsp_i`` to ``r_valid_o`` (tag compare, 6 logic levels); AR side +432.0 (``ar_i`` to
+       the exclusive write slots of the write entries), to the request register +445.9;
+       register +530.1 (AR queue read pointer to the request register); hold +31.8
+   * - hierarchical (``SYNTH_HIERARCHICAL = 1``, Controller), before
+     - 70,483
+     - 11,180
+     - 9,547
+     - -165.8
+     - 436
+     - ``ar_i`` to the free-slot register through the splitter, the allocation and the
+       encoder (32 logic levels); register -98.3 (AR queue read pointer to the same register)
+   * - the same, this design
+     - 42,064
+     - 6,860
+     - 5,740
+     - +233.0
+     - 0
+     - register to register: the AW queue's read pointer through the exclusive write check
+       into the exclusive slots' pin counts (22 logic levels), +245.3 from the AR queue's read
+       pointer into the write entries' exclusive slots; ``rsp_i`` to ``r_valid_o`` +258.3; no
+       path from ``ar_i`` among the 30 worst endpoint groups; hold +32.5
+
+Every run has 12 ``fakeregfile_32x46`` macros (the line storage, 989 um2). The hierarchical
+runs keep the front end's modules apart, as the whole top level does (``synthesis.rst``), and
+do not optimize across them; they reproduce the allocation path of the whole top level's worst
+paths. They were run outside ``make`` (a flow configuration like ``syn/units/port_fe.mk`` with
+``SYNTH_HIERARCHICAL = 1`` and ``AXL_CFG := controller``, through ``syn/synth_unit.sh``); no
+make target reproduces them. On the earlier design the script's per-unit table step failed
+(its statistics listed no top module) after synthesis and timing had finished: that row's
+figures are the statistics' totals and its ``sta_setup.txt``. Placement, routing and wire
+delay have not been run.
 
 Other stages:
 
@@ -676,7 +747,7 @@ Other stages:
 - Beat response: two bit selects of the slot's eight poison bits by the beat address, one OR,
   into the in-flight register.
 - Write path: a W beat's lane mask and the byte merge (one 2:1 select per byte) into the line
-  buffer and the request FIFO; the WLAST check (WLAST XOR the registered last-beat flag, OR the
+  buffer and the payload store; the WLAST check (WLAST XOR the registered last-beat flag, OR the
   fault flag) and the per-line slot decode (a 4-bit compare) gate the push. The burst load
   decodes the registered AW queue head and includes the exclusive slot check (8 parallel
   55-bit compares).
@@ -703,11 +774,12 @@ Assertions
 Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASSERT_OFF``):
 
 - handshake stability on the AW queue output, the internal read request (tag and address), the
-  write request FIFO, ``req_o``, R and B;
+  write request header FIFO, ``req_o``, R and B;
 - splitter: at most 32 reads outstanding and no underflow of the count, no AR queue overflow,
   queue entries plus busy contexts within the outstanding count, held-slot counts within the
   reorder buffer and without underflow, two contexts never allocating for the same ID out of
-  age order, a held offer still present, non-zero beat counts, segments inside one line;
+  age order, a held offer still present, non-zero beat counts, segments inside one line, no
+  offer without ``busy``;
 - reorder buffer: one allocator per cycle, allocation only into a free slot, stable free-slot
   register, a response only to a reserved slot without data yet and not data-less, one-hot picks
   and releases, no pick of a slot with an older unpicked slot of its ID, no release of an
@@ -721,7 +793,10 @@ Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASS
   always found, a read of another ID never taking a pinned or checked slot, pin counts without
   overflow or underflow, a check only for a tried write, a loaded check always with room, at
   most six slots pinned, one exclusive request per write entry at a bank;
-- assembler: no line request on or after a faulty WLAST beat of a burst, the fault flag only
+- request multiplexer: never both sources loaded in one cycle, the skid entry never full with
+  the output entry empty, every request with its bank;
+- assembler: every header in the header FIFO with its payload entry, no payload released
+  without one, no line request on or after a faulty WLAST beat of a burst, the fault flag only
   inside a burst, the last-beat flag equal to a remaining count of one, atomic bursts of one
   beat (two for the two-beat Compare), stable atomic slot requests; no assertion on the
   requester's WLAST (a protocol error is answered, not asserted);
@@ -746,9 +821,13 @@ Limitations
 - The scratchpad way table follows ``SPM_WAYS`` one cycle late; the drain step guarantees that no
   access to the window is in flight when it changes.
 - A WRAP read or write that starts in the middle of its critical line requests that line twice.
-- The AR queue holds its 32 entries in flops (``axl_fifo``, 32 x 82 bits), and the reorder buffer
-  line storage is 32 slots of a line in two-port RAMs behind the wrapper (flops in simulation,
-  fakeregfile macros on ASAP7).
+- The AR queue holds its 32 entries in flops (``axl_fifo``, 32 x 72 bits, no fall-through, read
+  only through its registered head, so that a RAM-based FIFO with the same ports can take its
+  place), and the reorder buffer line storage is 32 slots of a line in two-port RAMs behind the
+  wrapper (flops in simulation, fakeregfile macros on ASAP7).
+- Only the bypass candidate's response bypasses the line storage (see "Bypass"): a response
+  for another slot on an idle output path reaches R four cycles after it arrives, e.g. a hit
+  of another ID that returns while the candidate is a miss.
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.

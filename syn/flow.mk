@@ -29,7 +29,9 @@ export VERILOG_FILES := $(AXL_ROOT)/rtl/pkg/axl_pkg.sv $(call axl_flist,rtl/comm
 endif
 export VERILOG_INCLUDE_DIRS = $(AXL_ROOT)/rtl/include
 # The flow adds SYNTHESIS; AXL_ASAP7 maps RAMs over 4,096 bits onto the fakeram macros.
-export VERILOG_DEFINES = -D AXL_ASAP7
+# OPENROAD_CLKGATE makes the flow's clock-gate cell (axl_clk_gate) the platform's ICG; without
+# it that cell passes the clock through and every clock-gated register loads in every cycle.
+export VERILOG_DEFINES = -D AXL_ASAP7 -D OPENROAD_CLKGATE
 export VERILOG_TOP_PARAMS = $(subst =, ,$(CFG_$(AXL_CFG)) $(AXL_UNIT_PARAMS))
 export SDC_FILE = $(AXL_ROOT)/syn/constraints.sdc
 # The SDC sets the period through a variable; the mapping target is the core clock.

@@ -97,6 +97,30 @@ package axl_fe_pkg;
     logic [63:0]                   amo_cmp;
   } wr_pay_t;
 
+  // Attributes of the write assembler's current burst, registered when the burst loads.
+  typedef struct packed {
+    logic                          spm;        // in the scratchpad window
+    logic                          ret;        // atomic with an R response (holds a slot)
+    logic [RobSlotW-1:0]           slot;       // its reorder slot
+    logic [WrEntryW-1:0]           entry;      // write entry
+    logic [axl_pkg::AddrW-1:PageW] addr_hi;    // address above the page offset
+    logic [2:0]                    size;       // AWSIZE
+    logic [PageW-1:0]              adv;        // address bits that advance (WRAP container)
+    logic                          wrap_line;  // WRAP inside one line: one segment
+    logic [axl_pkg::PartW-1:0]     part;
+    axl_pkg::axl_pf_hint_e         hint;
+    logic [axl_pkg::QosW-1:0]      qos;
+    logic                          alloc;      // allocate on a miss
+    axl_pkg::axl_amo_op_e          amo_op;
+    logic [1:0]                    amo_size;
+    logic                          excl;       // exclusive write sent with excl_slot
+    logic [axl_pkg::ExclSlotW-1:0] excl_slot;
+    logic [2:0]                    prot;
+    logic [axl_pkg::OffW-1:0]      amo_off;    // AWADDR within the line (atomic)
+    logic                          cmp2;       // two-beat AtomicCompare
+    logic                          be;         // big-endian atomic
+  } wr_burst_t;
+
   // Exclusive access attributes: a reservation, or the attributes of an exclusive write.
   typedef struct packed {
     logic [axl_pkg::IdW-1:0]   id;

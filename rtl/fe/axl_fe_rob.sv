@@ -79,6 +79,10 @@ module axl_fe_rob #(
   localparam logic [CntW-1:0] OneBeat = CntW'(1'b1);
   // Bank response of a slot: resp, exokay, poison bits.
   localparam int unsigned RspRecW = 2 + 1 + axl_pkg::WordsPerLine;
+  // Generator payload: slot, addr, size, wmask, id, resp, poison, last, nodata, rd, ctx.
+  localparam int unsigned GenPoisonLsb = 4;
+  localparam int unsigned GenRecW = SlotW + OffW + 3 + OffW + axl_pkg::IdW + 2 +
+      axl_pkg::WordsPerLine + GenPoisonLsb;
   // Select register payload: slot, attributes, response, poison bits.
   localparam int unsigned SelRecW = SlotW + unsigned'($bits(
       rob_meta_t
@@ -221,7 +225,11 @@ module axl_fe_rob #(
   logic [N-1:0] cand_oh;
   logic cand_hit;  // this cycle's response is the candidate's
   logic cand_clear;  // the candidate's response arrives, or its slot will get none
-  logic cand_load;  // the slot allocated now becomes the candidate
+  logic cand_load;  // a new candidate is taken
+  logic [N-1:0] wait_vec;  // reserved head slots that wait for a response, the candidate not
+  logic [SlotW-1:0] wait_idx;
+  logic wait_any;
+  rob_meta_t cand_meta_d;
   logic byp_ready;  // output path idle and the candidate the oldest unpicked slot of its ID
 
   // R output FIFO
@@ -375,17 +383,39 @@ module axl_fe_rob #(
   // the R output FIFO and its second beat into the in-flight register (pushed in the next
   // cycle), so the generator's first RAM read, one cycle after the line is written, follows
   // without a gap. Every condition but the tag compare comes from registers.
+  // A candidate whose slot has arrived (its response came in the cycle it was chosen) is
+  // dropped one cycle later. A free candidate register takes the lowest reserved head slot that
+  // still waits for its response (registered state; its attributes by a select of the slot
+  // registers), else the slot allocated now.
   assign cand_hit = rsp_valid_i && cand_valid_q && (rsp_slot_i == cand_slot_q);
-  assign cand_clear = cand_hit ||
+  assign cand_clear = cand_hit || (cand_valid_q && arrived_q[cand_slot_q]) ||
       (cand_valid_q && nd_arrive_valid_i && (nd_arrive_slot_i == cand_slot_q));
-  assign cand_load = alloc_fire && !alloc_meta.no_data && (!cand_valid_q || cand_clear);
+
+  always_comb begin : p_wait_vec
+    for (int unsigned s = 0; s < N; s++) begin
+      wait_vec[s] = valid_q[s] && !arrived_q[s] && head[s] && !meta_q[s].no_data &&
+          !(cand_valid_q && cand_oh[s]);
+    end
+  end
+
+  axl_prio_enc #(
+      .N(N)
+  ) u_wait_enc (
+      .in_i   (wait_vec),
+      .idx_o  (wait_idx),
+      .valid_o(wait_any)
+  );
+
+  assign cand_load = (!cand_valid_q || cand_clear) &&
+      (wait_any || (alloc_fire && !alloc_meta.no_data));
+  assign cand_meta_d = wait_any ? meta_q[wait_idx] : alloc_meta;
 
   always_comb begin : p_cand
     cand_valid_d = cand_valid_q && !cand_clear;
     cand_slot_d  = cand_slot_q;
     if (cand_load) begin
       cand_valid_d = 1'b1;
-      cand_slot_d  = free_slot_q;
+      cand_slot_d  = wait_any ? wait_idx : free_slot_q;
     end
     cand_oh = '0;
     cand_oh[cand_slot_q] = 1'b1;
@@ -396,7 +426,7 @@ module axl_fe_rob #(
   ) u_cand_meta (
       .clk_i(clk_i),
       .en_i (cand_load),
-      .d_i  (alloc_meta),
+      .d_i  (cand_meta_d),
       .q_o  (cand_meta_q)
   );
 
@@ -725,21 +755,42 @@ module axl_fe_rob #(
   assign sel_resp_q   = axl_pkg::axl_resp_e'(sel_rec_q[axl_pkg::WordsPerLine+:2]);
   assign sel_poison_q = sel_rec_q[axl_pkg::WordsPerLine-1:0];
 
-  always_ff @(posedge clk_i) begin : p_gen_data
-    if (byp_fire || gen_take_sel || gen_issue) begin
-      gen_slot_q   <= gen_slot_d;
-      gen_addr_q   <= gen_addr_d;
-      gen_size_q   <= gen_size_d;
-      gen_wmask_q  <= gen_wmask_d;
-      gen_id_q     <= gen_id_d;
-      gen_resp_q   <= gen_resp_d;
-      gen_poison_q <= gen_poison_d;
-      gen_last_q   <= gen_last_d;
-      gen_nodata_q <= gen_nodata_d;
-      gen_rd_q     <= gen_rd_d;
-      gen_ctx_q    <= gen_ctx_d;
-    end
-  end
+  // Generator payload, one clock-gated group: {slot, addr, size, wmask, id, resp, poison, last,
+  // nodata, rd, ctx}.
+  logic [GenRecW-1:0] gen_rec_q;
+
+  axl_cg_reg #(
+      .Width(GenRecW)
+  ) u_gen_data (
+      .clk_i(clk_i),
+      .en_i(byp_fire || gen_take_sel || gen_issue),
+      .d_i({
+        gen_slot_d,
+        gen_addr_d,
+        gen_size_d,
+        gen_wmask_d,
+        gen_id_d,
+        gen_resp_d,
+        gen_poison_d,
+        gen_last_d,
+        gen_nodata_d,
+        gen_rd_d,
+        gen_ctx_d
+      }),
+      .q_o(gen_rec_q)
+  );
+
+  assign gen_slot_q = gen_rec_q[GenRecW-1-:SlotW];
+  assign gen_addr_q = gen_rec_q[GenRecW-SlotW-1-:OffW];
+  assign gen_size_q = gen_rec_q[GenRecW-SlotW-OffW-1-:3];
+  assign gen_wmask_q = gen_rec_q[GenRecW-SlotW-OffW-4-:OffW];
+  assign gen_id_q = gen_rec_q[GenPoisonLsb+axl_pkg::WordsPerLine+2+:axl_pkg::IdW];
+  assign gen_resp_q = axl_pkg::axl_resp_e'(gen_rec_q[GenPoisonLsb+axl_pkg::WordsPerLine+:2]);
+  assign gen_poison_q = gen_rec_q[GenPoisonLsb+:axl_pkg::WordsPerLine];
+  assign gen_last_q = gen_rec_q[3];
+  assign gen_nodata_q = gen_rec_q[2];
+  assign gen_rd_q = gen_rec_q[1];
+  assign gen_ctx_q = gen_rec_q[0];
 
   always_ff @(posedge clk_i) begin : p_infl_data
     if (infl_d) begin

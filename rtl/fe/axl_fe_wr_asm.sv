@@ -90,8 +90,9 @@ module axl_fe_wr_asm #(
   localparam int unsigned QCntW = $clog2(AwQueueDepth + 1);
   localparam int unsigned ReqQueueDepth = 2;  // assembled line request headers
   // Payloads of requests pushed and not yet sent to the crossbar: those in the header queue and
-  // those in the request multiplexer's register.
-  localparam int unsigned PayDepth = 2;
+  // those in the request multiplexer's register. A payload lives three cycles at least (push,
+  // request register load, req_o), so three entries sustain one line request per cycle.
+  localparam int unsigned PayDepth = 3;
   localparam int unsigned PayPtrW = idx_w(PayDepth);
   localparam int unsigned PayCntW = $clog2(PayDepth + 1);
   localparam logic [PayPtrW-1:0] PayLast = PayPtrW'(PayDepth - 1);
@@ -127,7 +128,14 @@ module axl_fe_wr_asm #(
   axl_ax_t hd;  // queue head
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BankW-1:0] cur_bank;  // scratchpad bank of the current line
-  logic [QCntW-1:0] q_count;
+  logic [QCntW-1:0] q_count;  // AWs held: the head register and the FIFO behind it
+  logic [QCntW-1:0] fifo_count;
+  logic fifo_push;
+  logic fifo_valid;
+  logic fifo_pop;
+  axl_ax_t fifo_hd;
+  logic hd_load;  // the head register takes the next AW
+  logic hd_valid_d;
 
   // Decode of the queue head
   logic is_atomic;
@@ -210,7 +218,7 @@ module axl_fe_wr_asm #(
 
   // Request header FIFO and payload store
   logic lreq_push;
-  logic lreq_in_ready;  // a payload entry is free
+  logic lreq_in_ready;  // a payload entry is free and the header FIFO has room
   logic hdr_in_ready;
   logic [$clog2(ReqQueueDepth+1)-1:0] lreq_count;  // entries in the header FIFO
   axl_req_t lreq;
@@ -238,21 +246,43 @@ module axl_fe_wr_asm #(
   assign aw_ready_o = ready_en_q && (q_count != QCntW'(AwQueueDepth));
   assign q_in_valid = aw_valid_i && aw_ready_o;
 
+  // The queue's head is a register of its own (the head decode, the exclusive check and the
+  // burst load start from flops, not from a read pointer's select), with a FIFO of the other
+  // entries behind it. An AW is visible at the head one cycle after its handshake, as with a
+  // registered FIFO; the head refills from the FIFO, or from the AW input when the FIFO is
+  // empty, in the cycle the head is taken.
+  assign hd_load = (!q_out_valid || q_out_ready) && (fifo_valid || q_in_valid);
+  assign fifo_pop = (!q_out_valid || q_out_ready) && fifo_valid;
+  assign fifo_push = q_in_valid && !(hd_load && !fifo_valid);
+  assign hd_valid_d = hd_load || (q_out_valid && !q_out_ready);
+  assign q_count = fifo_count + QCntW'(q_out_valid);
+
   axl_fifo #(
       .Width      ($bits(axl_ax_t)),
-      .Depth      (AwQueueDepth),
+      .Depth      (AwQueueDepth - 1),
       .FallThrough(1'b0)
   ) u_aw_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (q_in_valid),
+      .in_valid_i (fifo_push),
       .in_ready_o (q_in_ready),
       .in_data_i  (aw_i),
-      .out_valid_o(q_out_valid),
-      .out_ready_i(q_out_ready),
-      .out_data_o (hd),
-      .count_o    (q_count)
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_hd),
+      .count_o    (fifo_count[QCntW-2:0])
+  );
+
+  assign fifo_count[QCntW-1] = 1'b0;
+
+  axl_cg_reg #(
+      .Width($bits(axl_ax_t))
+  ) u_aw_head (
+      .clk_i(clk_i),
+      .en_i (hd_load),
+      .d_i  (fifo_valid ? fifo_hd : aw_i),
+      .q_o  (hd)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -544,8 +574,8 @@ module axl_fe_wr_asm #(
   // The header goes through a FIFO to the request multiplexer; the payload is written once,
   // into the payload store, and read from there onto req_o while its request leaves. Requests
   // leave in push order, so the oldest payload entry is that of the oldest write request in the
-  // multiplexer's register. A push needs a free payload entry; the header FIFO then has room,
-  // since every header in it has a payload entry.
+  // multiplexer's register. A push needs a free payload entry and room in the header FIFO
+  // (both from flops).
   axl_fifo #(
       .Width      ($bits(axl_fe_pkg::req_hdr_t)),
       .Depth      (ReqQueueDepth),
@@ -563,7 +593,7 @@ module axl_fe_wr_asm #(
       .count_o    (lreq_count)
   );
 
-  assign lreq_in_ready = (pay_cnt_q != PayCntW'(PayDepth));
+  assign lreq_in_ready = (pay_cnt_q != PayCntW'(PayDepth)) && hdr_in_ready;
 
   always_comb begin : p_pay_ptr
     pay_wr_d  = pay_wr_q;
@@ -622,6 +652,7 @@ module axl_fe_wr_asm #(
       cur_mode_q  <= ModeDrop;
       cur_fault_q <= 1'b0;
       lb_strb_q   <= '0;
+      q_out_valid <= 1'b0;
       pay_wr_q    <= '0;
       pay_rd_q    <= '0;
       pay_cnt_q   <= '0;
@@ -631,6 +662,7 @@ module axl_fe_wr_asm #(
       cur_left_q  <= cur_left_d;
       cur_last_q  <= cur_last_d;
       lb_strb_q   <= lb_strb_d;
+      q_out_valid <= hd_valid_d;
       pay_wr_q    <= pay_wr_d;
       pay_rd_q    <= pay_rd_d;
       pay_cnt_q   <= pay_cnt_d;
@@ -642,37 +674,82 @@ module axl_fe_wr_asm #(
     if (load || w_fire) begin
       cur_addr_q <= cur_addr_d;
     end
-    if (load) begin
-      cur_spm_q <= in_window;
-      cur_ret_q <= needs_rob;
-      cur_slot_q <= amo_alloc_slot_i;
-      cur_entry_q <= ent_idx_i;
-      cur_addr_hi_q <= hd.addr[AddrW-1:PageW];
-      cur_size_q <= hd.size;
-      cur_adv_q <= (hd.burst == AXL_BURST_WRAP) ? axl_fe_pkg::wrap_mask(hd.len[3:0], hd.size) : '1;
-      cur_wrap_line_q <= (hd.burst == AXL_BURST_WRAP) && (axl_fe_pkg::wrap_mask(
-          hd.len[3:0], hd.size
-      ) [PageW-1:OffW] == '0);
-      cur_part_q <= axl_fe_pkg::user_part(hd.user, Cfg.NumParts);
-      cur_hint_q <= axl_fe_pkg::user_pf_hint(hd.user);
-      cur_qos_q <= hd.qos;
-      cur_alloc_q <= is_atomic || hd.cache[3];
-      cur_amo_op_q <= amo_op;
-      cur_amo_size_q <= opnd_log[1:0];
-      cur_excl_q <= excl_try && excl_chk_pass_i;
-      cur_excl_slot_q <= excl_chk_slot_i;
-      cur_prot_q <= hd.prot;
-      cur_amo_off_q <= hd.addr[OffW-1:0];
-      cur_cmp2_q <= amo_cmp2;
-      cur_be_q <= amo_be;
-    end
   end
 
-  always_ff @(posedge clk_i) begin : p_line_buf
-    if (w_fire && (cur_mode_q == ModeLine)) begin
-      lb_data_q <= merged_data;
-    end
+  // The burst's attributes change only at its load, and the line buffer only with a beat of a
+  // write burst: one clock-gated group each, whose enable drives one gate, not a multiplexer per
+  // bit.
+  axl_fe_pkg::wr_burst_t cur_d;
+  axl_fe_pkg::wr_burst_t cur_q;
+
+  always_comb begin : p_cur_attr
+    cur_d = '{
+        spm: in_window,
+        ret: needs_rob,
+        slot: amo_alloc_slot_i,
+        entry: ent_idx_i,
+        addr_hi: hd.addr[AddrW-1:PageW],
+        size: hd.size,
+        adv: (hd.burst == AXL_BURST_WRAP) ? axl_fe_pkg::wrap_mask(hd.len[3:0], hd.size) : '1,
+        wrap_line:
+        (
+        hd.burst == AXL_BURST_WRAP
+        ) && (
+        axl_fe_pkg::wrap_mask(hd.len[3:0], hd.size) [PageW-1:OffW] == '0
+        ),
+        part: axl_fe_pkg::user_part(hd.user, Cfg.NumParts),
+        hint: axl_fe_pkg::user_pf_hint(hd.user),
+        qos: hd.qos,
+        alloc: is_atomic || hd.cache[3],
+        amo_op: amo_op,
+        amo_size: opnd_log[1:0],
+        excl: excl_try && excl_chk_pass_i,
+        excl_slot: excl_chk_slot_i,
+        prot: hd.prot,
+        amo_off: hd.addr[OffW-1:0],
+        cmp2: amo_cmp2,
+        be: amo_be
+    };
   end
+
+  axl_cg_reg #(
+      .Width($bits(axl_fe_pkg::wr_burst_t))
+  ) u_cur_attr (
+      .clk_i(clk_i),
+      .en_i (load),
+      .d_i  (cur_d),
+      .q_o  (cur_q)
+  );
+
+  assign cur_spm_q = cur_q.spm;
+  assign cur_ret_q = cur_q.ret;
+  assign cur_slot_q = cur_q.slot;
+  assign cur_entry_q = cur_q.entry;
+  assign cur_addr_hi_q = cur_q.addr_hi;
+  assign cur_size_q = cur_q.size;
+  assign cur_adv_q = cur_q.adv;
+  assign cur_wrap_line_q = cur_q.wrap_line;
+  assign cur_part_q = cur_q.part;
+  assign cur_hint_q = cur_q.hint;
+  assign cur_qos_q = cur_q.qos;
+  assign cur_alloc_q = cur_q.alloc;
+  assign cur_amo_op_q = cur_q.amo_op;
+  assign cur_amo_size_q = cur_q.amo_size;
+  assign cur_excl_q = cur_q.excl;
+  assign cur_excl_slot_q = cur_q.excl_slot;
+  assign cur_prot_q = cur_q.prot;
+  assign cur_amo_off_q = cur_q.amo_off;
+  assign cur_cmp2_q = cur_q.cmp2;
+  assign cur_be_q = cur_q.be;
+
+  axl_cg_reg #(
+      .Width(LineBits)
+  ) u_line_buf (
+      .clk_i(clk_i),
+      .en_i (w_fire && (cur_mode_q == ModeLine)),
+      .d_i  (merged_data),
+      .q_o  (lb_data_q)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -680,7 +757,9 @@ module axl_fe_wr_asm #(
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_port, PortIdx < Cfg.NumPorts, "PortIdx beyond NumPorts")
   `AXL_ELAB_CHECK(gen_chk_width, (DataW == 64) || (DataW == 128), "PortDataW must be 64 or 128")
-  `AXL_ASSERT_NEVER(a_aw_overflow, q_in_valid && !q_in_ready)
+  `AXL_ASSERT_NEVER(a_aw_overflow, fifo_push && !q_in_ready)
+  // Entries wait in the FIFO only behind a valid head.
+  `AXL_ASSERT(a_aw_head, !q_out_valid |-> (fifo_count == '0))
   `AXL_ASSERT_NEVER(a_req_overflow, lreq_push && !hdr_in_ready)
   // Every header in the FIFO has its payload entry; a payload leaves only with its request.
   `AXL_ASSERT(a_pay_hdr, 32'(lreq_count) <= 32'(pay_cnt_q))
