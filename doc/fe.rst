@@ -251,27 +251,29 @@ R output FIFO and credit
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  One slot at a time is the bypass candidate, with a copy of its attributes in a candidate
-  register. A free candidate register takes the lowest-numbered reserved slot that waits for
-  its response and has no older unpicked slot of its ID (a priority encoder over registered
-  state; the attributes by a select of the slot registers by that index), else the slot
-  allocated in this cycle (its attributes from the allocation). A slot stays the candidate
-  until its response arrives (bypassed or not), its atomic ends without a request, or it is
-  seen arrived (a response in the cycle it was chosen). When the output path is idle (nothing picked or
-  eligible, no read in flight, output FIFO empty) and the candidate's row is zero, a response
-  whose tag equals the candidate's slot bypasses the line storage: its first beat goes from
-  ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the response cycle, and
-  its second beat into the in-flight register, pushed in the next cycle; the generator
-  continues with the third beat from the RAM, which was written in the response cycle. R is
-  valid in the cycle the response arrives, and a whole line follows at one beat per cycle. The
-  line is written to the RAM in every case. Every bypass condition except the 5-bit compare of
-  the response tag with the candidate comes from registers, and the beat select, the ID, the
-  poison words and RLAST come from the candidate register, so the response's way to the R
-  channel selects nothing by its tag. A response for any other slot takes the storage path
-  (arrival, pick, generator, RAM read): four cycles more to R valid when the output is idle.
-  With one read outstanding (the unloaded hit) the candidate is that read's slot; with several,
-  the lowest-numbered waiting head slot, which is usually an older one, since the free-slot
-  encoder also takes the lowest free slot.
+  Four candidate registers each hold a reserved slot that waits for its response, with a copy
+  of its attributes. A response whose tag equals a candidate's slot (four 5-bit compares)
+  bypasses the line storage when the output path is idle (nothing picked or eligible, no read
+  in flight, output FIFO empty) and the slot has no older unpicked slot of its ID: its first
+  beat goes from ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the
+  response cycle, and its second beat into the in-flight register, pushed in the next cycle;
+  the generator continues with the third beat from the RAM, which was written in the response
+  cycle. R is valid in the cycle the response arrives, and a whole line follows at one beat
+  per cycle. The line is written to the RAM in every case. Every bypass condition except the
+  tag compares comes from registers, and the beat select, the ID, the poison words and RLAST
+  come from the candidates' registers (an AND-OR by the compares), so the response's way to
+  the R channel selects nothing by its tag through the 32 slots.
+
+  A candidate register is free when empty, or when its slot's response arrives (bypassed or
+  not), its atomic ends without a request, or its slot is seen arrived (a response in the
+  cycle it was chosen). In each cycle the first free register takes the lowest-numbered
+  reserved slot that waits for its response, has no older unpicked slot of its ID and is no
+  candidate (a priority encoder over registered state; its attributes by a select of the slot
+  registers), and the next free one the slot allocated in this cycle (its attributes from the
+  allocation). A response for a slot that is no candidate takes the storage path (arrival,
+  pick, generator, RAM read): four cycles more to R valid when the output is idle. With at most
+  four slots of a port waiting for their responses (the unloaded hit among them), each of them
+  is a candidate.
 
 Atomic acknowledgement
   A response for a slot marked atomic also completes the atomic's write entry: the slot's write
@@ -325,29 +327,28 @@ Decode of the AW
 
 W merge and line buffer
   W beats follow AW order (AXI4 has no write interleaving); ``w_ready_o`` is low until the burst
-  is loaded and while the payload store or the header FIFO is full. For each beat the assembler computes its
-  address by the AXI rules, its position in the line and the byte lanes of its address and size
-  (from the address to the end of its aligned transfer); the beat's strobes, masked to those
-  lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a segment (same
-  segment rule as the read path) pushes the line request and clears the strobes: its header
-  (``axl_fe_pkg::req_hdr_t``, every field but the payload) into a two-entry header FIFO toward
-  the request multiplexer, its payload (``axl_fe_pkg::wr_pay_t``: the merged line, buffer plus
-  this beat, its strobes and ``amo_cmp``) into the payload store. Write bursts to different
+  is loaded and while the payload store or the header FIFO is full. For each beat the assembler
+  computes its address by the AXI rules, its position in the line and the byte lanes of its
+  address and size (from the address to the end of its aligned transfer); the beat's strobes,
+  masked to those lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a
+  segment (same segment rule as the read path) pushes the line request and clears the strobes: its
+  header (``axl_fe_pkg::req_hdr_t``, every field but the payload) into a two-entry header FIFO
+  toward the request multiplexer, its payload (``axl_fe_pkg::wr_pay_t``: the merged line, buffer
+  plus this beat, its strobes and ``amo_cmp``) into the payload store. Write bursts to different
   lines therefore leave one line request per line, back to back, without waiting for
   acknowledgements.
 
 Write payload store
   Three entries, each a clock-gated register group written once by its push. The payload is held
-  only here, not in the multiplexer's request register: an entry stays in use from its push
-  until its request leaves the front end (``req_valid_o`` and ``req_ready_i`` with the write in
-  the register's output entry), when the multiplexer releases it. Requests leave in push order,
-  so the oldest entry belongs to the oldest write request in the register, and ``req_o`` takes
-  its payload from there. A push needs a free entry and room in the header FIFO
-  (``w_ready_o``, from flops); each header in the FIFO holds an entry (asserted). An entry lives at least three cycles
-  (push, request register load, ``req_o``), so three entries sustain one line request per
-  cycle, as with one-beat writes to different lines; with the crossbar stalled, W stops after
-  three assembled lines, where the earlier design (request FIFO and request register each
-  holding whole requests) buffered four.
+  only here, not in the multiplexer's request register: an entry stays in use from its push until
+  its request leaves the front end (``req_valid_o`` and ``req_ready_i`` with the write in the
+  register's output entry), when the multiplexer releases it. Requests leave in push order, so the
+  oldest entry belongs to the oldest write request in the register, and ``req_o`` takes its
+  payload from there. A push needs a free entry and room in the header FIFO (``w_ready_o``, from
+  flops); each header in the FIFO holds an entry (asserted). An entry lives at least three cycles
+  (push, request register load, ``req_o``), so three entries sustain one line request per cycle,
+  as with one-beat writes to different lines; with the crossbar stalled, W stops after three
+  assembled lines.
 
 WLAST check and recovery
   The beat count of every write burst comes from AWLEN: the burst ends on its (AWLEN+1)-th
@@ -512,13 +513,13 @@ Bank selection
 
 Request register
   A spill register of two entries of headers, each with a write flag (its payload is in the
-  payload store): entry A drives ``req_o``, entry B takes the request loaded in a cycle in which
-  A stays full, and A refills from B before a new request is taken. Each entry is a clock-gated
+  payload store): entry A drives ``req_o``, entry B takes the request loaded in a cycle in which A
+  stays full, and A refills from B before a new request is taken. Each entry is a clock-gated
   register group, so the load decision, which depends on the AR inputs through the splitter,
-  drives one gate enable per entry. Its input ready is a flop, so ``req_ready_i`` (the
-  crossbar's arbitration) reaches only this register and the payload release, and never the
-  splitter, the reorder buffer's allocation or the write assembler in the same cycle. One request per cycle; the first
-  request of an AR that finds the port idle is loaded at its handshake edge (edge 0) and is
+  drives one gate enable per entry. Its input ready is a flop, so ``req_ready_i`` (the crossbar's
+  arbitration) reaches only this register and the payload release, and never the splitter, the
+  reorder buffer's allocation or the write assembler in the same cycle. One request per cycle; the
+  first request of an AR that finds the port idle is loaded at its handshake edge (edge 0) and is
   valid at ``req_valid_o`` in cycle 1.
 
 Queues and depths
@@ -603,7 +604,7 @@ front end (the banks hold ``req_ready`` low meanwhile).
 ordering matrices, free-slot registers, the outstanding-read and held-slot counters, context
 valid bits and age, burst registers, generator, select and output valid bits, FIFO pointers,
 exclusive slot valid bits and pin counts, the victim pointer, the burst's last-beat flag and
-WLAST fault flag, the bypass candidate's valid bit and slot, the data-less marks of the slots,
+WLAST fault flag, the bypass candidates' valid bits and slots, the data-less marks of the slots,
 the payload store's pointers and count, the request register's occupancy and the round-robin
 priority. Datapath registers (attributes, line buffer, RAMs, payload registers) are not reset
 and are written only under their enables; nothing reads them before they are written. Most of
@@ -655,10 +656,11 @@ way in and none on the way out:
   and its next segment, the reorder buffer the reserved slot (attributes, ordering row, new
   free slot).
 - Response cycle: the crossbar's response register drives ``rsp_i``; the bypass compares the
-  tag with the candidate slot and selects the first beat of the line (a 4:1 beat select on
-  Gateway, by the candidate register) and the R output FIFO passes it through to ``r_valid_o``
-  and ``r_data_o`` in the same cycle; the RAM write, the in-flight register (second beat) and the generator state load
-  at the following edge. R is valid in the cycle the response arrives.
+  tag with the four candidate slots and selects the first beat of the line (a 4:1 beat select
+  on Gateway, by the matching candidate register) and the R output FIFO passes it through to
+  ``r_valid_o`` and ``r_data_o`` in the same cycle; the RAM write, the in-flight register
+  (second beat) and the generator state load at the following edge. R is valid in the cycle
+  the response arrives.
 
 Measured with ``make test``, ``gateway/perf_hit_latency``: 7 cycles from the AR handshake to R
 valid (the test's figure, worst and mean over 32 reads), 8 to the first R handshake; before this
@@ -674,9 +676,9 @@ AND-OR each, the slot's attribute group and the candidate register a gate enable
 request register's entries a gate enable each. In parallel: the bank hash (an AND and five XOR
 levels) into the request register, the 32 6-bit ID compares into the free slot's ordering row
 and the exclusive slot choice. The atomic's slot grant depends on ARVALID only (``busy``), not
-on the splitter's decision. The R side is the tag compare with the candidate, the 4:1 beat
-select by the candidate register and the FIFO's fall-through select, toward the 400 ps output
-budget.
+on the splitter's decision. The R side is the tag compares with the candidates, the AND-OR of
+their registers, the 4:1 beat select and the FIFO's fall-through select, toward the 400 ps
+output budget.
 
 Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup target at least
 +200 ps on every path, hold met at ``BC``):
@@ -701,14 +703,15 @@ Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup tar
      - ``rsp_i`` to ``r_o`` (bypass, 32:1 select by the tag, 7 buffers on the tag); register
        +489.0 (AR queue read pointer to the free-slot register); hold +31.0
    * - the same, this design
-     - 42,686
-     - 7,030
-     - 5,823
-     - +345.5
+     - 59,437
+     - 10,523
+     - 8,301
+     - +234.8
      - 0
-     - ``rsp_i`` to ``r_valid_o`` (tag compare, 6 logic levels); AR side +432.0 (``ar_i`` to
-       the exclusive write slots of the write entries), to the request register +445.9;
-       register +530.1 (AR queue read pointer to the request register); hold +31.8
+     - ``rsp_i`` to ``r_o`` (candidate tag compares, 8 logic levels), ``r_data_o`` +286.9;
+       AR side +251.9 (``ar_i`` to the candidate registers' attributes), to the request
+       register +302.1; register +361.8 (AR queue read pointer to a candidate register's
+       attributes); hold +31.5
    * - hierarchical (``SYNTH_HIERARCHICAL = 1``, Controller), before
      - 70,483
      - 11,180
@@ -718,15 +721,16 @@ Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup tar
      - ``ar_i`` to the free-slot register through the splitter, the allocation and the
        encoder (32 logic levels); register -98.3 (AR queue read pointer to the same register)
    * - the same, this design
-     - 42,064
-     - 6,860
-     - 5,740
-     - +233.0
+     - 57,541
+     - 10,384
+     - 8,239
+     - +199.8
      - 0
-     - register to register: the AW queue's read pointer through the exclusive write check
-       into the exclusive slots' pin counts (22 logic levels), +245.3 from the AR queue's read
-       pointer into the write entries' exclusive slots; ``rsp_i`` to ``r_valid_o`` +258.3; no
-       path from ``ar_i`` among the 30 worst endpoint groups; hold +32.5
+     - register to register: the AR queue's read pointer through its 32-entry head select,
+       the splitter and the multiplexer's write ready into the write entries' exclusive slot
+       numbers (``wr_excl_slot_q``, 27 logic levels), 0.2 ps under the +200 ps target;
+       ``rsp_i`` to ``r_valid_o`` +220.3; no path from ``ar_i`` among the 30 worst endpoint
+       groups; hold +31.0
 
 Every run has 12 ``fakeregfile_32x46`` macros (the line storage, 989 um2). The hierarchical
 runs keep the front end's modules apart, as the whole top level does (``synthesis.rst``), and
@@ -825,9 +829,9 @@ Limitations
   only through its registered head, so that a RAM-based FIFO with the same ports can take its
   place), and the reorder buffer line storage is 32 slots of a line in two-port RAMs behind the
   wrapper (flops in simulation, fakeregfile macros on ASAP7).
-- Only the bypass candidate's response bypasses the line storage (see "Bypass"): a response
-  for another slot on an idle output path reaches R four cycles after it arrives, e.g. a hit
-  of another ID that returns while the candidate is a miss.
+- Only a bypass candidate's response bypasses the line storage (see "Bypass"): with more than
+  four slots waiting for their responses, a response for one of the others on an idle output
+  path reaches R four cycles after it arrives.
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.

@@ -79,6 +79,9 @@ module axl_fe_rob #(
   localparam logic [CntW-1:0] OneBeat = CntW'(1'b1);
   // Bank response of a slot: resp, exokay, poison bits.
   localparam int unsigned RspRecW = 2 + 1 + axl_pkg::WordsPerLine;
+  // Bypass candidate registers (see "Bypass").
+  localparam int unsigned NumCand = 4;
+  localparam int unsigned CandW = $clog2(NumCand);
   // Generator payload: slot, addr, size, wmask, id, resp, poison, last, nodata, rd, ctx.
   localparam int unsigned GenPoisonLsb = 4;
   localparam int unsigned GenRecW = SlotW + OffW + 3 + OffW + axl_pkg::IdW + 2 +
@@ -214,23 +217,31 @@ module axl_fe_rob #(
   logic [DataW-1:0] byp_data1;
   axl_pkg::axl_resp_e byp_resp;
   logic [DataW-1:0] byp_data;
+  axl_pkg::axl_r_meta_t byp_r;  // R fields of the bypassed first beat
   logic [BeatsPerLine-1:0][DataW-1:0] rsp_beats;
 
   // Bypass candidate: the one slot whose response may bypass the line storage, with a copy of
   // its attributes, so that the response's way to the R channel selects nothing by the
   // response's tag.
-  logic cand_valid_d, cand_valid_q;  // cand_slot_q is reserved and its response is due
-  logic [SlotW-1:0] cand_slot_d, cand_slot_q;
-  rob_meta_t cand_meta_q;
-  logic [N-1:0] cand_oh;
-  logic cand_hit;  // this cycle's response is the candidate's
-  logic cand_clear;  // the candidate's response arrives, or its slot will get none
-  logic cand_load;  // a new candidate is taken
-  logic [N-1:0] wait_vec;  // reserved head slots that wait for a response, the candidate not
+  logic [NumCand-1:0] cand_valid_d, cand_valid_q;  // the slot is reserved, its response due
+  logic [SlotW-1:0] cand_slot_d[NumCand];
+  logic [SlotW-1:0] cand_slot_q[NumCand];
+  rob_meta_t cand_meta_q[NumCand];
+  logic [N-1:0] cand_slots;  // slots held by a candidate register
+  logic [NumCand-1:0] cand_hit;  // this cycle's response is the candidate's
+  logic [NumCand-1:0] cand_ready;  // the candidate has no older unpicked slot of its ID
+  logic [NumCand-1:0] cand_clear;  // its response arrives, or its slot will get none
+  logic [NumCand-1:0] cand_free;  // the register may take a new candidate
+  logic [NumCand-1:0] cand_ld_wait;  // it takes the waiting slot wait_idx
+  logic [NumCand-1:0] cand_ld_alloc;  // it takes the slot allocated now
+  logic [CandW-1:0] free_k;  // first free register
+  logic free_k_any;
+  logic [CandW-1:0] free_k2;  // first free register after free_k
+  logic free_k2_any;
+  logic [N-1:0] wait_vec;  // reserved head slots that wait for a response, no candidate
   logic [SlotW-1:0] wait_idx;
   logic wait_any;
-  rob_meta_t cand_meta_d;
-  logic byp_ready;  // output path idle and the candidate the oldest unpicked slot of its ID
+  logic byp_idle;  // output path idle
 
   // R output FIFO
   logic out_push;
@@ -374,27 +385,35 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // Bypass
   // ---------------------------------------------------------------------------------------------
-  // The candidate is the oldest reserved slot that expects a response, as far as one register
-  // tells: a slot with a request (not data-less) becomes the candidate when it is allocated
-  // while there is none, and stays it until its response arrives or its atomic ends without a
-  // request. Its attributes are copied at allocation. Only the candidate's response bypasses,
-  // and only on an idle output path: nothing picked, nothing eligible, no read in flight, an
-  // empty output FIFO, and no older unpicked slot of its ID. Its first beat goes straight into
-  // the R output FIFO and its second beat into the in-flight register (pushed in the next
-  // cycle), so the generator's first RAM read, one cycle after the line is written, follows
-  // without a gap. Every condition but the tag compare comes from registers.
-  // A candidate whose slot has arrived (its response came in the cycle it was chosen) is
-  // dropped one cycle later. A free candidate register takes the lowest reserved head slot that
-  // still waits for its response (registered state; its attributes by a select of the slot
-  // registers), else the slot allocated now.
-  assign cand_hit = rsp_valid_i && cand_valid_q && (rsp_slot_i == cand_slot_q);
-  assign cand_clear = cand_hit || (cand_valid_q && arrived_q[cand_slot_q]) ||
-      (cand_valid_q && nd_arrive_valid_i && (nd_arrive_slot_i == cand_slot_q));
+  // Only a candidate's response bypasses: NumCand registers each hold a reserved slot that
+  // waits for its response, with a copy of its attributes. Only on an idle output path: nothing
+  // picked, nothing eligible, no read in flight, an empty output FIFO, and no older unpicked
+  // slot of its ID. Its first beat goes straight into the R output FIFO and its second beat
+  // into the in-flight register (pushed in the next cycle), so the generator's first RAM read,
+  // one cycle after the line is written, follows without a gap. Every condition but the tag
+  // compares comes from registers, and the response's attributes are an AND-OR of the
+  // candidates' registers by the compares.
+  // A register is free when empty, or when its slot's response arrives, its atomic ends without
+  // a request, or its slot is seen arrived (a response in the cycle it was chosen). Per cycle the
+  // first free register takes the lowest reserved head slot that waits for its response and is
+  // no candidate (registered state; its attributes by a select of the slot registers), and the
+  // next free one the slot allocated now (not data-less).
+  always_comb begin : p_cand_state
+    cand_slots = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      cand_hit[k] = rsp_valid_i && cand_valid_q[k] && (rsp_slot_i == cand_slot_q[k]);
+      cand_ready[k] = cand_valid_q[k] && head[cand_slot_q[k]];
+      cand_clear[k] = cand_valid_q[k] && (cand_hit[k] || arrived_q[cand_slot_q[k]] ||
+                                          (nd_arrive_valid_i && (nd_arrive_slot_i ==
+                                                                 cand_slot_q[k])));
+      cand_free[k] = !cand_valid_q[k] || cand_clear[k];
+      if (cand_valid_q[k]) cand_slots[cand_slot_q[k]] = 1'b1;
+    end
+  end
 
   always_comb begin : p_wait_vec
     for (int unsigned s = 0; s < N; s++) begin
-      wait_vec[s] = valid_q[s] && !arrived_q[s] && head[s] && !meta_q[s].no_data &&
-          !(cand_valid_q && cand_oh[s]);
+      wait_vec[s] = valid_q[s] && !arrived_q[s] && head[s] && !meta_q[s].no_data && !cand_slots[s];
     end
   end
 
@@ -406,34 +425,59 @@ module axl_fe_rob #(
       .valid_o(wait_any)
   );
 
-  assign cand_load = (!cand_valid_q || cand_clear) &&
-      (wait_any || (alloc_fire && !alloc_meta.no_data));
-  assign cand_meta_d = wait_any ? meta_q[wait_idx] : alloc_meta;
-
-  always_comb begin : p_cand
-    cand_valid_d = cand_valid_q && !cand_clear;
-    cand_slot_d  = cand_slot_q;
-    if (cand_load) begin
-      cand_valid_d = 1'b1;
-      cand_slot_d  = wait_any ? wait_idx : free_slot_q;
-    end
-    cand_oh = '0;
-    cand_oh[cand_slot_q] = 1'b1;
-  end
-
-  axl_cg_reg #(
-      .Width($bits(rob_meta_t))
-  ) u_cand_meta (
-      .clk_i(clk_i),
-      .en_i (cand_load),
-      .d_i  (cand_meta_d),
-      .q_o  (cand_meta_q)
+  axl_prio_enc #(
+      .N(NumCand)
+  ) u_cand_free_enc (
+      .in_i   (cand_free),
+      .idx_o  (free_k),
+      .valid_o(free_k_any)
   );
 
-  assign byp_ready = head[cand_slot_q] && !gen_active_q && !sel_valid_q && (eligible == '0) &&
-      !infl_q && (out_count == '0);
-  assign byp_meta = cand_meta_q;
-  assign byp_fire = cand_hit && byp_ready;
+  axl_prio_enc #(
+      .N(NumCand)
+  ) u_cand_free2_enc (
+      .in_i   (cand_free & ~(NumCand'(free_k_any) << free_k)),
+      .idx_o  (free_k2),
+      .valid_o(free_k2_any)
+  );
+
+  always_comb begin : p_cand
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      cand_ld_wait[k] = wait_any && free_k_any && (free_k == CandW'(k));
+      cand_ld_alloc[k] = alloc_fire && !alloc_meta.no_data &&
+          (wait_any ? (free_k2_any && (free_k2 == CandW'(k))) :
+                      (free_k_any && (free_k == CandW'(k))));
+      cand_valid_d[k] = (cand_valid_q[k] && !cand_clear[k]) || cand_ld_wait[k] || cand_ld_alloc[k];
+      cand_slot_d[k] = cand_slot_q[k];
+      if (cand_ld_wait[k]) begin
+        cand_slot_d[k] = wait_idx;
+      end else if (cand_ld_alloc[k]) begin
+        cand_slot_d[k] = free_slot_q;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumCand; k++) begin : gen_cand
+    axl_cg_reg #(
+        .Width($bits(rob_meta_t))
+    ) u_cand_meta (
+        .clk_i(clk_i),
+        .en_i (cand_ld_wait[k] || cand_ld_alloc[k]),
+        .d_i  (cand_ld_wait[k] ? meta_q[wait_idx] : alloc_meta),
+        .q_o  (cand_meta_q[k])
+    );
+  end
+
+  always_comb begin : p_byp_meta
+    byp_meta = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      if (cand_hit[k]) byp_meta = byp_meta | cand_meta_q[k];
+    end
+  end
+
+  assign byp_idle = !gen_active_q && !sel_valid_q && (eligible == '0) && !infl_q &&
+      (out_count == '0);
+  assign byp_fire = ((cand_hit & cand_ready) != '0) && byp_idle;
   assign byp_more = (byp_meta.beats != OneBeat);
   assign byp_gen = byp_more && (byp_meta.beats != OneBeat + OneBeat);
   assign byp_addr1 = axl_fe_pkg::next_beat(
@@ -447,8 +491,35 @@ module axl_fe_rob #(
   for (genvar b = 0; b < BeatsPerLine; b++) begin : gen_rsp_beats
     assign rsp_beats[b] = rsp_rdata_i[b*DataW+:DataW];
   end
-  assign byp_data = rsp_beats[byp_meta.offset[OffW-1:BeatLog]];
-  assign byp_oh = byp_fire ? cand_oh : '0;
+  // The first beat and its R fields are formed per candidate from its own registers, in
+  // parallel with the tag compares, and only then selected by them.
+  always_comb begin : p_byp_first
+    byp_data = '0;
+    byp_r = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      axl_pkg::axl_r_meta_t r_k;
+      r_k = '{
+          id: cand_meta_q[k].id,
+          resp:
+          poison_resp
+          (
+            beat_resp
+            (
+              rsp_resp_i, cand_meta_q[k].excl && rsp_exokay_i
+            ),
+            beat_poisoned
+            (
+              rsp_poison_i, cand_meta_q[k].offset, cand_meta_q[k].size)
+          ),
+          last: cand_meta_q[k].last && (cand_meta_q[k].beats == OneBeat)
+      };
+      if (cand_hit[k]) begin
+        byp_data = byp_data | rsp_beats[cand_meta_q[k].offset[OffW-1:BeatLog]];
+        byp_r = byp_r | r_k;
+      end
+    end
+  end
+  assign byp_oh = byp_fire ? rsp_oh : '0;
 
   // ---------------------------------------------------------------------------------------------
   // Beat generator
@@ -479,7 +550,7 @@ module axl_fe_rob #(
     if (byp_fire) begin
       // Continue the bypassed slot from its third beat.
       gen_active_d = byp_gen;
-      gen_slot_d   = cand_slot_q;
+      gen_slot_d   = rsp_slot_i;
       gen_addr_d   = byp_addr2;
       gen_left_d   = byp_meta.beats - (OneBeat + OneBeat);
       gen_size_d   = byp_meta.size;
@@ -518,7 +589,7 @@ module axl_fe_rob #(
   always_comb begin : p_release
     rel_oh = '0;
     if (gen_final) rel_oh[gen_slot_q] = 1'b1;
-    if (byp_fire && !byp_gen) rel_oh[cand_slot_q] = 1'b1;
+    if (byp_fire && !byp_gen) rel_oh[rsp_slot_i] = 1'b1;
   end
 
   // Release of a read burst's slot toward the splitter, registered.
@@ -617,11 +688,7 @@ module axl_fe_rob #(
   always_comb begin : p_push
     if (!infl_q) begin
       push_data = byp_data;
-      push_meta = '{
-          id: byp_meta.id,
-          resp: poison_resp(byp_resp, beat_poisoned(rsp_poison_i, byp_meta.offset, byp_meta.size)),
-          last: byp_meta.last && !byp_more
-      };
+      push_meta = byp_r;
     end else begin
       push_data = infl_byp_q ? infl_data_q : (infl_nodata_q ? '0 : ram_beats[infl_beat_q]);
       push_meta = infl_meta_q;
@@ -672,8 +739,10 @@ module axl_fe_rob #(
       amo_wait_q   <= 1'b0;
       rd_hold_q    <= 1'b0;
       sel_valid_q  <= 1'b0;
-      cand_valid_q <= 1'b0;
-      cand_slot_q  <= '0;
+      cand_valid_q <= '0;
+      for (int unsigned k = 0; k < NumCand; k++) begin
+        cand_slot_q[k] <= '0;
+      end
       gen_active_q <= 1'b0;
       gen_left_q   <= '0;
       infl_q       <= 1'b0;
@@ -690,7 +759,9 @@ module axl_fe_rob #(
       rd_hold_q    <= rd_hold_d;
       sel_valid_q  <= sel_valid_d;
       cand_valid_q <= cand_valid_d;
-      cand_slot_q  <= cand_slot_d;
+      for (int unsigned k = 0; k < NumCand; k++) begin
+        cand_slot_q[k] <= cand_slot_d[k];
+      end
       gen_active_q <= gen_active_d;
       gen_left_q   <= gen_left_d;
       infl_q       <= infl_d;
@@ -852,6 +923,8 @@ module axl_fe_rob #(
   // The output FIFO never overflows: the credit rule covers the read in flight.
   `AXL_ASSERT_NEVER(a_out_overflow, out_push && !out_in_ready)
   `AXL_ASSERT_NEVER(a_out_collide, byp_fire && infl_q)
+  // A slot is held by at most one candidate register, and a response matches at most one.
+  `AXL_ASSERT_ONEHOT0(a_cand_hit, cand_hit)
   `AXL_ASSERT(a_gen_left, gen_active_q |-> gen_left_q != '0)
   `AXL_ASSERT_HANDSHAKE(a_r_hs, r_valid_o, r_ready_i, {r_o, r_data_o})
   `AXL_ASSERT_KNOWN(a_r_known, {r_valid_o, amo_ack_valid_o, rd_alloc_avail_o, amo_alloc_gnt_o})
@@ -877,7 +950,7 @@ module axl_fe_rob #(
     if (alloc_fire) chk_slot_seq_q[free_slot_q] <= chk_seq_q;
   end
 
-  assign chk_rel_slot = gen_final ? gen_slot_q : cand_slot_q;
+  assign chk_rel_slot = gen_final ? gen_slot_q : rsp_slot_i;
 
   always_comb begin : p_chk_older
     for (int unsigned j = 0; j < N; j++) begin
