@@ -825,13 +825,18 @@ Limitations
 - The scratchpad way table follows ``SPM_WAYS`` one cycle late; the drain step guarantees that no
   access to the window is in flight when it changes.
 - A WRAP read or write that starts in the middle of its critical line requests that line twice.
-- The AR queue holds its 32 entries in flops (``axl_fifo``, 32 x 72 bits, no fall-through, read
-  only through its registered head, so that a RAM-based FIFO with the same ports can take its
-  place), and the reorder buffer line storage is 32 slots of a line in two-port RAMs behind the
+- The AR queue holds its 32 entries in flops (``u_rd_split.u_ar_queue``, an ``axl_fifo`` of 32 x
+  72 bits without fall-through, read only through its head, so that a RAM-based FIFO with the
+  same ports can take its place; its 32-entry head select is on the front end's worst
+  register paths, above), and the reorder buffer line storage is 32 slots of a line in two-port RAMs behind the
   wrapper (flops in simulation, fakeregfile macros on ASAP7).
 - Only a bypass candidate's response bypasses the line storage (see "Bypass"): with more than
   four slots waiting for their responses, a response for one of the others on an idle output
-  path reaches R four cycles after it arrives.
+  path reaches R four cycles after it arrives. ``gateway/perf_hit_under_miss`` (seed 1) misses
+  its target with this design ("Verification status").
+- ``axl_fe_rob`` holds about 710 lines that are not comments (declarations, logic and the
+  assertion block), past the 600 lines of logic at which a module is split; ``axl_fe_wr_asm``
+  about 600.
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.
@@ -839,6 +844,24 @@ Limitations
 
 Verification status
 -------------------
+
+The front end described here (clock-gated groups, bypass candidates, AR queue without
+fall-through, write payload store, AW head register) was run on ``COVERAGE=0`` builds of the
+three configurations: every line of ``dv/tests/tests_gateway.list``,
+``dv/tests/tests_controller.list`` and ``dv/tests/tests_smoke.list``, each run with
+``dv/scripts/run_test.sh`` (the script of the make targets
+``build/.../test/<cfg>/<test>.<seed>.res``, called directly on the builds), passed. ``make
+lint`` and ``make elab`` passed. The Gateway performance tests gave (seed 1, the seed of the
+list; in brackets the same tree before these changes): ``perf_hit_latency`` 7 cycles (7),
+``perf_hit_bw`` 3.985 (3.993), ``perf_hit_under_miss`` 0.927, below its 0.95 target (0.998),
+``perf_atomic`` 2.000 (2.000), ``perf_miss_bw`` 0.985 (0.917), ``perf_miss_latency`` 115
+(115), ``perf_miss_bw_dirty`` 0.978 (0.979), ``perf_prefetch`` 92.292% (92.292%), the three
+``perf_maint`` figures unchanged. On seeds 2 to 5, run by hand outside the lists, ``perf_hit_under_miss`` gave 0.985,
+0.976, 0.997, 0.994 (before: 0.997, 0.988, 0.976, 0.962), and ``perf_hit_bw`` on seeds 2 to 4
+gave 3.995 each (before: 3.993, 3.990, 3.995). The seed-1 drop of ``perf_hit_under_miss``
+(busy hit bandwidth 2.773 against 2.988 beats per cycle, idle bandwidth equal) has not been
+analysed; a response that is no bypass candidate reaching R four cycles later on an idle
+output path is one possible cause.
 
 The unit's checks are the top-level tests of ``make test``, written from the specification by
 the verification side. With the AWLEN beat count of "WLAST check and recovery", every line of
