@@ -251,8 +251,8 @@ R output FIFO and credit
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  Four candidate registers each hold a reserved slot that waits for its response, with a copy
-  of its attributes. A response whose tag equals a candidate's slot (four 5-bit compares)
+  Eight candidate registers each hold a reserved slot that waits for its response, with a copy
+  of its attributes. A response whose tag equals a candidate's slot (eight 5-bit compares)
   bypasses the line storage when the output path is idle (nothing picked or eligible, no read
   in flight, output FIFO empty) and the slot has no older unpicked slot of its ID: its first
   beat goes from ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the
@@ -266,14 +266,28 @@ Bypass (hit latency)
 
   A candidate register is free when empty, or when its slot's response arrives (bypassed or
   not), its atomic ends without a request, or its slot is seen arrived (a response in the
-  cycle it was chosen). In each cycle the first free register takes the lowest-numbered
-  reserved slot that waits for its response, has no older unpicked slot of its ID and is no
-  candidate (a priority encoder over registered state; its attributes by a select of the slot
-  registers), and the next free one the slot allocated in this cycle (its attributes from the
-  allocation). A response for a slot that is no candidate takes the storage path (arrival,
-  pick, generator, RAM read): four cycles more to R valid when the output is idle. With at most
-  four slots of a port waiting for their responses (the unloaded hit among them), each of them
-  is a candidate.
+  cycle it was chosen). In each cycle one register takes the lowest-numbered reserved slot
+  that waits for its response, has no older unpicked slot of its ID and is no candidate (a
+  priority encoder over registered state; its attributes by a select of the slot registers):
+  the first free register, else the first one whose slot has an older unpicked slot of its ID
+  (that slot cannot bypass; it returns to the waiting set once it has none). The first free
+  register not taken so takes the slot allocated in this cycle (its attributes from the
+  allocation).
+
+Late bypass
+  A response that finds the output path idle but does not bypass (its slot is no candidate, or
+  has an older unpicked slot of its ID) is captured: its slot number, and its first and second
+  beats, selected from ``rsp_i.rdata`` by the slot's attributes (a select by the tag through
+  the 32 slots, into registers only; the second beat into the in-flight data register, which
+  nothing reads in that cycle or the next). The path is still idle in the next cycle (nothing
+  was sent in the capture cycle; only the captured slot is eligible): when the slot has no
+  older unpicked slot of its ID, it takes the output path in place of a pick, exactly as a
+  bypass one cycle late: its first beat from the capture register through the FIFO's
+  fall-through to R, its second beat into the in-flight register, the generator from the third
+  beat. Its R fields come from the slot's registers selected by the registered slot number.
+  R is valid one cycle after the response, against four cycles on the storage path (arrival,
+  pick, generator, RAM read). A captured slot with an older unpicked slot of its ID takes the
+  storage path.
 
 Atomic acknowledgement
   A response for a slot marked atomic also completes the atomic's write entry: the slot's write
@@ -609,7 +623,8 @@ the payload store's pointers and count, the request register's occupancy and the
 priority. Datapath registers (attributes, line buffer, RAMs, payload registers) are not reset
 and are written only under their enables; nothing reads them before they are written. Most of
 them are clock-gated register groups (``axl_cg_reg``): per reorder slot its attributes and its
-bank response, the select, generator and candidate payloads, the bypassed second beat, each
+bank response, the select, generator and candidate payloads, the bypassed second beat, the
+late bypass's first beat, each
 split context's AR, each exclusive slot's attributes, the current write burst's attributes, the
 line buffer, each write payload entry and each request register entry.
 
@@ -656,7 +671,7 @@ way in and none on the way out:
   and its next segment, the reorder buffer the reserved slot (attributes, ordering row, new
   free slot).
 - Response cycle: the crossbar's response register drives ``rsp_i``; the bypass compares the
-  tag with the four candidate slots and selects the first beat of the line (a 4:1 beat select
+  tag with the eight candidate slots and selects the first beat of the line (a 4:1 beat select
   on Gateway, by the matching candidate register) and the R output FIFO passes it through to
   ``r_valid_o`` and ``r_data_o`` in the same cycle; the RAM write, the in-flight register
   (second beat) and the generator state load at the following edge. R is valid in the cycle
@@ -678,7 +693,8 @@ levels) into the request register, the 32 6-bit ID compares into the free slot's
 and the exclusive slot choice. The atomic's slot grant depends on ARVALID only (``busy``), not
 on the splitter's decision. The R side is the tag compares with the candidates, the AND-OR of
 their registers, the 4:1 beat select and the FIFO's fall-through select, toward the 400 ps
-output budget.
+output budget; the late bypass's capture is a select of the slot's attributes by the tag into
+registers, and its R fields a select by the registered slot number into the same OR.
 
 Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup target at least
 +200 ps on every path, hold met at ``BC``):
@@ -830,10 +846,9 @@ Limitations
   same ports can take its place; its 32-entry head select is on the front end's worst
   register paths, above), and the reorder buffer line storage is 32 slots of a line in two-port RAMs behind the
   wrapper (flops in simulation, fakeregfile macros on ASAP7).
-- Only a bypass candidate's response bypasses the line storage (see "Bypass"): with more than
-  four slots waiting for their responses, a response for one of the others on an idle output
-  path reaches R four cycles after it arrives. ``gateway/perf_hit_under_miss`` (seed 1) misses
-  its target with this design ("Verification status").
+- Only a bypass candidate's response bypasses the line storage in its own cycle (see
+  "Bypass"): with more than eight slots waiting for their responses, a response for one of the
+  others on an idle output path reaches R one cycle after it arrives ("Late bypass").
 - ``axl_fe_rob`` holds about 710 lines that are not comments (declarations, logic and the
   assertion block), past the 600 lines of logic at which a module is split; ``axl_fe_wr_asm``
   about 600.

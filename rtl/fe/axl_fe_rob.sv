@@ -10,8 +10,9 @@
 // slots leave the select register and the generator in pick order, so the R beats of one ID keep
 // request order.
 // Latency: a response for the oldest slot of its ID on an idle R path bypasses the storage: its
-// first beat passes the R output FIFO (fall-through when empty) in the response cycle (R valid
-// in that cycle). Otherwise: eligible -> select register -> generator -> RAM read -> R FIFO.
+// first beat passes the R output FIFO (fall-through when empty) in the response cycle when the
+// slot is a bypass candidate, else in the next cycle from registers (late bypass). Otherwise:
+// eligible -> select register -> generator -> RAM read -> R FIFO.
 // Handshakes: rd_alloc_*/amo_alloc_* allocation (see the ports), responses always accepted,
 // R valid/ready.
 `include "axl_assert.svh"
@@ -80,7 +81,7 @@ module axl_fe_rob #(
   // Bank response of a slot: resp, exokay, poison bits.
   localparam int unsigned RspRecW = 2 + 1 + axl_pkg::WordsPerLine;
   // Bypass candidate registers (see "Bypass").
-  localparam int unsigned NumCand = 4;
+  localparam int unsigned NumCand = 8;
   localparam int unsigned CandW = $clog2(NumCand);
   // Generator payload: slot, addr, size, wmask, id, resp, poison, last, nodata, rd, ctx.
   localparam int unsigned GenPoisonLsb = 4;
@@ -219,9 +220,32 @@ module axl_fe_rob #(
   logic [DataW-1:0] byp_data;
   axl_pkg::axl_r_meta_t byp_r;  // R fields of the bypassed first beat
   logic [BeatsPerLine-1:0][DataW-1:0] rsp_beats;
+  logic [NumCand-1:0] byp_sel;  // cand_hit, masked in a cycle of the late bypass
 
-  // Bypass candidate: the one slot whose response may bypass the line storage, with a copy of
-  // its attributes, so that the response's way to the R channel selects nothing by the
+  // Late bypass: a response that finds the output path idle but is no ready candidate has its
+  // first two beats captured (the beat positions by a select of its slot's attributes by the
+  // tag, into registers only) and goes to R from them in the next cycle, from registered state.
+  logic lb_cap;  // this cycle's response is captured for the late bypass
+  logic lb_q;  // a response was captured in the previous cycle
+  logic [SlotW-1:0] lb_slot_q;  // its slot
+  logic [DataW-1:0] lb_data_q;  // its first beat
+  logic [DataW-1:0] lb_data1;  // second beat of this cycle's response
+  /* verilator lint_off UNUSEDSIGNAL */
+  rob_meta_t rsp_meta;  // attributes of this cycle's response's slot
+  logic [OffW-1:0] rsp_addr1;  // offset of its second beat
+  logic lb_fire;  // the captured response goes to R now
+  logic [N-1:0] lb_oh;
+  rob_meta_t lb_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  axl_pkg::axl_resp_e lb_resp;
+  logic lb_more;  // the slot has a second beat (captured)
+  logic lb_gen;  // ... and a third, left to the generator
+  logic [OffW-1:0] lb_addr1;
+  logic [OffW-1:0] lb_addr2;
+  axl_pkg::axl_r_meta_t lb_r;  // R fields of its first beat
+
+  // Bypass candidates: NumCand slots whose responses may bypass the line storage, each with a
+  // copy of its attributes, so that the response's way to the R channel selects nothing by the
   // response's tag.
   logic [NumCand-1:0] cand_valid_d, cand_valid_q;  // the slot is reserved, its response due
   logic [SlotW-1:0] cand_slot_d[NumCand];
@@ -232,6 +256,10 @@ module axl_fe_rob #(
   logic [NumCand-1:0] cand_ready;  // the candidate has no older unpicked slot of its ID
   logic [NumCand-1:0] cand_clear;  // its response arrives, or its slot will get none
   logic [NumCand-1:0] cand_free;  // the register may take a new candidate
+  logic [NumCand-1:0] cand_evict;  // it holds a slot with an older unpicked slot of its ID
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CandW:0] wait_k_idx;  // register for the waiting slot: free ones first, then evictable
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCand-1:0] cand_ld_wait;  // it takes the waiting slot wait_idx
   logic [NumCand-1:0] cand_ld_alloc;  // it takes the slot allocated now
   logic [CandW-1:0] free_k;  // first free register
@@ -317,7 +345,7 @@ module axl_fe_rob #(
   // A splitter slot without data (error burst) may send at once; an atomic's data-less slot
   // waits for the atomic's write data (nd_arrive).
   assign valid_d = (valid_q | alloc_oh) & ~rel_oh;
-  assign picked_d = (picked_q | pick_oh | byp_oh) & ~rel_oh;
+  assign picked_d = (picked_q | pick_oh | byp_oh | lb_oh) & ~rel_oh;
   assign arrived_d = (arrived_q | rsp_oh | nd_oh |
                       (alloc_oh & {N{rd_alloc_fire_i && rd_alloc_meta_i.no_data}})) & ~rel_oh;
 
@@ -336,9 +364,9 @@ module axl_fe_rob #(
   always_comb begin : p_dep
     for (int unsigned s = 0; s < N; s++) begin
       if (free_oh[s]) begin
-        dep_d[s] = same_id & ~pick_oh & ~byp_oh;
+        dep_d[s] = same_id & ~pick_oh & ~byp_oh & ~lb_oh;
       end else begin
-        dep_d[s] = dep_q[s] & ~pick_oh & ~byp_oh;
+        dep_d[s] = dep_q[s] & ~pick_oh & ~byp_oh & ~lb_oh;
       end
       head[s] = (dep_q[s] == '0);
     end
@@ -361,7 +389,8 @@ module axl_fe_rob #(
       .gnt_valid_o(gnt_valid)
   );
 
-  assign sel_load = gnt_valid && (!sel_valid_q || gen_take_sel);
+  // The late bypass takes the output path in place of a pick (its slot is eligible then).
+  assign sel_load = gnt_valid && (!sel_valid_q || gen_take_sel) && !lb_fire;
   assign pick_oh  = sel_load ? gnt_oh : '0;
 
   always_comb begin : p_sel
@@ -407,6 +436,7 @@ module axl_fe_rob #(
                                           (nd_arrive_valid_i && (nd_arrive_slot_i ==
                                                                  cand_slot_q[k])));
       cand_free[k] = !cand_valid_q[k] || cand_clear[k];
+      cand_evict[k] = cand_valid_q[k] && !cand_clear[k] && !head[cand_slot_q[k]];
       if (cand_valid_q[k]) cand_slots[cand_slot_q[k]] = 1'b1;
     end
   end
@@ -425,18 +455,23 @@ module axl_fe_rob #(
       .valid_o(wait_any)
   );
 
+  // The waiting slot takes a free register, else one whose slot has an older unpicked slot of
+  // its ID (that slot returns to the waiting set once it is a head slot); the allocated slot
+  // takes only a free register.
   axl_prio_enc #(
-      .N(NumCand)
+      .N(2 * NumCand)
   ) u_cand_free_enc (
-      .in_i   (cand_free),
-      .idx_o  (free_k),
+      .in_i   ({cand_evict, cand_free}),
+      .idx_o  (wait_k_idx),
       .valid_o(free_k_any)
   );
+
+  assign free_k = wait_k_idx[CandW-1:0];
 
   axl_prio_enc #(
       .N(NumCand)
   ) u_cand_free2_enc (
-      .in_i   (cand_free & ~(NumCand'(free_k_any) << free_k)),
+      .in_i   (cand_free & ~(NumCand'(wait_any && free_k_any) << free_k)),
       .idx_o  (free_k2),
       .valid_o(free_k2_any)
   );
@@ -444,9 +479,7 @@ module axl_fe_rob #(
   always_comb begin : p_cand
     for (int unsigned k = 0; k < NumCand; k++) begin
       cand_ld_wait[k] = wait_any && free_k_any && (free_k == CandW'(k));
-      cand_ld_alloc[k] = alloc_fire && !alloc_meta.no_data &&
-          (wait_any ? (free_k2_any && (free_k2 == CandW'(k))) :
-                      (free_k_any && (free_k == CandW'(k))));
+      cand_ld_alloc[k] = alloc_fire && !alloc_meta.no_data && free_k2_any && (free_k2 == CandW'(k));
       cand_valid_d[k] = (cand_valid_q[k] && !cand_clear[k]) || cand_ld_wait[k] || cand_ld_alloc[k];
       cand_slot_d[k] = cand_slot_q[k];
       if (cand_ld_wait[k]) begin
@@ -468,10 +501,14 @@ module axl_fe_rob #(
     );
   end
 
+  // In a late bypass cycle, a response that hits a candidate does not bypass (the slot being
+  // sent is eligible, so the path is not idle); byp_sel keeps it off the shared first beat.
+  assign byp_sel = cand_hit & {NumCand{!lb_fire}};
+
   always_comb begin : p_byp_meta
     byp_meta = '0;
     for (int unsigned k = 0; k < NumCand; k++) begin
-      if (cand_hit[k]) byp_meta = byp_meta | cand_meta_q[k];
+      if (byp_sel[k]) byp_meta = byp_meta | cand_meta_q[k];
     end
   end
 
@@ -513,13 +550,57 @@ module axl_fe_rob #(
           ),
           last: cand_meta_q[k].last && (cand_meta_q[k].beats == OneBeat)
       };
-      if (cand_hit[k]) begin
+      if (byp_sel[k]) begin
         byp_data = byp_data | rsp_beats[cand_meta_q[k].offset[OffW-1:BeatLog]];
         byp_r = byp_r | r_k;
       end
     end
+    if (lb_fire) begin
+      byp_data = byp_data | lb_data_q;
+      byp_r = byp_r | lb_r;
+    end
   end
   assign byp_oh = byp_fire ? rsp_oh : '0;
+
+  // Late bypass. Capture: the response finds the path idle (registers) and does not bypass; its
+  // first and second beats are selected by its slot's attributes (a select by the tag into
+  // registers only). Next cycle the path is still idle (nothing was sent in the capture cycle;
+  // the slot itself is eligible now): when the slot has no older unpicked slot of its ID, its
+  // first beat goes through the output FIFO's fall-through to R, its second beat into the
+  // in-flight register, and the generator continues from the third beat, as for the bypass.
+  // Every field comes from registers (the slot's attributes and bank response by lb_slot_q).
+  assign lb_cap = rsp_valid_i && byp_idle && ((cand_hit & cand_ready) == '0);
+  assign rsp_meta = meta_q[rsp_slot_i];
+  assign rsp_addr1 = axl_fe_pkg::next_beat(
+      axl_fe_pkg::PageW'(rsp_meta.offset), rsp_meta.size, axl_fe_pkg::PageW'(rsp_meta.wrap_mask)
+  ) [OffW-1:0];
+  assign lb_data1 = rsp_beats[rsp_addr1[OffW-1:BeatLog]];
+
+  assign lb_meta = meta_q[lb_slot_q];
+  assign lb_fire = lb_q && head[lb_slot_q] && !gen_active_q && !sel_valid_q && !infl_q &&
+      (out_count == '0);
+  always_comb begin : p_lb_oh
+    lb_oh = '0;
+    if (lb_fire) lb_oh[lb_slot_q] = 1'b1;
+  end
+  assign lb_resp = beat_resp(resp_q[lb_slot_q], lb_meta.excl && exokay_q[lb_slot_q]);
+  assign lb_more = (lb_meta.beats != OneBeat);
+  assign lb_gen = lb_more && (lb_meta.beats != OneBeat + OneBeat);
+  assign lb_addr1 = axl_fe_pkg::next_beat(
+      axl_fe_pkg::PageW'(lb_meta.offset), lb_meta.size, axl_fe_pkg::PageW'(lb_meta.wrap_mask)
+  ) [OffW-1:0];
+  assign lb_addr2 = axl_fe_pkg::next_beat(
+      axl_fe_pkg::PageW'(lb_addr1), lb_meta.size, axl_fe_pkg::PageW'(lb_meta.wrap_mask)
+  ) [OffW-1:0];
+  assign lb_r = '{
+          id: lb_meta.id,
+          resp:
+          poison_resp
+          (
+              lb_resp, beat_poisoned(poison_q[lb_slot_q], lb_meta.offset, lb_meta.size)
+          ),
+          last: lb_meta.last && !lb_more
+      };
 
   // ---------------------------------------------------------------------------------------------
   // Beat generator
@@ -562,6 +643,21 @@ module axl_fe_rob #(
       gen_nodata_d = 1'b0;
       gen_rd_d     = byp_meta.rd;
       gen_ctx_d    = byp_meta.ctx;
+    end else if (lb_fire) begin
+      // Continue the late-bypassed slot from its third beat.
+      gen_active_d = lb_gen;
+      gen_slot_d   = lb_slot_q;
+      gen_addr_d   = lb_addr2;
+      gen_left_d   = lb_meta.beats - (OneBeat + OneBeat);
+      gen_size_d   = lb_meta.size;
+      gen_wmask_d  = lb_meta.wrap_mask;
+      gen_id_d     = lb_meta.id;
+      gen_resp_d   = lb_resp;
+      gen_poison_d = poison_q[lb_slot_q];
+      gen_last_d   = lb_meta.last;
+      gen_nodata_d = 1'b0;
+      gen_rd_d     = lb_meta.rd;
+      gen_ctx_d    = lb_meta.ctx;
     end else if (gen_take_sel) begin
       gen_active_d = 1'b1;
       gen_slot_d   = sel_slot_q;
@@ -590,6 +686,7 @@ module axl_fe_rob #(
     rel_oh = '0;
     if (gen_final) rel_oh[gen_slot_q] = 1'b1;
     if (byp_fire && !byp_gen) rel_oh[rsp_slot_i] = 1'b1;
+    if (lb_fire && !lb_gen) rel_oh[lb_slot_q] = 1'b1;
   end
 
   // Release of a read burst's slot toward the splitter, registered.
@@ -609,6 +706,10 @@ module axl_fe_rob #(
       rel_valid_d = byp_meta.rd;
       rel_ctx_d   = byp_meta.ctx;
       rel_last_d  = byp_meta.last;
+    end else if (lb_fire && !lb_gen) begin
+      rel_valid_d = lb_meta.rd;
+      rel_ctx_d   = lb_meta.ctx;
+      rel_last_d  = lb_meta.last;
     end
   end
 
@@ -633,20 +734,27 @@ module axl_fe_rob #(
   // generator's beat).
   logic gen_poisoned;
   logic byp1_poisoned;
+  logic lb1_poisoned;
   assign gen_poisoned  = beat_poisoned(gen_poison_q, gen_addr_q, gen_size_q);
   assign byp1_poisoned = beat_poisoned(rsp_poison_i, byp_addr1, byp_meta.size);
+  assign lb1_poisoned  = beat_poisoned(poison_q[lb_slot_q], lb_addr1, lb_meta.size);
 
   always_comb begin : p_infl
-    infl_d        = gen_issue || (byp_fire && byp_more);
-    infl_byp_d    = byp_fire;
+    infl_d        = gen_issue || (byp_fire && byp_more) || (lb_fire && lb_more);
+    infl_byp_d    = byp_fire || lb_fire;
     infl_beat_d   = gen_beat;
     infl_nodata_d = gen_nodata_q;
     infl_meta_d   = '{id: gen_id_q, resp: gen_resp_q, last: gen_last_q && (gen_left_q == OneBeat)};
     if (byp_fire) begin
       infl_nodata_d = 1'b0;
       infl_meta_d   = '{id: byp_meta.id, resp: byp_resp, last: byp_meta.last && !byp_gen};
+    end else if (lb_fire) begin
+      infl_nodata_d = 1'b0;
+      infl_meta_d   = '{id: lb_meta.id, resp: lb_resp, last: lb_meta.last && !lb_gen};
     end
-    if (byp_fire ? byp1_poisoned : gen_poisoned) infl_meta_d.resp = axl_pkg::AXL_RESP_SLVERR;
+    if (byp_fire ? byp1_poisoned : (lb_fire ? lb1_poisoned : gen_poisoned)) begin
+      infl_meta_d.resp = axl_pkg::AXL_RESP_SLVERR;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -681,9 +789,10 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // R output FIFO
   // ---------------------------------------------------------------------------------------------
-  assign out_push  = infl_q || byp_fire;
+  assign out_push  = infl_q || byp_fire || lb_fire;
 
-  // A bypass needs an empty in-flight register, so the registered infl_q selects the source:
+  // A bypass (or late bypass) needs an empty in-flight register, so the registered infl_q
+  // selects the source:
   // when neither pushes, the FIFO ignores its input.
   always_comb begin : p_push
     if (!infl_q) begin
@@ -747,6 +856,7 @@ module axl_fe_rob #(
       gen_left_q   <= '0;
       infl_q       <= 1'b0;
       ack_valid_q  <= 1'b0;
+      lb_q         <= 1'b0;
     end else begin
       valid_q      <= valid_d;
       arrived_q    <= arrived_d;
@@ -766,6 +876,7 @@ module axl_fe_rob #(
       gen_left_q   <= gen_left_d;
       infl_q       <= infl_d;
       ack_valid_q  <= ack_valid_d;
+      lb_q         <= lb_cap;
     end
   end
 
@@ -834,7 +945,7 @@ module axl_fe_rob #(
       .Width(GenRecW)
   ) u_gen_data (
       .clk_i(clk_i),
-      .en_i(byp_fire || gen_take_sel || gen_issue),
+      .en_i(byp_fire || lb_fire || gen_take_sel || gen_issue),
       .d_i({
         gen_slot_d,
         gen_addr_d,
@@ -872,14 +983,34 @@ module axl_fe_rob #(
     end
   end
 
-  // The bypassed slot's second beat, one clock-gated group.
+  // The bypassed slot's second beat, one clock-gated group; loaded with every response that
+  // finds the path idle (the late bypass's second beat when it hits no candidate). Nothing
+  // reads it before the next bypass or late bypass: infl_q is low in such a cycle and in the
+  // next one unless that is the bypass's push.
+  logic byp_cap;
+  assign byp_cap = rsp_valid_i && byp_idle;
+
   axl_cg_reg #(
       .Width(DataW)
   ) u_infl_data (
       .clk_i(clk_i),
-      .en_i (byp_fire),
-      .d_i  (byp_data1),
+      .en_i (byp_cap),
+      .d_i  ((cand_hit != '0) ? byp_data1 : lb_data1),
       .q_o  (infl_data_q)
+  );
+
+  // The late bypass's slot and first beat.
+  always_ff @(posedge clk_i) begin : p_lb_slot
+    if (byp_cap) lb_slot_q <= rsp_slot_i;
+  end
+
+  axl_cg_reg #(
+      .Width(DataW)
+  ) u_lb_data (
+      .clk_i(clk_i),
+      .en_i (byp_cap),
+      .d_i  (rsp_beats[rsp_meta.offset[OffW-1:BeatLog]]),
+      .q_o  (lb_data_q)
   );
 
   always_ff @(posedge clk_i) begin : p_ack_data
@@ -917,12 +1048,18 @@ module axl_fe_rob #(
   `AXL_ASSERT_ONEHOT0(a_pick_onehot, pick_oh)
   `AXL_ASSERT_ONEHOT0(a_rel_onehot, rel_oh)
   `AXL_ASSERT_NEVER(a_pick_byp, (pick_oh != '0) && byp_fire)
+  `AXL_ASSERT_NEVER(a_pick_lb, (pick_oh != '0) && lb_fire)
+  `AXL_ASSERT_NEVER(a_byp_lb, byp_fire && lb_fire)
+  // The path found idle at the capture is still idle in the next cycle.
+  `AXL_ASSERT(a_lb_idle, lb_q |-> !gen_active_q && !sel_valid_q && !infl_q && (out_count == '0))
+  `AXL_ASSERT(a_lb_arrived,
+              lb_q |-> valid_q[lb_slot_q] && arrived_q[lb_slot_q] && !picked_q[lb_slot_q])
   `AXL_ASSERT_NEVER(a_pick_dep, (pick_oh & ~head) != '0)
-  `AXL_ASSERT_NEVER(a_rel_unpicked, (rel_oh & ~(picked_q | byp_oh)) != '0)
+  `AXL_ASSERT_NEVER(a_rel_unpicked, (rel_oh & ~(picked_q | byp_oh | lb_oh)) != '0)
   `AXL_ASSERT_NEVER(a_picked_invalid, (picked_q & ~valid_q) != '0)
   // The output FIFO never overflows: the credit rule covers the read in flight.
   `AXL_ASSERT_NEVER(a_out_overflow, out_push && !out_in_ready)
-  `AXL_ASSERT_NEVER(a_out_collide, byp_fire && infl_q)
+  `AXL_ASSERT_NEVER(a_out_collide, (byp_fire || lb_fire) && infl_q)
   // A slot is held by at most one candidate register, and a response matches at most one.
   `AXL_ASSERT_ONEHOT0(a_cand_hit, cand_hit)
   `AXL_ASSERT(a_gen_left, gen_active_q |-> gen_left_q != '0)
@@ -950,7 +1087,7 @@ module axl_fe_rob #(
     if (alloc_fire) chk_slot_seq_q[free_slot_q] <= chk_seq_q;
   end
 
-  assign chk_rel_slot = gen_final ? gen_slot_q : rsp_slot_i;
+  assign chk_rel_slot = gen_final ? gen_slot_q : (lb_fire ? lb_slot_q : rsp_slot_i);
 
   always_comb begin : p_chk_older
     for (int unsigned j = 0; j < N; j++) begin
