@@ -718,7 +718,7 @@ Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup tar
      - 125
      - ``rsp_i`` to ``r_o`` (bypass, 32:1 select by the tag, 7 buffers on the tag); register
        +489.0 (AR queue read pointer to the free-slot register); hold +31.0
-   * - the same, this design
+   * - the same, four candidates, no late bypass
      - 59,437
      - 10,523
      - 8,301
@@ -728,6 +728,16 @@ Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup tar
        AR side +251.9 (``ar_i`` to the candidate registers' attributes), to the request
        register +302.1; register +361.8 (AR queue read pointer to a candidate register's
        attributes); hold +31.5
+   * - the same, with the late bypass and eight candidates (this design)
+     - 70,214
+     - 10,817
+     - 9,408
+     - +222.4
+     - 0
+     - ``rsp_i`` to ``r_data_o`` (candidate tag compares, 10 logic levels), ``r_o`` +236.1;
+       AR side +329.4 (``ar_i`` to the candidate registers' attributes); register +382.3
+       (AR queue read pointer to a candidate register's attributes); the late bypass's
+       capture register +527.3; hold +31.9
    * - hierarchical (``SYNTH_HIERARCHICAL = 1``, Controller), before
      - 70,483
      - 11,180
@@ -736,7 +746,7 @@ Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup tar
      - 436
      - ``ar_i`` to the free-slot register through the splitter, the allocation and the
        encoder (32 logic levels); register -98.3 (AR queue read pointer to the same register)
-   * - the same, this design
+   * - the same, four candidates, no late bypass
      - 57,541
      - 10,384
      - 8,239
@@ -747,6 +757,18 @@ Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup tar
        numbers (``wr_excl_slot_q``, 27 logic levels), 0.2 ps under the +200 ps target;
        ``rsp_i`` to ``r_valid_o`` +220.3; no path from ``ar_i`` among the 30 worst endpoint
        groups; hold +31.0
+   * - the same, with the late bypass and eight candidates (this design)
+     - 68,536
+     - 10,614
+     - 9,325
+     - +153.2
+     - 0
+     - under the +200 ps target: register to register, the AR queue's read pointer through
+       the splitter and the allocation into the candidate registers' slot numbers
+       (``cand_slot_q``, 27 logic levels), +180.5 into their attribute groups' gate enables;
+       ``rsp_i`` to ``r_valid_o`` +159.4, to ``r_o`` +187.9, to ``r_data_o`` +190.7 (the eight
+       tag compares); the exclusive slots' gate enables +189.7, ``wr_excl_slot_q`` +258.5;
+       hold +31.0
 
 Every run has 12 ``fakeregfile_32x46`` macros (the line storage, 989 um2). The hierarchical
 runs keep the front end's modules apart, as the whole top level does (``synthesis.rst``), and
@@ -849,6 +871,13 @@ Limitations
 - Only a bypass candidate's response bypasses the line storage in its own cycle (see
   "Bypass"): with more than eight slots waiting for their responses, a response for one of the
   others on an idle output path reaches R one cycle after it arrives ("Late bypass").
+- The eight candidates and the late bypass cost about 10,800 cells and 1,100 um2 of standard
+  cells in the flat unit synthesis (70,214 against 59,437 cells, not broken down by part; the
+  added logic is four candidate registers with their first-beat selects, the late bypass's
+  two beat registers and its selects by the tag and by its slot), and the hierarchical
+  Controller run is at +153.2 ps, under the +200 ps target (table above: the allocation into
+  the candidate registers, and ``rsp_i`` through the eight tag compares to the R outputs).
+  The flat run of the make target meets the target (+222.4 ps).
 - ``axl_fe_rob`` holds about 710 lines that are not comments (declarations, logic and the
   assertion block), past the 600 lines of logic at which a module is split; ``axl_fe_wr_asm``
   about 600.
@@ -860,31 +889,48 @@ Limitations
 Verification status
 -------------------
 
-The front end described here (clock-gated groups, bypass candidates, AR queue without
-fall-through, write payload store, AW head register) was run on ``COVERAGE=0`` builds of the
-three configurations: every line of ``dv/tests/tests_gateway.list``,
-``dv/tests/tests_controller.list`` and ``dv/tests/tests_smoke.list``, each run with
-``dv/scripts/run_test.sh`` (the script of the make targets
-``build/.../test/<cfg>/<test>.<seed>.res``, called directly on the builds), passed. ``make
-lint`` and ``make elab`` passed. The Gateway performance tests gave (seed 1, the seed of the
-list; in brackets the same tree before these changes): ``perf_hit_latency`` 7 cycles (7),
-``perf_hit_bw`` 3.985 (3.993), ``perf_hit_under_miss`` 0.927, below its 0.95 target (0.998),
-``perf_atomic`` 2.000 (2.000), ``perf_miss_bw`` 0.985 (0.917), ``perf_miss_latency`` 115
-(115), ``perf_miss_bw_dirty`` 0.978 (0.979), ``perf_prefetch`` 92.292% (92.292%), the three
-``perf_maint`` figures unchanged. On seeds 2 to 5, run by hand outside the lists, ``perf_hit_under_miss`` gave 0.985,
-0.976, 0.997, 0.994 (before: 0.997, 0.988, 0.976, 0.962), and ``perf_hit_bw`` on seeds 2 to 4
-gave 3.995 each (before: 3.993, 3.990, 3.995). The seed-1 drop of ``perf_hit_under_miss``
-(busy hit bandwidth 2.773 against 2.988 beats per cycle, idle bandwidth equal) has not been
-analysed; a response that is no bypass candidate reaching R four cycles later on an idle
-output path is one possible cause.
+The front end described here (clock-gated groups, eight bypass candidates, late bypass, AR
+queue without fall-through, write payload store, AW head register) was run on ``COVERAGE=0``
+builds of the three configurations: every line of ``dv/tests/tests_gateway.list``,
+``dv/tests/tests_controller.list`` and ``dv/tests/tests_smoke.list`` (``make
+BUILD=... COVERAGE=0 build/.../test/<cfg>/<test>.<seed>.res`` for each line) passed. ``make
+lint-top``, ``lint-format`` and ``make elab`` passed. The Gateway performance tests gave (seed
+1, the seed of the list; in brackets the design with four candidates and no late bypass, then
+the tree before the setup-timing restructuring of the front end): ``perf_hit_latency`` 7
+cycles (7, 7), ``perf_hit_bw`` 3.993 (3.985, 3.993), ``perf_hit_under_miss`` 0.999 (0.927,
+0.998), ``perf_atomic`` 2.000 (2.000, 2.000), ``perf_miss_bw`` 0.918 (0.985, 0.917),
+``perf_miss_latency`` 115 (115, 115), ``perf_miss_bw_dirty`` 0.976 (0.978, 0.979),
+``perf_prefetch`` 92.292% (92.292%, 92.292%), the three ``perf_maint`` figures unchanged.
+Other seeds, run outside the lists with ``dv/scripts/run_test.sh`` on the Gateway builds:
+``perf_hit_under_miss`` seeds 2 to 5 gave 0.984, 0.995, 0.982, 0.962 (four candidates: 0.985,
+0.976, 0.997, 0.994; before the restructuring: 0.997, 0.988, 0.976, 0.962); ``perf_hit_bw``
+seeds 2 to 4 gave 3.993, 3.990, 3.995 (four candidates: 3.995 each; before: 3.993, 3.990,
+3.995); ``perf_miss_bw`` seeds 2 and 3 gave 0.946 and 0.902 (four candidates: 0.934 and
+0.968) and ``perf_miss_bw_dirty`` 0.938 and 0.966 (four candidates: 0.940 and 0.970). The miss
+bandwidth figures are lower than with four candidates on five of these six runs (seeds 1 to 3
+of both tests); the cause has not been analysed. Every figure is above its target.
+
+Cause of the seed-1 drop with four candidates, counted in ``gateway/perf_hit_under_miss`` seed
+1 with temporary counters in the reorder buffer (not in the repository): each of ports 1 to 3
+received about 940 responses, of which about 300 matched no candidate; about 30 of those were
+for a slot without an older unpicked slot of its ID on an idle output path, and each reached R
+four cycles late (the storage path) while R had nothing else to send. R was idle with data in
+the reorder buffer about 700 cycles per port in the whole run, most of them slots behind an
+older slot of their ID. With four candidates and the late bypass (and the candidate eviction)
+the figure was 0.972 (busy hit bandwidth 2.908 beats per cycle), R was idle with a slot
+eligible, selected or in the generator 26 to 57 cycles per port, and at each response of the
+kind above all four candidates held slots without older unpicked slots of their IDs while
+about four more such slots waited: the remaining loss was the late bypass's cycle. Eight
+candidates cover them.
 
 The unit's checks are the top-level tests of ``make test``, written from the specification by
 the verification side. With the AWLEN beat count of "WLAST check and recovery", every line of
 ``dv/tests/tests_controller.list`` and ``dv/tests/tests_smoke.list`` was run (``make
 BUILD=... build/.../test/<cfg>/<test>.<seed>.res``): ``wlast`` passes in both configurations;
-the tests that fail (``exclusives``, ``selftest``, ``excl_race_id``, ``poison_spm``, and
-``poison_flip`` and ``poison_evict`` on the controller) are in ``dv/tests/known_failures.list``
-with their reasons, none of them a write burst's beat count.
+the tests that failed then (``exclusives``, ``selftest``, ``excl_race_id``, ``poison_spm``,
+and ``poison_flip`` and ``poison_evict`` on the controller) were in
+``dv/tests/known_failures.list`` with their reasons, none of them a write burst's beat count;
+that list is empty now, and every line of the three lists passes (above).
 
 A one-off sanity bench outside the repository (no make target reproduces it; a fixed-latency bank
 model, one configuration of 16 KiB with eight ways and 64-bit ports) was run once on the front end described here
