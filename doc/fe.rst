@@ -908,7 +908,11 @@ seeds 2 to 4 gave 3.993, 3.990, 3.995 (four candidates: 3.995 each; before: 3.99
 3.995); ``perf_miss_bw`` seeds 2 and 3 gave 0.946 and 0.902 (four candidates: 0.934 and
 0.968) and ``perf_miss_bw_dirty`` 0.938 and 0.966 (four candidates: 0.940 and 0.970). The miss
 bandwidth figures are lower than with four candidates on five of these six runs (seeds 1 to 3
-of both tests); the cause has not been analysed. Every figure is above its target.
+of both tests); the cause has not been analysed. A build of this design with four candidates
+(late bypass and eviction kept; a copy of the tree outside the repository, not a make
+configuration) gave ``perf_miss_bw`` 0.987, 0.952, 0.905 and ``perf_miss_bw_dirty`` 0.977,
+0.943, 0.957 on seeds 1 to 3: these figures move by several hundredths with small changes of
+the front end's timing. Every figure is above its target.
 
 Cause of the seed-1 drop with four candidates, counted in ``gateway/perf_hit_under_miss`` seed
 1 with temporary counters in the reorder buffer (not in the repository): each of ports 1 to 3
