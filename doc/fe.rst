@@ -21,8 +21,8 @@ Structure
    | axl_fe_rd_split|  | axl_fe_wr_asm           |   | axl_fe_wr_resp          |
    | 32-read count, |  | AW queue (4), checks,   |-->| 16 write entries,       |
    | AR queue (32), |  | atomics, WLAST check,   |   | pending counts, B order |
-   | two contexts,  |  | line buffer, request    |   | per ID, B register      |
-   | checks, split  |  | FIFO (2)                |   +-------------------------+
+   | two contexts,  |  | line buffer, header     |   | per ID, B register      |
+   | checks, split  |  | FIFO (2), payloads (3)  |   +-------------------------+
    +----------------+  +-------------------------+       ^ acks       ^ atomic acks
      |  ^ slot,  |        |  ^ excl slot   |             |            |
      |  | release|        v  |             |             |            |
@@ -40,7 +40,7 @@ Structure
      v                                   v
    +---------------------------------------+     axl_fe_spm_map: scratchpad way table
    | axl_fe_req_mux: round robin, bank,    | --> req_o
-   | request register (spill register)     |
+   | request register (headers), payload   |
    +---------------------------------------+
 
 .. list-table:: Files
@@ -60,13 +60,14 @@ Structure
        R beats, slot releases
    * - ``axl_fe_wr_asm``
      - AW queue, checks, atomic decode, exclusive slot, W merge, WLAST check, per-line
-       scratchpad decode, line request FIFO
+       scratchpad decode, line request header FIFO and write payload store
    * - ``axl_fe_wr_resp``
      - 16 write entries: acknowledgement counts, B ordering per ID, B register
    * - ``axl_fe_excl``
      - eight exclusive slots naming the bank reservations of this port
    * - ``axl_fe_req_mux``
-     - round-robin between read and write line requests, bank hash, request register
+     - round-robin between read and write line requests, bank hash, request register of
+       headers (the payload joined from the write assembler on ``req_o``)
    * - ``axl_port_fe``
      - top: connections and response routing
 
@@ -88,13 +89,20 @@ Acceptance and AR queue
   later by the reorder buffer) lowers it. ``ar_ready_o`` is high while the count is below 32
   (and from the second cycle after reset), so a port takes 32 AXI reads of any legal length,
   independent of the reorder slots in use; it depends on flops only. Accepted ARs wait in a
-  32-entry ``axl_fifo`` that falls through when empty; every accepted AR that has not been fully
-  split is in the queue or in a context, so the queue cannot overflow (asserted).
+  32-entry ``axl_fifo`` without fall-through (registered head), of the AR fields the read path
+  uses (``axl_fe_pkg::ar_rec_t``, 72 bits: no AxCACHE, no AWATOP). An AR that finds the queue
+  empty and a context free does not enter the queue: it loads into the context in its
+  handshake cycle (the bypass of "Split contexts"); any other accepted AR is queued. The queue's
+  storage is thus read only through its registered head, and a RAM-based FIFO with the same
+  ports and behaviour can replace it. Every accepted AR that has not been fully split is in the
+  queue or in a context, so the queue cannot overflow (asserted).
 
 Split contexts and the slot allocation rule
-  Two contexts take ARs from the queue head in AR order; an empty context (context 0 first)
-  works on the head in the cycle it loads it, so an AR that finds the port idle offers its
-  first line request in its handshake cycle. A context holds the AR, the page offset of its
+  Two contexts take ARs in AR order from the queue head, or, while the queue is empty, from the
+  AR input in its handshake cycle; an empty context (context 0 first) works on that AR in the
+  cycle it loads it, so an AR that finds the port idle offers its first line request in its
+  handshake cycle. A context's AR is a clock-gated register group (``axl_cg_reg``) loaded only
+  when the context loads an AR. A context holds the AR, the page offset of its
   current segment, the beats not yet split and a first-segment flag. Each context counts the
   reorder slots it has allocated and that are not yet released (``held``). One segment is
   offered per cycle, by this rule:
@@ -162,10 +170,19 @@ Slot reservation
   The splitter presents a segment while the reorder buffer offers a free slot
   (``alloc_avail``) and allocates it in the cycle the request multiplexer takes the request (a
   data-less slot allocates at once). The free slot index is a register that changes only when
-  the slot is allocated, so a waiting request keeps a stable tag. An atomic that returns data
-  also needs a slot: it is granted only in a cycle in which the splitter is not presenting, and
-  after a refused atomic request the splitter yields for one cycle, so neither can starve the
-  other and a presented request is never withdrawn.
+  the slot is allocated, so a waiting request keeps a stable tag. Its successor (the lowest
+  slot that is free or released in this cycle, the current free slot excluded) is encoded from
+  registers in parallel with the splitter's decision, so the allocation, which depends on the
+  AR inputs, only selects between keeping the free slot and taking the successor. The read
+  ready of the request multiplexer does not depend on the read request's own valid (see
+  "Request multiplexer"), so the allocation does not wait for the arbitration either.
+
+  An atomic that returns data also needs a slot. It is granted when the splitter has nothing
+  to present (``busy``: no context valid, no AR queued and ARVALID low, from registers and the
+  ARVALID input), or in the cycle after a refused atomic request, in which the splitter yields
+  (unless it holds a refused request of its own, which it keeps presenting). The grant thus
+  never depends on the splitter's decision of the same cycle; neither can starve the other and
+  a presented request is never withdrawn.
 
 
 Read reorder buffer
@@ -175,12 +192,20 @@ State per slot (32): ``valid`` (reserved), ``arrived`` (line or error present), 
 (committed to the output), a row of the ordering matrix, the attributes written at allocation
 (``rob_meta_t``: ID, first offset, beats, size, wrap mask, last-of-burst, data-less flag and
 response, exclusive flag, atomic flag and write entry, read flag and split context) and the bank
-response written at arrival (``resp``, ``exokay``, the eight ``poison`` bits).
+response written at arrival (``resp``, ``exokay``, the eight ``poison`` bits). The attributes
+and the bank response of each slot are two clock-gated register groups (``axl_cg_reg``),
+enabled by the slot's allocation and by its response, so each of those events drives one gate
+enable per slot. An atomic's slot that ends without a request (``nd_arrive``) is marked in a
+separate flag per slot, which turns the stored attributes into a data-less SLVERR slot.
 
 Ordering matrix
   ``dep[s][j]`` is set when slot ``j`` is an older, not yet picked slot of the same ID as ``s``.
   At allocation the new row is the set of valid, unpicked slots whose ID equals the new one (32
-  parallel 6-bit compares against the registered IDs); picking a slot clears its column. A slot
+  parallel 6-bit compares against the registered IDs); picking a slot clears its column. The
+  row of the free slot is written in every cycle with the row of the request being presented,
+  so that its write enable is the registered free-slot index, not the allocation decision; a
+  row is read only while its slot is reserved, and the row written in the allocation cycle is
+  the one kept. A slot
   is eligible when it is valid, arrived, not picked and its row is zero. Responses therefore
   leave in request order within an ID, while any ID whose oldest slot is ready goes ahead of
   the others: no ID waits behind another ID's oldest slot.
@@ -218,19 +243,51 @@ Per-beat response
 R output FIFO and credit
   A two-entry ``axl_fifo`` that falls through when empty drives ``r_valid_o``, ``r_data_o``,
   ``r_o``: a beat pushed into an empty FIFO is on the R channel in the same cycle, and is
-  stored only if ``r_ready_i`` is low. The generator issues a read only when the FIFO's entries
+  stored only if ``r_ready_i`` is low. Its input is the in-flight beat while the in-flight
+  register is full, else the bypass beat (a bypass needs an empty in-flight register), so the
+  input select is a register. The generator issues a read only when the FIFO's entries
   plus the read in flight, minus the pop of this cycle, leave an entry; so ``r_ready_i`` low
   stops the generator and nothing is lost, and one beat per cycle is sustained.
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  When the output path is idle (nothing picked or eligible, no read in flight, output FIFO empty)
-  and a response arrives for a slot whose row is zero, its first beat goes from ``rsp_i.rdata``
-  through the FIFO's fall-through to the R channel in the response cycle, and its second beat
-  into the in-flight register, pushed in the next cycle; the generator continues with the third
-  beat from the RAM, which was written in the response cycle. R is valid in the cycle the
-  response arrives, and a whole line follows at one beat per cycle. The line is written to the
-  RAM in every case.
+  Eight candidate registers each hold a reserved slot that waits for its response, with a copy
+  of its attributes. A response whose tag equals a candidate's slot (eight 5-bit compares)
+  bypasses the line storage when the output path is idle (nothing picked or eligible, no read
+  in flight, output FIFO empty) and the slot has no older unpicked slot of its ID: its first
+  beat goes from ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the
+  response cycle, and its second beat into the in-flight register, pushed in the next cycle;
+  the generator continues with the third beat from the RAM, which was written in the response
+  cycle. R is valid in the cycle the response arrives, and a whole line follows at one beat
+  per cycle. The line is written to the RAM in every case. Every bypass condition except the
+  tag compares comes from registers, and the beat select, the ID, the poison words and RLAST
+  come from the candidates' registers (an AND-OR by the compares), so the response's way to
+  the R channel selects nothing by its tag through the 32 slots.
+
+  A candidate register is free when empty, or when its slot's response arrives (bypassed or
+  not), its atomic ends without a request, or its slot is seen arrived (a response in the
+  cycle it was chosen). In each cycle one register takes the lowest-numbered reserved slot
+  that waits for its response, has no older unpicked slot of its ID and is no candidate (a
+  priority encoder over registered state; its attributes by a select of the slot registers):
+  the first free register, else the first one whose slot has an older unpicked slot of its ID
+  (that slot cannot bypass; it returns to the waiting set once it has none). The first free
+  register not taken so takes the slot allocated in this cycle (its attributes from the
+  allocation).
+
+Late bypass
+  A response that finds the output path idle but does not bypass (its slot is no candidate, or
+  has an older unpicked slot of its ID) is captured: its slot number, and its first and second
+  beats, selected from ``rsp_i.rdata`` by the slot's attributes (a select by the tag through
+  the 32 slots, into registers only; the second beat into the in-flight data register, which
+  nothing reads in that cycle or the next). The path is still idle in the next cycle (nothing
+  was sent in the capture cycle; only the captured slot is eligible): when the slot has no
+  older unpicked slot of its ID, it takes the output path in place of a pick, exactly as a
+  bypass one cycle late: its first beat from the capture register through the FIFO's
+  fall-through to R, its second beat into the in-flight register, the generator from the third
+  beat. Its R fields come from the slot's registers selected by the registered slot number.
+  R is valid one cycle after the response, against four cycles on the storage path (arrival,
+  pick, generator, RAM read). A captured slot with an older unpicked slot of its ID takes the
+  storage path.
 
 Atomic acknowledgement
   A response for a slot marked atomic also completes the atomic's write entry: the slot's write
@@ -247,7 +304,11 @@ Write path
 ----------
 
 AW queue and burst load
-  A four-entry ``axl_fifo`` (registered output). Its head is decoded and loaded into the
+  Four entries: a head register (a clock-gated group) and a three-entry ``axl_fifo`` behind it;
+  an AW is at the head one cycle after its handshake, and the head refills from the FIFO, or
+  from the AW input when the FIFO is empty, in the cycle it is taken. The head decode, the
+  exclusive check and the burst load thus start from flops, not from a read pointer's select.
+  The head is decoded and loaded into the
   current-burst register when a write entry is free: in the cycle the last W beat of the previous
   burst is taken (no gap), or, for an atomic that returns data, when the assembler is idle and
   the reorder buffer grants a slot (the slot request then depends on registered state only). The
@@ -280,13 +341,28 @@ Decode of the AW
 
 W merge and line buffer
   W beats follow AW order (AXI4 has no write interleaving); ``w_ready_o`` is low until the burst
-  is loaded and while the line request FIFO is full. For each beat the assembler computes its
-  address by the AXI rules, its position in the line and the byte lanes of its address and size
-  (from the address to the end of its aligned transfer); the beat's strobes, masked to those
-  lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a segment (same
-  segment rule as the read path) pushes the merged line (buffer plus this beat) into a
-  two-entry request FIFO and clears the strobes. Write bursts to different lines therefore leave
-  one line request per line, back to back, without waiting for acknowledgements.
+  is loaded and while the payload store or the header FIFO is full. For each beat the assembler
+  computes its address by the AXI rules, its position in the line and the byte lanes of its
+  address and size (from the address to the end of its aligned transfer); the beat's strobes,
+  masked to those lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a
+  segment (same segment rule as the read path) pushes the line request and clears the strobes: its
+  header (``axl_fe_pkg::req_hdr_t``, every field but the payload) into a two-entry header FIFO
+  toward the request multiplexer, its payload (``axl_fe_pkg::wr_pay_t``: the merged line, buffer
+  plus this beat, its strobes and ``amo_cmp``) into the payload store. Write bursts to different
+  lines therefore leave one line request per line, back to back, without waiting for
+  acknowledgements.
+
+Write payload store
+  Three entries, each a clock-gated register group written once by its push. The payload is held
+  only here, not in the multiplexer's request register: an entry stays in use from its push until
+  its request leaves the front end (``req_valid_o`` and ``req_ready_i`` with the write in the
+  register's output entry), when the multiplexer releases it. Requests leave in push order, so the
+  oldest entry belongs to the oldest write request in the register, and ``req_o`` takes its
+  payload from there. A push needs a free entry and room in the header FIFO (``w_ready_o``, from
+  flops); each header in the FIFO holds an entry (asserted). An entry lives at least three cycles
+  (push, request register load, ``req_o``), so three entries sustain one line request per cycle,
+  as with one-beat writes to different lines; with the crossbar stalled, W stops after three
+  assembled lines.
 
 WLAST check and recovery
   The beat count of every write burst comes from AWLEN: the burst ends on its (AWLEN+1)-th
@@ -431,9 +507,14 @@ Exclusive slot of a read that waits
 Request multiplexer
 -------------------
 
-An ``axl_rr_arb`` of two inputs (read, write) loads the request register when it has room; the
-pointer moves only on a load, so each source is served within two loads. Requests leave in the
-order they enter the register. ``req_valid_o`` and ``req_o`` come from the register.
+A round robin of two inputs (read, write) loads the request register when it has room: when
+both request, the one that did not load last wins; the priority moves only on a load, so each
+source is served within two loads (the order of an ``axl_rr_arb`` of two). Each source's ready
+depends on the register's room and the other source's valid, never on its own valid, so the
+read splitter's allocation, which waits for its ready, does not pass through the arbitration of
+its own request. Requests leave in the order they enter the register. ``req_valid_o`` and the
+header fields of ``req_o`` come from the register; the payload of a write or atomic from the
+write assembler's payload store (its oldest entry, a register), zero for a read.
 
 Bank selection
   Beside the arbitration, each source's request gets its bank: a scratchpad request keeps the
@@ -445,10 +526,14 @@ Bank selection
   requests itself.
 
 Request register
-  An ``axl_spill_reg`` (two entries). Its input ready is a flop, so ``req_ready_i`` (the
-  crossbar's arbitration) reaches only this register and never the splitter, the reorder
-  buffer's allocation or the write assembler in the same cycle. One request per cycle; the first
-  request of an AR that finds the port idle is loaded at its handshake edge (edge 0) and is
+  A spill register of two entries of headers, each with a write flag (its payload is in the
+  payload store): entry A drives ``req_o``, entry B takes the request loaded in a cycle in which A
+  stays full, and A refills from B before a new request is taken. Each entry is a clock-gated
+  register group, so the load decision, which depends on the AR inputs through the splitter,
+  drives one gate enable per entry. Its input ready is a flop, so ``req_ready_i`` (the crossbar's
+  arbitration) reaches only this register and the payload release, and never the splitter, the
+  reorder buffer's allocation or the write assembler in the same cycle. One request per cycle; the
+  first request of an AR that finds the port idle is loaded at its handshake edge (edge 0) and is
   valid at ``req_valid_o`` in cycle 1.
 
 Queues and depths
@@ -475,10 +560,13 @@ Queues and depths
    * - AW queue
      - 4 (+ current burst)
      - AWs ahead of their W data
-   * - Line request FIFO (write)
+   * - Line request header FIFO (write)
      - 2
      - lines of one burst back to back while the multiplexer serves reads
-   * - Request register (``axl_spill_reg``)
+   * - Write payload store
+     - 3
+     - payloads of write requests pushed and not yet sent (header FIFO and request register)
+   * - Request register (spill register of headers)
      - 2
      - one request per cycle with a ready from a flop toward the crossbar
    * - Write entries
@@ -499,7 +587,8 @@ Backpressure and deadlock freedom
 ---------------------------------
 
 - ``ar_ready_o`` falls at 32 reads outstanding, ``aw_ready_o`` when the AW queue is full;
-  ``w_ready_o`` is low until the burst's AW is loaded and while the line request FIFO is full. W
+  ``w_ready_o`` is low until the burst's AW is loaded and while the payload store or the header
+  FIFO is full. W
   data that comes before its AW waits, which the AXI handshake rules allow.
 - ``req_ready_i`` low holds the request register; the splitter and the write FIFO keep their
   requests (the offering context and the tag of a waiting read request are stable).
@@ -529,9 +618,15 @@ front end (the banks hold ``req_ready`` low meanwhile).
 ordering matrices, free-slot registers, the outstanding-read and held-slot counters, context
 valid bits and age, burst registers, generator, select and output valid bits, FIFO pointers,
 exclusive slot valid bits and pin counts, the victim pointer, the burst's last-beat flag and
-WLAST fault flag. Datapath
-registers (attributes, line buffer, RAMs, payload registers) are not reset and are written only
-under their enables; nothing reads them before they are written.
+WLAST fault flag, the bypass candidates' valid bits and slots, the data-less marks of the slots,
+the payload store's pointers and count, the request register's occupancy and the round-robin
+priority. Datapath registers (attributes, line buffer, RAMs, payload registers) are not reset
+and are written only under their enables; nothing reads them before they are written. Most of
+them are clock-gated register groups (``axl_cg_reg``): per reorder slot its attributes and its
+bank response, the select, generator and candidate payloads, the bypassed second beat, the
+late bypass's first beat, each
+split context's AR, each exclusive slot's attributes, the current write burst's attributes, the
+line buffer, each write payload entry and each request register entry.
 
 Errors
 ------
@@ -568,18 +663,19 @@ Timing per stage
 Hit latency (architecture, "Hit-latency budget"). The front end adds no cycle of its own on the
 way in and none on the way out:
 
-- Edge 0 (AR handshake): in the cycle before it, the AR passes the empty AR queue (fall-through)
-  into context 0's view; the checks, the segment, the exclusive slot choice, the slot
+- Edge 0 (AR handshake): in the cycle before it, the AR bypasses the empty AR queue into
+  context 0's view; the checks, the segment, the exclusive slot choice, the slot
   allocation and the bank hash are computed from ``ar_i``, and the request register loads at
   the handshake edge. The crossbar sees ``req_valid_o`` in cycle 1. What each register holds
   after edge 0: the request register the first line request (with its bank), context 0 the AR
   and its next segment, the reorder buffer the reserved slot (attributes, ordering row, new
   free slot).
-- Response cycle: the crossbar's response register drives ``rsp_i``; the bypass selects the
-  first beat of the line (a 32:1 select of the slot's attributes by the tag, a 4:1 beat select
-  on Gateway) and the R output FIFO passes it through to ``r_valid_o`` and ``r_data_o`` in the
-  same cycle; the RAM write, the in-flight register (second beat) and the generator state load
-  at the following edge. R is valid in the cycle the response arrives.
+- Response cycle: the crossbar's response register drives ``rsp_i``; the bypass compares the
+  tag with the eight candidate slots and selects the first beat of the line (a 4:1 beat select
+  on Gateway, by the matching candidate register) and the R output FIFO passes it through to
+  ``r_valid_o`` and ``r_data_o`` in the same cycle; the RAM write, the in-flight register
+  (second beat) and the generator state load at the following edge. R is valid in the cycle
+  the response arrives.
 
 Measured with ``make test``, ``gateway/perf_hit_latency``: 7 cycles from the AR handshake to R
 valid (the test's figure, worst and mean over 32 reads), 8 to the first R handshake; before this
@@ -588,19 +684,101 @@ the request register at the AR handshake edge and the R FIFO fall-through. The g
 R handshake would need a cycle from the crossbar or the bank.
 
 The AR-side paths start at ``ar_i`` (400 ps input budget of the synthesis constraints): the
-queue's fall-through and the context select (two 2:1 levels), the page check (17-bit add) and
-the segment length into ``alloc_fire``, then the reorder buffer's one-hot allocation, the
-32-bit free-slot priority encoder and the free-slot register; in parallel the bank hash (an AND
-and five XOR levels) into the request register, the 32 6-bit ID compares into the new ordering
-row and the exclusive slot choice. The R side adds the FIFO's fall-through select (one 2:1
-level) after the bypass beat select, toward the 400 ps output budget.
+queue bypass and the context select (two 2:1 levels), the page check (17-bit add) and the
+segment length into ``alloc_fire``; after ``alloc_fire`` only selects and gate enables: the
+free-slot register takes the successor encoded beforehand (a 2:1 select), the slot vectors one
+AND-OR each, the slot's attribute group and the candidate register a gate enable each, and the
+request register's entries a gate enable each. In parallel: the bank hash (an AND and five XOR
+levels) into the request register, the 32 6-bit ID compares into the free slot's ordering row
+and the exclusive slot choice. The atomic's slot grant depends on ARVALID only (``busy``), not
+on the splitter's decision. The R side is the tag compares with the candidates, the AND-OR of
+their registers, the 4:1 beat select and the FIFO's fall-through select, toward the 400 ps
+output budget; the late bypass's capture is a select of the slot's attributes by the tag into
+registers, and its R fields a select by the registered slot number into the same OR.
 
-``make synth-units SYNTH_UNITS=port_fe`` (``synthesis.rst``: Gateway, slow corner, before
-placement, ideal clocks) on the front end described here: 155,292 cells, 27,754 flops, worst slack +216.3 ps
-(``rsp_i`` through the bypass and the R FIFO's fall-through to ``r_o``), AR side +386.9 ps
-(``ar_i`` to the exclusive slots' valid bits; to the request register +388.4 ps), register to
-register +464.2 ps (the AR queue's read pointer through the head select into the exclusive
-slots), hold +35.8 ps at the fast corner. Placement, routing and wire delay have not been run.
+Synthesis figures (slow corner ``WC``, before placement, ideal clocks; setup target at least
++200 ps on every path, hold met at ``BC``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 10 12 9 34
+
+   * - Run
+     - Cells
+     - Flops
+     - Std um2
+     - WNS (ps)
+     - Failing
+     - Worst path; register to register; hold
+   * - ``make synth-units SYNTH_UNITS=port_fe`` (Gateway, flat), before
+     - 67,355
+     - 10,963
+     - 9,088
+     - -56.8
+     - 125
+     - ``rsp_i`` to ``r_o`` (bypass, 32:1 select by the tag, 7 buffers on the tag); register
+       +489.0 (AR queue read pointer to the free-slot register); hold +31.0
+   * - the same, four candidates, no late bypass
+     - 59,437
+     - 10,523
+     - 8,301
+     - +234.8
+     - 0
+     - ``rsp_i`` to ``r_o`` (candidate tag compares, 8 logic levels), ``r_data_o`` +286.9;
+       AR side +251.9 (``ar_i`` to the candidate registers' attributes), to the request
+       register +302.1; register +361.8 (AR queue read pointer to a candidate register's
+       attributes); hold +31.5
+   * - the same, with the late bypass and eight candidates (this design)
+     - 70,214
+     - 10,817
+     - 9,408
+     - +222.4
+     - 0
+     - ``rsp_i`` to ``r_data_o`` (candidate tag compares, 10 logic levels), ``r_o`` +236.1;
+       AR side +329.4 (``ar_i`` to the candidate registers' attributes); register +382.3
+       (AR queue read pointer to a candidate register's attributes); the late bypass's
+       capture register +527.3; hold +31.9
+   * - hierarchical (``SYNTH_HIERARCHICAL = 1``, Controller), before
+     - 70,483
+     - 11,180
+     - 9,547
+     - -165.8
+     - 436
+     - ``ar_i`` to the free-slot register through the splitter, the allocation and the
+       encoder (32 logic levels); register -98.3 (AR queue read pointer to the same register)
+   * - the same, four candidates, no late bypass
+     - 57,541
+     - 10,384
+     - 8,239
+     - +199.8
+     - 0
+     - register to register: the AR queue's read pointer through its 32-entry head select,
+       the splitter and the multiplexer's write ready into the write entries' exclusive slot
+       numbers (``wr_excl_slot_q``, 27 logic levels), 0.2 ps under the +200 ps target;
+       ``rsp_i`` to ``r_valid_o`` +220.3; no path from ``ar_i`` among the 30 worst endpoint
+       groups; hold +31.0
+   * - the same, with the late bypass and eight candidates (this design)
+     - 68,536
+     - 10,614
+     - 9,325
+     - +153.2
+     - 0
+     - under the +200 ps target: register to register, the AR queue's read pointer through
+       the splitter and the allocation into the candidate registers' slot numbers
+       (``cand_slot_q``, 27 logic levels), +180.5 into their attribute groups' gate enables;
+       ``rsp_i`` to ``r_valid_o`` +159.4, to ``r_o`` +187.9, to ``r_data_o`` +190.7 (the eight
+       tag compares); the exclusive slots' gate enables +189.7, ``wr_excl_slot_q`` +258.5;
+       hold +31.0
+
+Every run has 12 ``fakeregfile_32x46`` macros (the line storage, 989 um2). The hierarchical
+runs keep the front end's modules apart, as the whole top level does (``synthesis.rst``), and
+do not optimize across them; they reproduce the allocation path of the whole top level's worst
+paths. They were run outside ``make`` (a flow configuration like ``syn/units/port_fe.mk`` with
+``SYNTH_HIERARCHICAL = 1`` and ``AXL_CFG := controller``, through ``syn/synth_unit.sh``); no
+make target reproduces them. On the earlier design the script's per-unit table step failed
+(its statistics listed no top module) after synthesis and timing had finished: that row's
+figures are the statistics' totals and its ``sta_setup.txt``. Placement, routing and wire
+delay have not been run.
 
 Other stages:
 
@@ -611,7 +789,7 @@ Other stages:
 - Beat response: two bit selects of the slot's eight poison bits by the beat address, one OR,
   into the in-flight register.
 - Write path: a W beat's lane mask and the byte merge (one 2:1 select per byte) into the line
-  buffer and the request FIFO; the WLAST check (WLAST XOR the registered last-beat flag, OR the
+  buffer and the payload store; the WLAST check (WLAST XOR the registered last-beat flag, OR the
   fault flag) and the per-line slot decode (a 4-bit compare) gate the push. The burst load
   decodes the registered AW queue head and includes the exclusive slot check (8 parallel
   55-bit compares).
@@ -638,11 +816,12 @@ Assertions
 Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASSERT_OFF``):
 
 - handshake stability on the AW queue output, the internal read request (tag and address), the
-  write request FIFO, ``req_o``, R and B;
+  write request header FIFO, ``req_o``, R and B;
 - splitter: at most 32 reads outstanding and no underflow of the count, no AR queue overflow,
   queue entries plus busy contexts within the outstanding count, held-slot counts within the
   reorder buffer and without underflow, two contexts never allocating for the same ID out of
-  age order, a held offer still present, non-zero beat counts, segments inside one line;
+  age order, a held offer still present, non-zero beat counts, segments inside one line, no
+  offer without ``busy``;
 - reorder buffer: one allocator per cycle, allocation only into a free slot, stable free-slot
   register, a response only to a reserved slot without data yet and not data-less, one-hot picks
   and releases, no pick of a slot with an older unpicked slot of its ID, no release of an
@@ -656,7 +835,10 @@ Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASS
   always found, a read of another ID never taking a pinned or checked slot, pin counts without
   overflow or underflow, a check only for a tried write, a loaded check always with room, at
   most six slots pinned, one exclusive request per write entry at a bank;
-- assembler: no line request on or after a faulty WLAST beat of a burst, the fault flag only
+- request multiplexer: never both sources loaded in one cycle, the skid entry never full with
+  the output entry empty, every request with its bank;
+- assembler: every header in the header FIFO with its payload entry, no payload released
+  without one, no line request on or after a faulty WLAST beat of a burst, the fault flag only
   inside a burst, the last-beat flag equal to a remaining count of one, atomic bursts of one
   beat (two for the two-beat Compare), stable atomic slot requests; no assertion on the
   requester's WLAST (a protocol error is answered, not asserted);
@@ -681,9 +863,24 @@ Limitations
 - The scratchpad way table follows ``SPM_WAYS`` one cycle late; the drain step guarantees that no
   access to the window is in flight when it changes.
 - A WRAP read or write that starts in the middle of its critical line requests that line twice.
-- The AR queue holds its 32 entries in flops (``axl_fifo``, 32 x 82 bits), and the reorder buffer
-  line storage is 32 slots of a line in two-port RAMs behind the wrapper (flops in simulation,
-  fakeregfile macros on ASAP7).
+- The AR queue holds its 32 entries in flops (``u_rd_split.u_ar_queue``, an ``axl_fifo`` of 32 x
+  72 bits without fall-through, read only through its head, so that a RAM-based FIFO with the
+  same ports can take its place; its 32-entry head select is on the front end's worst
+  register paths, above), and the reorder buffer line storage is 32 slots of a line in two-port RAMs behind the
+  wrapper (flops in simulation, fakeregfile macros on ASAP7).
+- Only a bypass candidate's response bypasses the line storage in its own cycle (see
+  "Bypass"): with more than eight slots waiting for their responses, a response for one of the
+  others on an idle output path reaches R one cycle after it arrives ("Late bypass").
+- The eight candidates and the late bypass cost about 10,800 cells and 1,100 um2 of standard
+  cells in the flat unit synthesis (70,214 against 59,437 cells, not broken down by part; the
+  added logic is four candidate registers with their first-beat selects, the late bypass's
+  two beat registers and its selects by the tag and by its slot), and the hierarchical
+  Controller run is at +153.2 ps, under the +200 ps target (table above: the allocation into
+  the candidate registers, and ``rsp_i`` through the eight tag compares to the R outputs).
+  The flat run of the make target meets the target (+222.4 ps).
+- ``axl_fe_rob`` holds about 710 lines that are not comments (declarations, logic and the
+  assertion block), past the 600 lines of logic at which a module is split; ``axl_fe_wr_asm``
+  about 600.
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.
@@ -692,13 +889,52 @@ Limitations
 Verification status
 -------------------
 
+The front end described here (clock-gated groups, eight bypass candidates, late bypass, AR
+queue without fall-through, write payload store, AW head register) was run on ``COVERAGE=0``
+builds of the three configurations: every line of ``dv/tests/tests_gateway.list``,
+``dv/tests/tests_controller.list`` and ``dv/tests/tests_smoke.list`` (``make
+BUILD=... COVERAGE=0 build/.../test/<cfg>/<test>.<seed>.res`` for each line) passed. ``make
+lint-top``, ``lint-format`` and ``make elab`` passed. The Gateway performance tests gave (seed
+1, the seed of the list; in brackets the design with four candidates and no late bypass, then
+the tree before the setup-timing restructuring of the front end): ``perf_hit_latency`` 7
+cycles (7, 7), ``perf_hit_bw`` 3.993 (3.985, 3.993), ``perf_hit_under_miss`` 0.999 (0.927,
+0.998), ``perf_atomic`` 2.000 (2.000, 2.000), ``perf_miss_bw`` 0.918 (0.985, 0.917),
+``perf_miss_latency`` 115 (115, 115), ``perf_miss_bw_dirty`` 0.976 (0.978, 0.979),
+``perf_prefetch`` 92.292% (92.292%, 92.292%), the three ``perf_maint`` figures unchanged.
+Other seeds, run outside the lists with ``dv/scripts/run_test.sh`` on the Gateway builds:
+``perf_hit_under_miss`` seeds 2 to 5 gave 0.984, 0.995, 0.982, 0.962 (four candidates: 0.985,
+0.976, 0.997, 0.994; before the restructuring: 0.997, 0.988, 0.976, 0.962); ``perf_hit_bw``
+seeds 2 to 4 gave 3.993, 3.990, 3.995 (four candidates: 3.995 each; before: 3.993, 3.990,
+3.995); ``perf_miss_bw`` seeds 2 and 3 gave 0.946 and 0.902 (four candidates: 0.934 and
+0.968) and ``perf_miss_bw_dirty`` 0.938 and 0.966 (four candidates: 0.940 and 0.970). The miss
+bandwidth figures are lower than with four candidates on five of these six runs (seeds 1 to 3
+of both tests); the cause has not been analysed. A build of this design with four candidates
+(late bypass and eviction kept; a copy of the tree outside the repository, not a make
+configuration) gave ``perf_miss_bw`` 0.987, 0.952, 0.905 and ``perf_miss_bw_dirty`` 0.977,
+0.943, 0.957 on seeds 1 to 3: these figures move by several hundredths with small changes of
+the front end's timing. Every figure is above its target.
+
+Cause of the seed-1 drop with four candidates, counted in ``gateway/perf_hit_under_miss`` seed
+1 with temporary counters in the reorder buffer (not in the repository): each of ports 1 to 3
+received about 940 responses, of which about 300 matched no candidate; about 30 of those were
+for a slot without an older unpicked slot of its ID on an idle output path, and each reached R
+four cycles late (the storage path) while R had nothing else to send. R was idle with data in
+the reorder buffer about 700 cycles per port in the whole run, most of them slots behind an
+older slot of their ID. With four candidates and the late bypass (and the candidate eviction)
+the figure was 0.972 (busy hit bandwidth 2.908 beats per cycle), R was idle with a slot
+eligible, selected or in the generator 26 to 57 cycles per port, and at each response of the
+kind above all four candidates held slots without older unpicked slots of their IDs while
+about four more such slots waited: the remaining loss was the late bypass's cycle. Eight
+candidates cover them.
+
 The unit's checks are the top-level tests of ``make test``, written from the specification by
 the verification side. With the AWLEN beat count of "WLAST check and recovery", every line of
 ``dv/tests/tests_controller.list`` and ``dv/tests/tests_smoke.list`` was run (``make
 BUILD=... build/.../test/<cfg>/<test>.<seed>.res``): ``wlast`` passes in both configurations;
-the tests that fail (``exclusives``, ``selftest``, ``excl_race_id``, ``poison_spm``, and
-``poison_flip`` and ``poison_evict`` on the controller) are in ``dv/tests/known_failures.list``
-with their reasons, none of them a write burst's beat count.
+the tests that failed then (``exclusives``, ``selftest``, ``excl_race_id``, ``poison_spm``,
+and ``poison_flip`` and ``poison_evict`` on the controller) were in
+``dv/tests/known_failures.list`` with their reasons, none of them a write burst's beat count;
+that list is empty now, and every line of the three lists passes (above).
 
 A one-off sanity bench outside the repository (no make target reproduces it; a fixed-latency bank
 model, one configuration of 16 KiB with eight ways and 64-bit ports) was run once on the front end described here

@@ -10,8 +10,9 @@
 // slots leave the select register and the generator in pick order, so the R beats of one ID keep
 // request order.
 // Latency: a response for the oldest slot of its ID on an idle R path bypasses the storage: its
-// first beat passes the R output FIFO (fall-through when empty) in the response cycle (R valid
-// in that cycle). Otherwise: eligible -> select register -> generator -> RAM read -> R FIFO.
+// first beat passes the R output FIFO (fall-through when empty) in the response cycle when the
+// slot is a bypass candidate, else in the next cycle from registers (late bypass). Otherwise:
+// eligible -> select register -> generator -> RAM read -> R FIFO.
 // Handshakes: rd_alloc_*/amo_alloc_* allocation (see the ports), responses always accepted,
 // R valid/ready.
 `include "axl_assert.svh"
@@ -28,10 +29,12 @@ module axl_fe_rob #(
     // when its request is taken (or at once for a data-less error slot).
     output logic rd_alloc_avail_o,  // the splitter may allocate
     input logic rd_alloc_present_i,  // splitter offers an allocation
+    input logic rd_busy_i,  // splitter may present this cycle (a context, an AR queued or AR valid)
     input logic rd_alloc_fire_i,  // splitter allocates alloc_slot_o
     input axl_fe_pkg::rob_meta_t rd_alloc_meta_i,  // slot attributes
-    // Allocation for an atomic returning data (write path); granted when the splitter is not
-    // presenting, and the splitter yields for one cycle after a refused atomic request.
+    // Allocation for an atomic returning data (write path); granted when the splitter has
+    // nothing to present, else in the cycle after a refused atomic request, for which the
+    // splitter yields (unless it holds a refused request of its own).
     input logic amo_alloc_req_i,  // atomic needs a slot
     output logic amo_alloc_gnt_o,  // atomic allocates alloc_slot_o
     input axl_fe_pkg::rob_meta_t amo_alloc_meta_i,  // slot attributes
@@ -75,6 +78,19 @@ module axl_fe_rob #(
   localparam int unsigned OutCntW = $clog2(OutDepth + 32'd1);  // count_o width
   localparam int unsigned OutW = DataW + unsigned'($bits(axl_pkg::axl_r_meta_t));
   localparam logic [CntW-1:0] OneBeat = CntW'(1'b1);
+  // Bank response of a slot: resp, exokay, poison bits.
+  localparam int unsigned RspRecW = 2 + 1 + axl_pkg::WordsPerLine;
+  // Bypass candidate registers (see "Bypass").
+  localparam int unsigned NumCand = 8;
+  localparam int unsigned CandW = $clog2(NumCand);
+  // Generator payload: slot, addr, size, wmask, id, resp, poison, last, nodata, rd, ctx.
+  localparam int unsigned GenPoisonLsb = 4;
+  localparam int unsigned GenRecW = SlotW + OffW + 3 + OffW + axl_pkg::IdW + 2 +
+      axl_pkg::WordsPerLine + GenPoisonLsb;
+  // Select register payload: slot, attributes, response, poison bits.
+  localparam int unsigned SelRecW = SlotW + unsigned'($bits(
+      rob_meta_t
+  )) + 2 + axl_pkg::WordsPerLine;
   // Line storage: RamParts arrays of RamW bits per slot, each over the 4,096 bits up to which
   // the RAM wrapper keeps an array in flops, so that both go onto two-port macros; a beat is
   // read from the one array that holds it. One array per beat position (32 x 128 bits on a
@@ -117,7 +133,9 @@ module axl_fe_rob #(
   logic [N-1:0] arrived_d, arrived_q;  // line (or error) present, beats may be sent
   logic [N-1:0] picked_d, picked_q;  // slot committed to the output (select or generator)
   logic [N-1:0][N-1:0] dep_d, dep_q;  // dep[s][j]: j is an older unpicked slot of s's ID
-  rob_meta_t meta_q[N];  // attributes written at allocation
+  rob_meta_t meta_raw[N];  // attributes as written at allocation
+  rob_meta_t meta_q  [N];  // the same, with the data-less marking of nd_q applied
+  logic [N-1:0] nd_d, nd_q;  // atomic's slot ended without a request: SLVERR, no data
   axl_pkg::axl_resp_e resp_q[N];  // bank response written at arrival
   logic [N-1:0] exokay_q;  // bank set the reservation (exclusive read), written at arrival
   logic [axl_pkg::WordsPerLine-1:0] poison_q[N];  // poisoned words, written at arrival
@@ -138,6 +156,8 @@ module axl_fe_rob #(
   logic [SlotW-1:0] free_slot_d, free_slot_q;
   logic [SlotW-1:0] free_enc_idx;
   logic free_enc_valid;
+  logic [N-1:0] free_oh;  // free_slot_q while free_valid_q, decoded from the registers
+  logic [N-1:0] free_cand;  // free slots other than free_slot_q, from registers and releases
   logic amo_wait_d, amo_wait_q;  // an atomic was refused: the splitter yields
   logic rd_hold_d, rd_hold_q;  // the splitter presented without firing
   logic alloc_fire;
@@ -198,7 +218,58 @@ module axl_fe_rob #(
   logic [DataW-1:0] byp_data1;
   axl_pkg::axl_resp_e byp_resp;
   logic [DataW-1:0] byp_data;
+  axl_pkg::axl_r_meta_t byp_r;  // R fields of the bypassed first beat
   logic [BeatsPerLine-1:0][DataW-1:0] rsp_beats;
+  logic [NumCand-1:0] byp_sel;  // cand_hit, masked in a cycle of the late bypass
+
+  // Late bypass: a response that finds the output path idle but is no ready candidate has its
+  // first two beats captured (the beat positions by a select of its slot's attributes by the
+  // tag, into registers only) and goes to R from them in the next cycle, from registered state.
+  logic lb_cap;  // this cycle's response is captured for the late bypass
+  logic lb_q;  // a response was captured in the previous cycle
+  logic [SlotW-1:0] lb_slot_q;  // its slot
+  logic [DataW-1:0] lb_data_q;  // its first beat
+  logic [DataW-1:0] lb_data1;  // second beat of this cycle's response
+  /* verilator lint_off UNUSEDSIGNAL */
+  rob_meta_t rsp_meta;  // attributes of this cycle's response's slot
+  logic [OffW-1:0] rsp_addr1;  // offset of its second beat
+  logic lb_fire;  // the captured response goes to R now
+  logic [N-1:0] lb_oh;
+  rob_meta_t lb_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  axl_pkg::axl_resp_e lb_resp;
+  logic lb_more;  // the slot has a second beat (captured)
+  logic lb_gen;  // ... and a third, left to the generator
+  logic [OffW-1:0] lb_addr1;
+  logic [OffW-1:0] lb_addr2;
+  axl_pkg::axl_r_meta_t lb_r;  // R fields of its first beat
+
+  // Bypass candidates: NumCand slots whose responses may bypass the line storage, each with a
+  // copy of its attributes, so that the response's way to the R channel selects nothing by the
+  // response's tag.
+  logic [NumCand-1:0] cand_valid_d, cand_valid_q;  // the slot is reserved, its response due
+  logic [SlotW-1:0] cand_slot_d[NumCand];
+  logic [SlotW-1:0] cand_slot_q[NumCand];
+  rob_meta_t cand_meta_q[NumCand];
+  logic [N-1:0] cand_slots;  // slots held by a candidate register
+  logic [NumCand-1:0] cand_hit;  // this cycle's response is the candidate's
+  logic [NumCand-1:0] cand_ready;  // the candidate has no older unpicked slot of its ID
+  logic [NumCand-1:0] cand_clear;  // its response arrives, or its slot will get none
+  logic [NumCand-1:0] cand_free;  // the register may take a new candidate
+  logic [NumCand-1:0] cand_evict;  // it holds a slot with an older unpicked slot of its ID
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CandW:0] wait_k_idx;  // register for the waiting slot: free ones first, then evictable
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumCand-1:0] cand_ld_wait;  // it takes the waiting slot wait_idx
+  logic [NumCand-1:0] cand_ld_alloc;  // it takes the slot allocated now
+  logic [CandW-1:0] free_k;  // first free register
+  logic free_k_any;
+  logic [CandW-1:0] free_k2;  // first free register after free_k
+  logic free_k2_any;
+  logic [N-1:0] wait_vec;  // reserved head slots that wait for a response, no candidate
+  logic [SlotW-1:0] wait_idx;
+  logic wait_any;
+  logic byp_idle;  // output path idle
 
   // R output FIFO
   logic out_push;
@@ -220,10 +291,16 @@ module axl_fe_rob #(
   // Allocation
   // ---------------------------------------------------------------------------------------------
   // free_slot_q holds one free slot and changes only when it is allocated, so a presented
-  // request keeps a stable tag. The encoder looks at valid_d, so back-to-back allocations get
-  // distinct slots.
+  // request keeps a stable tag. The successor is encoded from registered state and this cycle's
+  // releases, free_slot_q excluded, in parallel with the allocation decision, so that the
+  // allocation (which depends on the AR inputs through the splitter) only selects between
+  // holding free_slot_q and taking the successor: back-to-back allocations get distinct slots,
+  // and the set of candidates equals that of ~valid_d.
   assign rd_alloc_avail_o = free_valid_q && (!amo_wait_q || rd_hold_q);
-  assign amo_alloc_gnt_o = amo_alloc_req_i && free_valid_q && !rd_alloc_present_i;
+  // The grant does not depend on the splitter's decision of this cycle (which depends on the AR
+  // inputs): an idle splitter cannot present, and a yielding one is not offered a slot.
+  assign amo_alloc_gnt_o = amo_alloc_req_i && free_valid_q &&
+      (!rd_busy_i || (amo_wait_q && !rd_hold_q));
   assign alloc_fire = rd_alloc_fire_i || amo_alloc_gnt_o;
   assign alloc_meta = amo_alloc_gnt_o ? amo_alloc_meta_i : rd_alloc_meta_i;
   assign alloc_slot_o = free_slot_q;
@@ -233,10 +310,16 @@ module axl_fe_rob #(
   axl_prio_enc #(
       .N(N)
   ) u_free_enc (
-      .in_i   (~valid_d),
+      .in_i   (free_cand),
       .idx_o  (free_enc_idx),
       .valid_o(free_enc_valid)
   );
+
+  always_comb begin : p_free_cand
+    free_oh = '0;
+    if (free_valid_q) free_oh[free_slot_q] = 1'b1;
+    free_cand = (~valid_q | rel_oh) & ~free_oh;
+  end
 
   always_comb begin : p_free_slot
     free_valid_d = free_valid_q;
@@ -262,7 +345,7 @@ module axl_fe_rob #(
   // A splitter slot without data (error burst) may send at once; an atomic's data-less slot
   // waits for the atomic's write data (nd_arrive).
   assign valid_d = (valid_q | alloc_oh) & ~rel_oh;
-  assign picked_d = (picked_q | pick_oh | byp_oh) & ~rel_oh;
+  assign picked_d = (picked_q | pick_oh | byp_oh | lb_oh) & ~rel_oh;
   assign arrived_d = (arrived_q | rsp_oh | nd_oh |
                       (alloc_oh & {N{rd_alloc_fire_i && rd_alloc_meta_i.no_data}})) & ~rel_oh;
 
@@ -273,13 +356,17 @@ module axl_fe_rob #(
   end
 
   // A slot's row holds the older slots of its ID that are not yet picked; picking a slot clears
-  // its column, so the next slot of the same ID becomes eligible in the following cycle.
+  // its column, so the next slot of the same ID becomes eligible in the following cycle. The row
+  // of the free slot is written in every cycle, not only in the cycle it is allocated: the row
+  // of a slot that is not reserved is read by nothing (eligible and the bypass need a reserved
+  // slot), so the write enable is the registered free-slot decode and does not wait for the
+  // allocation decision.
   always_comb begin : p_dep
     for (int unsigned s = 0; s < N; s++) begin
-      if (alloc_oh[s]) begin
-        dep_d[s] = same_id & ~pick_oh & ~byp_oh;
+      if (free_oh[s]) begin
+        dep_d[s] = same_id & ~pick_oh & ~byp_oh & ~lb_oh;
       end else begin
-        dep_d[s] = dep_q[s] & ~pick_oh & ~byp_oh;
+        dep_d[s] = dep_q[s] & ~pick_oh & ~byp_oh & ~lb_oh;
       end
       head[s] = (dep_q[s] == '0);
     end
@@ -302,7 +389,8 @@ module axl_fe_rob #(
       .gnt_valid_o(gnt_valid)
   );
 
-  assign sel_load = gnt_valid && (!sel_valid_q || gen_take_sel);
+  // The late bypass takes the output path in place of a pick (its slot is eligible then).
+  assign sel_load = gnt_valid && (!sel_valid_q || gen_take_sel) && !lb_fire;
   assign pick_oh  = sel_load ? gnt_oh : '0;
 
   always_comb begin : p_sel
@@ -326,14 +414,107 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // Bypass
   // ---------------------------------------------------------------------------------------------
-  // Only on an idle output path: nothing picked, nothing eligible, no read in flight and an
-  // empty output FIFO. The slot is then the oldest of its ID. Its first beat goes straight into
-  // the R output FIFO and its second beat into the in-flight register (pushed in the next
-  // cycle), so the generator's first RAM read, one cycle after the line is written, follows
-  // without a gap.
-  assign byp_meta = meta_q[rsp_slot_i];
-  assign byp_fire = rsp_valid_i && head[rsp_slot_i] && !gen_active_q && !sel_valid_q &&
-      (eligible == '0) && !infl_q && (out_count == '0);
+  // Only a candidate's response bypasses: NumCand registers each hold a reserved slot that
+  // waits for its response, with a copy of its attributes. Only on an idle output path: nothing
+  // picked, nothing eligible, no read in flight, an empty output FIFO, and no older unpicked
+  // slot of its ID. Its first beat goes straight into the R output FIFO and its second beat
+  // into the in-flight register (pushed in the next cycle), so the generator's first RAM read,
+  // one cycle after the line is written, follows without a gap. Every condition but the tag
+  // compares comes from registers, and the response's attributes are an AND-OR of the
+  // candidates' registers by the compares.
+  // A register is free when empty, or when its slot's response arrives, its atomic ends without
+  // a request, or its slot is seen arrived (a response in the cycle it was chosen). Per cycle the
+  // first free register takes the lowest reserved head slot that waits for its response and is
+  // no candidate (registered state; its attributes by a select of the slot registers), and the
+  // next free one the slot allocated now (not data-less).
+  always_comb begin : p_cand_state
+    cand_slots = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      cand_hit[k] = rsp_valid_i && cand_valid_q[k] && (rsp_slot_i == cand_slot_q[k]);
+      cand_ready[k] = cand_valid_q[k] && head[cand_slot_q[k]];
+      cand_clear[k] = cand_valid_q[k] && (cand_hit[k] || arrived_q[cand_slot_q[k]] ||
+                                          (nd_arrive_valid_i && (nd_arrive_slot_i ==
+                                                                 cand_slot_q[k])));
+      cand_free[k] = !cand_valid_q[k] || cand_clear[k];
+      cand_evict[k] = cand_valid_q[k] && !cand_clear[k] && !head[cand_slot_q[k]];
+      if (cand_valid_q[k]) cand_slots[cand_slot_q[k]] = 1'b1;
+    end
+  end
+
+  always_comb begin : p_wait_vec
+    for (int unsigned s = 0; s < N; s++) begin
+      wait_vec[s] = valid_q[s] && !arrived_q[s] && head[s] && !meta_q[s].no_data && !cand_slots[s];
+    end
+  end
+
+  axl_prio_enc #(
+      .N(N)
+  ) u_wait_enc (
+      .in_i   (wait_vec),
+      .idx_o  (wait_idx),
+      .valid_o(wait_any)
+  );
+
+  // The waiting slot takes a free register, else one whose slot has an older unpicked slot of
+  // its ID (that slot returns to the waiting set once it is a head slot); the allocated slot
+  // takes only a free register.
+  axl_prio_enc #(
+      .N(2 * NumCand)
+  ) u_cand_free_enc (
+      .in_i   ({cand_evict, cand_free}),
+      .idx_o  (wait_k_idx),
+      .valid_o(free_k_any)
+  );
+
+  assign free_k = wait_k_idx[CandW-1:0];
+
+  axl_prio_enc #(
+      .N(NumCand)
+  ) u_cand_free2_enc (
+      .in_i   (cand_free & ~(NumCand'(wait_any && free_k_any) << free_k)),
+      .idx_o  (free_k2),
+      .valid_o(free_k2_any)
+  );
+
+  always_comb begin : p_cand
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      cand_ld_wait[k] = wait_any && free_k_any && (free_k == CandW'(k));
+      cand_ld_alloc[k] = alloc_fire && !alloc_meta.no_data && free_k2_any && (free_k2 == CandW'(k));
+      cand_valid_d[k] = (cand_valid_q[k] && !cand_clear[k]) || cand_ld_wait[k] || cand_ld_alloc[k];
+      cand_slot_d[k] = cand_slot_q[k];
+      if (cand_ld_wait[k]) begin
+        cand_slot_d[k] = wait_idx;
+      end else if (cand_ld_alloc[k]) begin
+        cand_slot_d[k] = free_slot_q;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumCand; k++) begin : gen_cand
+    axl_cg_reg #(
+        .Width($bits(rob_meta_t))
+    ) u_cand_meta (
+        .clk_i(clk_i),
+        .en_i (cand_ld_wait[k] || cand_ld_alloc[k]),
+        .d_i  (cand_ld_wait[k] ? meta_q[wait_idx] : alloc_meta),
+        .q_o  (cand_meta_q[k])
+    );
+  end
+
+  // In a late bypass cycle, a response that hits a candidate does not bypass (the slot being
+  // sent is eligible, so the path is not idle); byp_sel keeps it off the shared first beat.
+  assign byp_sel = cand_hit & {NumCand{!lb_fire}};
+
+  always_comb begin : p_byp_meta
+    byp_meta = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      if (byp_sel[k]) byp_meta = byp_meta | cand_meta_q[k];
+    end
+  end
+
+  assign byp_idle = !gen_active_q && !sel_valid_q && (eligible == '0) && !infl_q &&
+      (out_count == '0);
+  assign byp_fire = ((cand_hit & cand_ready) != '0) && byp_idle;
   assign byp_more = (byp_meta.beats != OneBeat);
   assign byp_gen = byp_more && (byp_meta.beats != OneBeat + OneBeat);
   assign byp_addr1 = axl_fe_pkg::next_beat(
@@ -347,8 +528,79 @@ module axl_fe_rob #(
   for (genvar b = 0; b < BeatsPerLine; b++) begin : gen_rsp_beats
     assign rsp_beats[b] = rsp_rdata_i[b*DataW+:DataW];
   end
-  assign byp_data = rsp_beats[byp_meta.offset[OffW-1:BeatLog]];
+  // The first beat and its R fields are formed per candidate from its own registers, in
+  // parallel with the tag compares, and only then selected by them.
+  always_comb begin : p_byp_first
+    byp_data = '0;
+    byp_r = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      axl_pkg::axl_r_meta_t r_k;
+      r_k = '{
+          id: cand_meta_q[k].id,
+          resp:
+          poison_resp
+          (
+            beat_resp
+            (
+              rsp_resp_i, cand_meta_q[k].excl && rsp_exokay_i
+            ),
+            beat_poisoned
+            (
+              rsp_poison_i, cand_meta_q[k].offset, cand_meta_q[k].size)
+          ),
+          last: cand_meta_q[k].last && (cand_meta_q[k].beats == OneBeat)
+      };
+      if (byp_sel[k]) begin
+        byp_data = byp_data | rsp_beats[cand_meta_q[k].offset[OffW-1:BeatLog]];
+        byp_r = byp_r | r_k;
+      end
+    end
+    if (lb_fire) begin
+      byp_data = byp_data | lb_data_q;
+      byp_r = byp_r | lb_r;
+    end
+  end
   assign byp_oh = byp_fire ? rsp_oh : '0;
+
+  // Late bypass. Capture: the response finds the path idle (registers) and does not bypass; its
+  // first and second beats are selected by its slot's attributes (a select by the tag into
+  // registers only). Next cycle the path is still idle (nothing was sent in the capture cycle;
+  // the slot itself is eligible now): when the slot has no older unpicked slot of its ID, its
+  // first beat goes through the output FIFO's fall-through to R, its second beat into the
+  // in-flight register, and the generator continues from the third beat, as for the bypass.
+  // Every field comes from registers (the slot's attributes and bank response by lb_slot_q).
+  assign lb_cap = rsp_valid_i && byp_idle && ((cand_hit & cand_ready) == '0);
+  assign rsp_meta = meta_q[rsp_slot_i];
+  assign rsp_addr1 = axl_fe_pkg::next_beat(
+      axl_fe_pkg::PageW'(rsp_meta.offset), rsp_meta.size, axl_fe_pkg::PageW'(rsp_meta.wrap_mask)
+  ) [OffW-1:0];
+  assign lb_data1 = rsp_beats[rsp_addr1[OffW-1:BeatLog]];
+
+  assign lb_meta = meta_q[lb_slot_q];
+  assign lb_fire = lb_q && head[lb_slot_q] && !gen_active_q && !sel_valid_q && !infl_q &&
+      (out_count == '0);
+  always_comb begin : p_lb_oh
+    lb_oh = '0;
+    if (lb_fire) lb_oh[lb_slot_q] = 1'b1;
+  end
+  assign lb_resp = beat_resp(resp_q[lb_slot_q], lb_meta.excl && exokay_q[lb_slot_q]);
+  assign lb_more = (lb_meta.beats != OneBeat);
+  assign lb_gen = lb_more && (lb_meta.beats != OneBeat + OneBeat);
+  assign lb_addr1 = axl_fe_pkg::next_beat(
+      axl_fe_pkg::PageW'(lb_meta.offset), lb_meta.size, axl_fe_pkg::PageW'(lb_meta.wrap_mask)
+  ) [OffW-1:0];
+  assign lb_addr2 = axl_fe_pkg::next_beat(
+      axl_fe_pkg::PageW'(lb_addr1), lb_meta.size, axl_fe_pkg::PageW'(lb_meta.wrap_mask)
+  ) [OffW-1:0];
+  assign lb_r = '{
+          id: lb_meta.id,
+          resp:
+          poison_resp
+          (
+              lb_resp, beat_poisoned(poison_q[lb_slot_q], lb_meta.offset, lb_meta.size)
+          ),
+          last: lb_meta.last && !lb_more
+      };
 
   // ---------------------------------------------------------------------------------------------
   // Beat generator
@@ -391,6 +643,21 @@ module axl_fe_rob #(
       gen_nodata_d = 1'b0;
       gen_rd_d     = byp_meta.rd;
       gen_ctx_d    = byp_meta.ctx;
+    end else if (lb_fire) begin
+      // Continue the late-bypassed slot from its third beat.
+      gen_active_d = lb_gen;
+      gen_slot_d   = lb_slot_q;
+      gen_addr_d   = lb_addr2;
+      gen_left_d   = lb_meta.beats - (OneBeat + OneBeat);
+      gen_size_d   = lb_meta.size;
+      gen_wmask_d  = lb_meta.wrap_mask;
+      gen_id_d     = lb_meta.id;
+      gen_resp_d   = lb_resp;
+      gen_poison_d = poison_q[lb_slot_q];
+      gen_last_d   = lb_meta.last;
+      gen_nodata_d = 1'b0;
+      gen_rd_d     = lb_meta.rd;
+      gen_ctx_d    = lb_meta.ctx;
     end else if (gen_take_sel) begin
       gen_active_d = 1'b1;
       gen_slot_d   = sel_slot_q;
@@ -419,6 +686,7 @@ module axl_fe_rob #(
     rel_oh = '0;
     if (gen_final) rel_oh[gen_slot_q] = 1'b1;
     if (byp_fire && !byp_gen) rel_oh[rsp_slot_i] = 1'b1;
+    if (lb_fire && !lb_gen) rel_oh[lb_slot_q] = 1'b1;
   end
 
   // Release of a read burst's slot toward the splitter, registered.
@@ -438,6 +706,10 @@ module axl_fe_rob #(
       rel_valid_d = byp_meta.rd;
       rel_ctx_d   = byp_meta.ctx;
       rel_last_d  = byp_meta.last;
+    end else if (lb_fire && !lb_gen) begin
+      rel_valid_d = lb_meta.rd;
+      rel_ctx_d   = lb_meta.ctx;
+      rel_last_d  = lb_meta.last;
     end
   end
 
@@ -462,20 +734,27 @@ module axl_fe_rob #(
   // generator's beat).
   logic gen_poisoned;
   logic byp1_poisoned;
+  logic lb1_poisoned;
   assign gen_poisoned  = beat_poisoned(gen_poison_q, gen_addr_q, gen_size_q);
   assign byp1_poisoned = beat_poisoned(rsp_poison_i, byp_addr1, byp_meta.size);
+  assign lb1_poisoned  = beat_poisoned(poison_q[lb_slot_q], lb_addr1, lb_meta.size);
 
   always_comb begin : p_infl
-    infl_d        = gen_issue || (byp_fire && byp_more);
-    infl_byp_d    = byp_fire;
+    infl_d        = gen_issue || (byp_fire && byp_more) || (lb_fire && lb_more);
+    infl_byp_d    = byp_fire || lb_fire;
     infl_beat_d   = gen_beat;
     infl_nodata_d = gen_nodata_q;
     infl_meta_d   = '{id: gen_id_q, resp: gen_resp_q, last: gen_last_q && (gen_left_q == OneBeat)};
     if (byp_fire) begin
       infl_nodata_d = 1'b0;
       infl_meta_d   = '{id: byp_meta.id, resp: byp_resp, last: byp_meta.last && !byp_gen};
+    end else if (lb_fire) begin
+      infl_nodata_d = 1'b0;
+      infl_meta_d   = '{id: lb_meta.id, resp: lb_resp, last: lb_meta.last && !lb_gen};
     end
-    if (byp_fire ? byp1_poisoned : gen_poisoned) infl_meta_d.resp = axl_pkg::AXL_RESP_SLVERR;
+    if (byp_fire ? byp1_poisoned : (lb_fire ? lb1_poisoned : gen_poisoned)) begin
+      infl_meta_d.resp = axl_pkg::AXL_RESP_SLVERR;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -510,16 +789,15 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // R output FIFO
   // ---------------------------------------------------------------------------------------------
-  assign out_push  = infl_q || byp_fire;
+  assign out_push  = infl_q || byp_fire || lb_fire;
 
+  // A bypass (or late bypass) needs an empty in-flight register, so the registered infl_q
+  // selects the source:
+  // when neither pushes, the FIFO ignores its input.
   always_comb begin : p_push
-    if (byp_fire) begin
+    if (!infl_q) begin
       push_data = byp_data;
-      push_meta = '{
-          id: byp_meta.id,
-          resp: poison_resp(byp_resp, beat_poisoned(rsp_poison_i, byp_meta.offset, byp_meta.size)),
-          last: byp_meta.last && !byp_more
-      };
+      push_meta = byp_r;
     end else begin
       push_data = infl_byp_q ? infl_data_q : (infl_nodata_q ? '0 : ram_beats[infl_beat_q]);
       push_meta = infl_meta_q;
@@ -550,7 +828,7 @@ module axl_fe_rob #(
   // ---------------------------------------------------------------------------------------------
   // Atomic acknowledgement: the response of an atomic also completes its write entry
   // ---------------------------------------------------------------------------------------------
-  assign ack_valid_d = rsp_valid_i && byp_meta.atomic;
+  assign ack_valid_d = rsp_valid_i && meta_q[rsp_slot_i].atomic;
   assign amo_ack_valid_o = ack_valid_q;
   assign amo_ack_entry_o = ack_entry_q;
   assign amo_ack_resp_o = ack_resp_q;
@@ -564,71 +842,137 @@ module axl_fe_rob #(
       arrived_q    <= '0;
       picked_q     <= '0;
       dep_q        <= '0;
+      nd_q         <= '0;
       free_valid_q <= 1'b0;
       free_slot_q  <= '0;
       amo_wait_q   <= 1'b0;
       rd_hold_q    <= 1'b0;
       sel_valid_q  <= 1'b0;
+      cand_valid_q <= '0;
+      for (int unsigned k = 0; k < NumCand; k++) begin
+        cand_slot_q[k] <= '0;
+      end
       gen_active_q <= 1'b0;
       gen_left_q   <= '0;
       infl_q       <= 1'b0;
       ack_valid_q  <= 1'b0;
+      lb_q         <= 1'b0;
     end else begin
       valid_q      <= valid_d;
       arrived_q    <= arrived_d;
       picked_q     <= picked_d;
       dep_q        <= dep_d;
+      nd_q         <= nd_d;
       free_valid_q <= free_valid_d;
       free_slot_q  <= free_slot_d;
       amo_wait_q   <= amo_wait_d;
       rd_hold_q    <= rd_hold_d;
       sel_valid_q  <= sel_valid_d;
+      cand_valid_q <= cand_valid_d;
+      for (int unsigned k = 0; k < NumCand; k++) begin
+        cand_slot_q[k] <= cand_slot_d[k];
+      end
       gen_active_q <= gen_active_d;
       gen_left_q   <= gen_left_d;
       infl_q       <= infl_d;
       ack_valid_q  <= ack_valid_d;
+      lb_q         <= lb_cap;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_meta
-    for (int unsigned s = 0; s < N; s++) begin
-      if (alloc_oh[s]) begin
-        meta_q[s] <= alloc_meta;
-      end else if (nd_oh[s]) begin
-        meta_q[s].no_data  <= 1'b1;
-        meta_q[s].err_resp <= axl_pkg::AXL_RESP_SLVERR;
-        meta_q[s].atomic   <= 1'b0;
+  // Slot attributes and the bank response: one clock-gated group per slot and kind, so the
+  // allocation and the response tag each drive one gate enable per slot. An atomic that ended
+  // without a request (nd_arrive) is marked in nd_q, which overrides three fields.
+  assign nd_d = (nd_q & ~alloc_oh) | nd_oh;
+
+  for (genvar s = 0; s < N; s++) begin : gen_slot
+    logic [RspRecW-1:0] rsp_rec_q;
+
+    axl_cg_reg #(
+        .Width($bits(rob_meta_t))
+    ) u_meta (
+        .clk_i(clk_i),
+        .en_i (alloc_oh[s]),
+        .d_i  (alloc_meta),
+        .q_o  (meta_raw[s])
+    );
+
+    axl_cg_reg #(
+        .Width(RspRecW)
+    ) u_rsp (
+        .clk_i(clk_i),
+        .en_i (rsp_oh[s]),
+        .d_i  ({rsp_resp_i, rsp_exokay_i, rsp_poison_i}),
+        .q_o  (rsp_rec_q)
+    );
+
+    assign resp_q[s]   = axl_pkg::axl_resp_e'(rsp_rec_q[RspRecW-1-:2]);
+    assign exokay_q[s] = rsp_rec_q[axl_pkg::WordsPerLine];
+    assign poison_q[s] = rsp_rec_q[axl_pkg::WordsPerLine-1:0];
+
+    always_comb begin : p_meta_view
+      meta_q[s] = meta_raw[s];
+      if (nd_q[s]) begin
+        meta_q[s].no_data  = 1'b1;
+        meta_q[s].err_resp = axl_pkg::AXL_RESP_SLVERR;
+        meta_q[s].atomic   = 1'b0;
       end
-      if (rsp_oh[s]) resp_q[s] <= rsp_resp_i;
-      if (rsp_oh[s]) exokay_q[s] <= rsp_exokay_i;
-      if (rsp_oh[s]) poison_q[s] <= rsp_poison_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_sel_data
-    if (sel_load) begin
-      sel_slot_q   <= sel_slot_d;
-      sel_meta_q   <= sel_meta_d;
-      sel_resp_q   <= sel_resp_d;
-      sel_poison_q <= sel_poison_d;
-    end
-  end
+  // Select register payload, one clock-gated group.
+  logic [SelRecW-1:0] sel_rec_q;
 
-  always_ff @(posedge clk_i) begin : p_gen_data
-    if (byp_fire || gen_take_sel || gen_issue) begin
-      gen_slot_q   <= gen_slot_d;
-      gen_addr_q   <= gen_addr_d;
-      gen_size_q   <= gen_size_d;
-      gen_wmask_q  <= gen_wmask_d;
-      gen_id_q     <= gen_id_d;
-      gen_resp_q   <= gen_resp_d;
-      gen_poison_q <= gen_poison_d;
-      gen_last_q   <= gen_last_d;
-      gen_nodata_q <= gen_nodata_d;
-      gen_rd_q     <= gen_rd_d;
-      gen_ctx_q    <= gen_ctx_d;
-    end
-  end
+  axl_cg_reg #(
+      .Width(SelRecW)
+  ) u_sel_data (
+      .clk_i(clk_i),
+      .en_i (sel_load),
+      .d_i  ({sel_slot_d, sel_meta_d, sel_resp_d, sel_poison_d}),
+      .q_o  (sel_rec_q)
+  );
+
+  assign sel_slot_q   = sel_rec_q[SelRecW-1-:SlotW];
+  assign sel_meta_q   = rob_meta_t'(sel_rec_q[SelRecW-SlotW-1-:$bits(rob_meta_t)]);
+  assign sel_resp_q   = axl_pkg::axl_resp_e'(sel_rec_q[axl_pkg::WordsPerLine+:2]);
+  assign sel_poison_q = sel_rec_q[axl_pkg::WordsPerLine-1:0];
+
+  // Generator payload, one clock-gated group: {slot, addr, size, wmask, id, resp, poison, last,
+  // nodata, rd, ctx}.
+  logic [GenRecW-1:0] gen_rec_q;
+
+  axl_cg_reg #(
+      .Width(GenRecW)
+  ) u_gen_data (
+      .clk_i(clk_i),
+      .en_i(byp_fire || lb_fire || gen_take_sel || gen_issue),
+      .d_i({
+        gen_slot_d,
+        gen_addr_d,
+        gen_size_d,
+        gen_wmask_d,
+        gen_id_d,
+        gen_resp_d,
+        gen_poison_d,
+        gen_last_d,
+        gen_nodata_d,
+        gen_rd_d,
+        gen_ctx_d
+      }),
+      .q_o(gen_rec_q)
+  );
+
+  assign gen_slot_q = gen_rec_q[GenRecW-1-:SlotW];
+  assign gen_addr_q = gen_rec_q[GenRecW-SlotW-1-:OffW];
+  assign gen_size_q = gen_rec_q[GenRecW-SlotW-OffW-1-:3];
+  assign gen_wmask_q = gen_rec_q[GenRecW-SlotW-OffW-4-:OffW];
+  assign gen_id_q = gen_rec_q[GenPoisonLsb+axl_pkg::WordsPerLine+2+:axl_pkg::IdW];
+  assign gen_resp_q = axl_pkg::axl_resp_e'(gen_rec_q[GenPoisonLsb+axl_pkg::WordsPerLine+:2]);
+  assign gen_poison_q = gen_rec_q[GenPoisonLsb+:axl_pkg::WordsPerLine];
+  assign gen_last_q = gen_rec_q[3];
+  assign gen_nodata_q = gen_rec_q[2];
+  assign gen_rd_q = gen_rec_q[1];
+  assign gen_ctx_q = gen_rec_q[0];
 
   always_ff @(posedge clk_i) begin : p_infl_data
     if (infl_d) begin
@@ -637,14 +981,41 @@ module axl_fe_rob #(
       infl_nodata_q <= infl_nodata_d;
       infl_byp_q    <= infl_byp_d;
     end
-    if (byp_fire) begin
-      infl_data_q <= byp_data1;
-    end
   end
+
+  // The bypassed slot's second beat, one clock-gated group; loaded with every response that
+  // finds the path idle (the late bypass's second beat when it hits no candidate). Nothing
+  // reads it before the next bypass or late bypass: infl_q is low in such a cycle and in the
+  // next one unless that is the bypass's push.
+  logic byp_cap;
+  assign byp_cap = rsp_valid_i && byp_idle;
+
+  axl_cg_reg #(
+      .Width(DataW)
+  ) u_infl_data (
+      .clk_i(clk_i),
+      .en_i (byp_cap),
+      .d_i  ((cand_hit != '0) ? byp_data1 : lb_data1),
+      .q_o  (infl_data_q)
+  );
+
+  // The late bypass's slot and first beat.
+  always_ff @(posedge clk_i) begin : p_lb_slot
+    if (byp_cap) lb_slot_q <= rsp_slot_i;
+  end
+
+  axl_cg_reg #(
+      .Width(DataW)
+  ) u_lb_data (
+      .clk_i(clk_i),
+      .en_i (byp_cap),
+      .d_i  (rsp_beats[rsp_meta.offset[OffW-1:BeatLog]]),
+      .q_o  (lb_data_q)
+  );
 
   always_ff @(posedge clk_i) begin : p_ack_data
     if (ack_valid_d) begin
-      ack_entry_q <= byp_meta.wr_entry;
+      ack_entry_q <= meta_q[rsp_slot_i].wr_entry;
       ack_resp_q  <= rsp_resp_i;
     end
   end
@@ -677,12 +1048,20 @@ module axl_fe_rob #(
   `AXL_ASSERT_ONEHOT0(a_pick_onehot, pick_oh)
   `AXL_ASSERT_ONEHOT0(a_rel_onehot, rel_oh)
   `AXL_ASSERT_NEVER(a_pick_byp, (pick_oh != '0) && byp_fire)
+  `AXL_ASSERT_NEVER(a_pick_lb, (pick_oh != '0) && lb_fire)
+  `AXL_ASSERT_NEVER(a_byp_lb, byp_fire && lb_fire)
+  // The path found idle at the capture is still idle in the next cycle.
+  `AXL_ASSERT(a_lb_idle, lb_q |-> !gen_active_q && !sel_valid_q && !infl_q && (out_count == '0))
+  `AXL_ASSERT(a_lb_arrived,
+              lb_q |-> valid_q[lb_slot_q] && arrived_q[lb_slot_q] && !picked_q[lb_slot_q])
   `AXL_ASSERT_NEVER(a_pick_dep, (pick_oh & ~head) != '0)
-  `AXL_ASSERT_NEVER(a_rel_unpicked, (rel_oh & ~(picked_q | byp_oh)) != '0)
+  `AXL_ASSERT_NEVER(a_rel_unpicked, (rel_oh & ~(picked_q | byp_oh | lb_oh)) != '0)
   `AXL_ASSERT_NEVER(a_picked_invalid, (picked_q & ~valid_q) != '0)
   // The output FIFO never overflows: the credit rule covers the read in flight.
   `AXL_ASSERT_NEVER(a_out_overflow, out_push && !out_in_ready)
-  `AXL_ASSERT_NEVER(a_out_collide, byp_fire && infl_q)
+  `AXL_ASSERT_NEVER(a_out_collide, (byp_fire || lb_fire) && infl_q)
+  // A slot is held by at most one candidate register, and a response matches at most one.
+  `AXL_ASSERT_ONEHOT0(a_cand_hit, cand_hit)
   `AXL_ASSERT(a_gen_left, gen_active_q |-> gen_left_q != '0)
   `AXL_ASSERT_HANDSHAKE(a_r_hs, r_valid_o, r_ready_i, {r_o, r_data_o})
   `AXL_ASSERT_KNOWN(a_r_known, {r_valid_o, amo_ack_valid_o, rd_alloc_avail_o, amo_alloc_gnt_o})
@@ -708,7 +1087,7 @@ module axl_fe_rob #(
     if (alloc_fire) chk_slot_seq_q[free_slot_q] <= chk_seq_q;
   end
 
-  assign chk_rel_slot = gen_final ? gen_slot_q : rsp_slot_i;
+  assign chk_rel_slot = gen_final ? gen_slot_q : (lb_fire ? lb_slot_q : rsp_slot_i);
 
   always_comb begin : p_chk_older
     for (int unsigned j = 0; j < N; j++) begin

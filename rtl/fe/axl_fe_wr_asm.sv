@@ -75,17 +75,29 @@ module axl_fe_wr_asm #(
     input logic excl_chk_room_i,  // the exclusive write may pin its slot now
     output logic excl_drop_o,  // a checked exclusive write ended without its request
     output logic [axl_pkg::ExclSlotW-1:0] excl_drop_slot_o,  // its slot
-    // Line requests
+    // Line requests: the header toward the request multiplexer; the payload stays here until
+    // the request leaves the front end
     output logic req_valid_o,  // line request valid
     input logic req_ready_i,  // taken by the mux
-    output axl_pkg::axl_req_t req_o  // line request
+    output axl_fe_pkg::req_hdr_t req_o,  // line request header
+    output axl_fe_pkg::wr_pay_t pay_o,  // payload of the oldest request not yet on req_o
+    input logic pay_pop_i  // that request leaves the front end
 );
 
   import axl_pkg::*;
 
   localparam int unsigned AwQueueDepth = 4;  // AWs waiting behind the current burst
   localparam int unsigned QCntW = $clog2(AwQueueDepth + 1);
-  localparam int unsigned ReqQueueDepth = 2;  // assembled line requests
+  localparam int unsigned ReqQueueDepth = 2;  // assembled line request headers
+  // Payloads of requests pushed and not yet sent to the crossbar: those in the header queue and
+  // those in the request multiplexer's register. A payload lives three cycles at least (push,
+  // request register load, req_o), so three entries sustain one line request per cycle.
+  localparam int unsigned PayDepth = 3;
+  localparam int unsigned PayPtrW = idx_w(PayDepth);
+  localparam int unsigned PayCntW = $clog2(PayDepth + 1);
+  localparam logic [PayPtrW-1:0] PayLast = PayPtrW'(PayDepth - 1);
+  localparam logic [PayPtrW-1:0] PayPtrOne = 1;
+  localparam logic [PayCntW-1:0] PayCntOne = PayCntW'(1'b1);
   localparam int unsigned PageW = axl_fe_pkg::PageW;
   localparam int unsigned CntW = axl_fe_pkg::BeatCntW;
   localparam int unsigned BeatBytes = DataW / 8;
@@ -116,7 +128,14 @@ module axl_fe_wr_asm #(
   axl_ax_t hd;  // queue head
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BankW-1:0] cur_bank;  // scratchpad bank of the current line
-  logic [QCntW-1:0] q_count;
+  logic [QCntW-1:0] q_count;  // AWs held: the head register and the FIFO behind it
+  logic [QCntW-1:0] fifo_count;
+  logic fifo_push;
+  logic fifo_valid;
+  logic fifo_pop;
+  axl_ax_t fifo_hd;
+  logic hd_load;  // the head register takes the next AW
+  logic hd_valid_d;
 
   // Decode of the queue head
   logic is_atomic;
@@ -197,11 +216,16 @@ module axl_fe_wr_asm #(
   logic [63:0] cmp_word;
   logic [7:0] cmp_lanes;
 
-  // Request FIFO
+  // Request header FIFO and payload store
   logic lreq_push;
-  logic lreq_in_ready;
-  logic [$clog2(ReqQueueDepth+1)-1:0] lreq_count;  // entries in the request FIFO
+  logic lreq_in_ready;  // a payload entry is free and the header FIFO has room
+  logic hdr_in_ready;
+  logic [$clog2(ReqQueueDepth+1)-1:0] lreq_count;  // entries in the header FIFO
   axl_req_t lreq;
+  logic [PayPtrW-1:0] pay_wr_d, pay_wr_q;  // entry of the next push
+  logic [PayPtrW-1:0] pay_rd_d, pay_rd_q;  // entry of the oldest request not yet sent
+  logic [PayCntW-1:0] pay_cnt_d, pay_cnt_q;  // entries in use
+  axl_fe_pkg::wr_pay_t pay_q[PayDepth];
 
   // ---------------------------------------------------------------------------------------------
   // AW queue
@@ -222,21 +246,43 @@ module axl_fe_wr_asm #(
   assign aw_ready_o = ready_en_q && (q_count != QCntW'(AwQueueDepth));
   assign q_in_valid = aw_valid_i && aw_ready_o;
 
+  // The queue's head is a register of its own (the head decode, the exclusive check and the
+  // burst load start from flops, not from a read pointer's select), with a FIFO of the other
+  // entries behind it. An AW is visible at the head one cycle after its handshake, as with a
+  // registered FIFO; the head refills from the FIFO, or from the AW input when the FIFO is
+  // empty, in the cycle the head is taken.
+  assign hd_load = (!q_out_valid || q_out_ready) && (fifo_valid || q_in_valid);
+  assign fifo_pop = (!q_out_valid || q_out_ready) && fifo_valid;
+  assign fifo_push = q_in_valid && !(hd_load && !fifo_valid);
+  assign hd_valid_d = hd_load || (q_out_valid && !q_out_ready);
+  assign q_count = fifo_count + QCntW'(q_out_valid);
+
   axl_fifo #(
       .Width      ($bits(axl_ax_t)),
-      .Depth      (AwQueueDepth),
+      .Depth      (AwQueueDepth - 1),
       .FallThrough(1'b0)
   ) u_aw_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (q_in_valid),
+      .in_valid_i (fifo_push),
       .in_ready_o (q_in_ready),
       .in_data_i  (aw_i),
-      .out_valid_o(q_out_valid),
-      .out_ready_i(q_out_ready),
-      .out_data_o (hd),
-      .count_o    (q_count)
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_hd),
+      .count_o    (fifo_count[QCntW-2:0])
+  );
+
+  assign fifo_count[QCntW-1] = 1'b0;
+
+  axl_cg_reg #(
+      .Width($bits(axl_ax_t))
+  ) u_aw_head (
+      .clk_i(clk_i),
+      .en_i (hd_load),
+      .d_i  (fifo_valid ? fifo_hd : aw_i),
+      .q_o  (hd)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -525,8 +571,13 @@ module axl_fe_wr_asm #(
     end
   end
 
+  // The header goes through a FIFO to the request multiplexer; the payload is written once,
+  // into the payload store, and read from there onto req_o while its request leaves. Requests
+  // leave in push order, so the oldest payload entry is that of the oldest write request in the
+  // multiplexer's register. A push needs a free payload entry and room in the header FIFO
+  // (both from flops).
   axl_fifo #(
-      .Width      ($bits(axl_req_t)),
+      .Width      ($bits(axl_fe_pkg::req_hdr_t)),
       .Depth      (ReqQueueDepth),
       .FallThrough(1'b0)
   ) u_req_queue (
@@ -534,13 +585,42 @@ module axl_fe_wr_asm #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (lreq_push),
-      .in_ready_o (lreq_in_ready),
-      .in_data_i  (lreq),
+      .in_ready_o (hdr_in_ready),
+      .in_data_i  (axl_fe_pkg::req_hdr(lreq)),
       .out_valid_o(req_valid_o),
       .out_ready_i(req_ready_i),
       .out_data_o (req_o),
       .count_o    (lreq_count)
   );
+
+  assign lreq_in_ready = (pay_cnt_q != PayCntW'(PayDepth)) && hdr_in_ready;
+
+  always_comb begin : p_pay_ptr
+    pay_wr_d  = pay_wr_q;
+    pay_rd_d  = pay_rd_q;
+    pay_cnt_d = pay_cnt_q;
+    if (lreq_push) pay_wr_d = (pay_wr_q == PayLast) ? '0 : pay_wr_q + PayPtrOne;
+    if (pay_pop_i) pay_rd_d = (pay_rd_q == PayLast) ? '0 : pay_rd_q + PayPtrOne;
+    if (lreq_push && !pay_pop_i) begin
+      pay_cnt_d = pay_cnt_q + PayCntOne;
+    end else if (pay_pop_i && !lreq_push) begin
+      pay_cnt_d = pay_cnt_q - PayCntOne;
+    end
+  end
+
+  // One clock-gated group per payload entry, written only by its push.
+  for (genvar e = 0; e < PayDepth; e++) begin : gen_pay
+    axl_cg_reg #(
+        .Width($bits(axl_fe_pkg::wr_pay_t))
+    ) u_pay (
+        .clk_i(clk_i),
+        .en_i (lreq_push && (pay_wr_q == PayPtrW'(unsigned'(e)))),
+        .d_i  (axl_fe_pkg::wr_pay(lreq)),
+        .q_o  (pay_q[e])
+    );
+  end
+
+  assign pay_o = pay_q[pay_rd_q];
 
   // ---------------------------------------------------------------------------------------------
   // Write entry events
@@ -572,12 +652,20 @@ module axl_fe_wr_asm #(
       cur_mode_q  <= ModeDrop;
       cur_fault_q <= 1'b0;
       lb_strb_q   <= '0;
+      q_out_valid <= 1'b0;
+      pay_wr_q    <= '0;
+      pay_rd_q    <= '0;
+      pay_cnt_q   <= '0;
     end else begin
       cur_valid_q <= cur_valid_d;
       cur_fault_q <= cur_fault_d;
       cur_left_q  <= cur_left_d;
       cur_last_q  <= cur_last_d;
       lb_strb_q   <= lb_strb_d;
+      q_out_valid <= hd_valid_d;
+      pay_wr_q    <= pay_wr_d;
+      pay_rd_q    <= pay_rd_d;
+      pay_cnt_q   <= pay_cnt_d;
       if (load) cur_mode_q <= hd_mode;
     end
   end
@@ -586,37 +674,82 @@ module axl_fe_wr_asm #(
     if (load || w_fire) begin
       cur_addr_q <= cur_addr_d;
     end
-    if (load) begin
-      cur_spm_q <= in_window;
-      cur_ret_q <= needs_rob;
-      cur_slot_q <= amo_alloc_slot_i;
-      cur_entry_q <= ent_idx_i;
-      cur_addr_hi_q <= hd.addr[AddrW-1:PageW];
-      cur_size_q <= hd.size;
-      cur_adv_q <= (hd.burst == AXL_BURST_WRAP) ? axl_fe_pkg::wrap_mask(hd.len[3:0], hd.size) : '1;
-      cur_wrap_line_q <= (hd.burst == AXL_BURST_WRAP) && (axl_fe_pkg::wrap_mask(
-          hd.len[3:0], hd.size
-      ) [PageW-1:OffW] == '0);
-      cur_part_q <= axl_fe_pkg::user_part(hd.user, Cfg.NumParts);
-      cur_hint_q <= axl_fe_pkg::user_pf_hint(hd.user);
-      cur_qos_q <= hd.qos;
-      cur_alloc_q <= is_atomic || hd.cache[3];
-      cur_amo_op_q <= amo_op;
-      cur_amo_size_q <= opnd_log[1:0];
-      cur_excl_q <= excl_try && excl_chk_pass_i;
-      cur_excl_slot_q <= excl_chk_slot_i;
-      cur_prot_q <= hd.prot;
-      cur_amo_off_q <= hd.addr[OffW-1:0];
-      cur_cmp2_q <= amo_cmp2;
-      cur_be_q <= amo_be;
-    end
   end
 
-  always_ff @(posedge clk_i) begin : p_line_buf
-    if (w_fire && (cur_mode_q == ModeLine)) begin
-      lb_data_q <= merged_data;
-    end
+  // The burst's attributes change only at its load, and the line buffer only with a beat of a
+  // write burst: one clock-gated group each, whose enable drives one gate, not a multiplexer per
+  // bit.
+  axl_fe_pkg::wr_burst_t cur_d;
+  axl_fe_pkg::wr_burst_t cur_q;
+
+  always_comb begin : p_cur_attr
+    cur_d = '{
+        spm: in_window,
+        ret: needs_rob,
+        slot: amo_alloc_slot_i,
+        entry: ent_idx_i,
+        addr_hi: hd.addr[AddrW-1:PageW],
+        size: hd.size,
+        adv: (hd.burst == AXL_BURST_WRAP) ? axl_fe_pkg::wrap_mask(hd.len[3:0], hd.size) : '1,
+        wrap_line:
+        (
+        hd.burst == AXL_BURST_WRAP
+        ) && (
+        axl_fe_pkg::wrap_mask(hd.len[3:0], hd.size) [PageW-1:OffW] == '0
+        ),
+        part: axl_fe_pkg::user_part(hd.user, Cfg.NumParts),
+        hint: axl_fe_pkg::user_pf_hint(hd.user),
+        qos: hd.qos,
+        alloc: is_atomic || hd.cache[3],
+        amo_op: amo_op,
+        amo_size: opnd_log[1:0],
+        excl: excl_try && excl_chk_pass_i,
+        excl_slot: excl_chk_slot_i,
+        prot: hd.prot,
+        amo_off: hd.addr[OffW-1:0],
+        cmp2: amo_cmp2,
+        be: amo_be
+    };
   end
+
+  axl_cg_reg #(
+      .Width($bits(axl_fe_pkg::wr_burst_t))
+  ) u_cur_attr (
+      .clk_i(clk_i),
+      .en_i (load),
+      .d_i  (cur_d),
+      .q_o  (cur_q)
+  );
+
+  assign cur_spm_q = cur_q.spm;
+  assign cur_ret_q = cur_q.ret;
+  assign cur_slot_q = cur_q.slot;
+  assign cur_entry_q = cur_q.entry;
+  assign cur_addr_hi_q = cur_q.addr_hi;
+  assign cur_size_q = cur_q.size;
+  assign cur_adv_q = cur_q.adv;
+  assign cur_wrap_line_q = cur_q.wrap_line;
+  assign cur_part_q = cur_q.part;
+  assign cur_hint_q = cur_q.hint;
+  assign cur_qos_q = cur_q.qos;
+  assign cur_alloc_q = cur_q.alloc;
+  assign cur_amo_op_q = cur_q.amo_op;
+  assign cur_amo_size_q = cur_q.amo_size;
+  assign cur_excl_q = cur_q.excl;
+  assign cur_excl_slot_q = cur_q.excl_slot;
+  assign cur_prot_q = cur_q.prot;
+  assign cur_amo_off_q = cur_q.amo_off;
+  assign cur_cmp2_q = cur_q.cmp2;
+  assign cur_be_q = cur_q.be;
+
+  axl_cg_reg #(
+      .Width(LineBits)
+  ) u_line_buf (
+      .clk_i(clk_i),
+      .en_i (w_fire && (cur_mode_q == ModeLine)),
+      .d_i  (merged_data),
+      .q_o  (lb_data_q)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -624,9 +757,14 @@ module axl_fe_wr_asm #(
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_port, PortIdx < Cfg.NumPorts, "PortIdx beyond NumPorts")
   `AXL_ELAB_CHECK(gen_chk_width, (DataW == 64) || (DataW == 128), "PortDataW must be 64 or 128")
-  `AXL_ASSERT_NEVER(a_aw_overflow, q_in_valid && !q_in_ready)
-  `AXL_ASSERT_NEVER(a_req_overflow, lreq_push && !lreq_in_ready)
-  `AXL_ASSERT(a_req_space, lreq_in_ready == (32'(lreq_count) != ReqQueueDepth))
+  `AXL_ASSERT_NEVER(a_aw_overflow, fifo_push && !q_in_ready)
+  // Entries wait in the FIFO only behind a valid head.
+  `AXL_ASSERT(a_aw_head, !q_out_valid |-> (fifo_count == '0))
+  `AXL_ASSERT_NEVER(a_req_overflow, lreq_push && !hdr_in_ready)
+  // Every header in the FIFO has its payload entry; a payload leaves only with its request.
+  `AXL_ASSERT(a_pay_hdr, 32'(lreq_count) <= 32'(pay_cnt_q))
+  `AXL_ASSERT(a_pay_bound, 32'(pay_cnt_q) <= PayDepth)
+  `AXL_ASSERT_NEVER(a_pay_underflow, pay_pop_i && (pay_cnt_q == '0))
   `AXL_ASSERT_HANDSHAKE(a_req_hs, req_valid_o, req_ready_i, req_o)
   // A wrong WLAST is the requester's protocol error, flagged (cur_fault_q, B SLVERR) and never
   // asserted on here. No request leaves from the faulty beat on; the fault flag lives only
