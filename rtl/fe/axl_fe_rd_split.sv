@@ -166,13 +166,13 @@ module axl_fe_rd_split #(
 
   // The queue has no fall-through: an AR that finds the queue empty and a context free goes
   // into the context in its handshake cycle without entering the queue (the bypass below), so
-  // the queue's storage is only read from its registered head.
+  // the queue's storage is only read from its registered head. The queue keeps its head and
+  // next entry in registers and the rest in a two-port RAM (on the platform's macros on ASAP7).
   assign q_push = ar_hs && !(take && !q_out_valid);
 
-  axl_fifo #(
-      .Width      ($bits(axl_fe_pkg::ar_rec_t)),
-      .Depth      (ArQueueDepth),
-      .FallThrough(1'b0)
+  axl_fifo_ram #(
+      .Width($bits(axl_fe_pkg::ar_rec_t)),
+      .Depth(ArQueueDepth)
   ) u_ar_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
