@@ -19,13 +19,21 @@ Features not built
    * - Feature
      - State and reason
    * - Line storage in SRAM macros
-     - Not built: the MSHR data, the write-back data, the response data and the replacement
-       state are flops behind the RAM wrapper or ``axl_fifo``. (The reorder buffer's line storage
-       is on two-port macros on ASAP7; the tag array is one single-port RAM word per set holding
-       every way, on the platform's macros: ``bank.rst``, "Arrays".)
-   * - Clock gating of register groups
-     - Not built: ``axl_clk_gate`` exists in ``rtl/common`` with its unit test, but no unit
-       gates a register group with it.
+     - Built in part. On the platform's macros on ASAP7: tag and data arrays, the reorder
+       buffer's lines, the bank's write data store (``bank.rst``, "Write data store"), the bank's
+       response queue and each front end's AR queue (``axl_fifo_ram``), the write-back data
+       (Gateway; Controller's two entries and the smoke point's four stay in gated flops), the
+       replacement state (Gateway; Controller's 64 x 3 bits stay in flops), the manager's
+       write-back line buffer. Still flops: the MSHR line buffer (8,192 bits per Gateway bank,
+       one clock gate per byte: the macros' one write port cannot take a refill beat and a merged
+       write of two entries in one cycle, and the wrapper has no write mask), the write merge
+       buffer (gated per entry), the reorder buffer's slot attributes and the crossbar's queues
+       (gated). Several macros are mostly empty (the write-back data and the response queue use
+       8 and 4 of a ``fakeregfile_32x46``'s 32 words).
+   * - Response path narrower than a line
+     - Not built: the bank, the crossbar and the reorder buffer move a whole line per response
+       transfer, though half a line per cycle would meet the hit-bandwidth argument
+       (``architecture.rst``, "Record widths and where they are stored").
    * - Bank timing fixes
      - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
        write register (the tag macros' inputs come from flops); the data macros' request, write
@@ -287,17 +295,18 @@ Weaknesses found by review, probes or measurement
        nothing. A requester that sends other than AWLEN+1 beats misaligns the port's later
        bursts (outside the AXI protocol).
    * - Front end
-     - The AR-to-request path starts at the port's AR inputs (the AR queue falls through into
-       the split) and the R channel falls through from the response: ``make synth-units
-       SYNTH_UNITS=port_fe`` gives +216.3 ps worst slack (``rsp_i`` to ``r_o``) and +386.9 ps on
-       the AR side before placement; with wire delay these input-to-register and
-       input-to-output paths are the unit's risk. The figures of ``synthesis.rst`` predate the
-       current RTL.
+     - The R channel is fed from the response through up to eight bypass candidates and a
+       one-cycle late bypass (``fe.rst``): ``make synth-units SYNTH_UNITS=port_fe`` gives
+       +222.4 ps worst slack (``rsp_i`` to ``r_data_o``, an input-to-output path) and +382.3 ps
+       register to register before placement; a hierarchical Controller run of the front end
+       alone (outside make, ``fe.rst``) gives +153.2 ps, the allocation into the candidate
+       registers and the eight tag compares from ``rsp_i``. The candidates cost about 10,800
+       cells per Gateway port over a four-candidate form, which lost hit bandwidth under misses
+       (0.927 against 0.998, seed 1).
    * - Front end
-     - Area: the 32-entry AR queue is flops (``axl_fifo``). The reorder buffer's line storage
-       (16,384 bits per port) is on 12 ``fakeregfile_32x46`` per port on ASAP7; its two arrays
-       are read half a line at a time (256 bits for a 128-bit or 64-bit beat), since an array
-       per beat position (4,096 bits) would stay in flops under the wrapper's rule.
+     - Area: the reorder buffer's line storage (16,384 bits per port) is on 12
+       ``fakeregfile_32x46`` per port on ASAP7 and the AR queue on two; the slot attributes, the
+       ordering matrix and the write response table are gated flops.
    * - Front end
      - A third AR waits behind the two split contexts in AR order: a long burst followed by a
        second burst of its own ID holds up the ARs of other IDs behind them until the long burst
@@ -315,9 +324,7 @@ Weaknesses found by review, probes or measurement
    * - Memory-side manager
      - The wait table has four entries (two on Controller): a fifth refill that waits for an
        earlier write-back of its line stays in the accept register and holds the refills behind
-       it until a table entry frees. The refill assembly RAMs take 16,640 flops per
-       Gateway manager (early restart, which would remove them, is not built: "Features not
-       built").
+       it until a table entry frees.
    * - Register block
      - Resetting one clock domain alone during an access may lose that access. ``HASH_MASKn``
        writes are not checked against the cache being empty (software rule, ``registers.rst``).
@@ -470,14 +477,9 @@ Weaknesses found by review, probes or measurement
        ``unit/tb_axl_bank_smoke`` and seed 3 of Controller pass. Cause (bench or RTL) not
        analysed.
    * - Bank, parked atomics
-     - An atomic miss that parks because the atomic unit tracks another atomic miss is woken by
-       every FILL of its bank and parks again while that miss is in flight. Counted with
-       temporary counters (not in the repository) in ``gateway/perf_hit_under_miss``, bank 0,
-       cycles 3,500 to 5,000 of seed 1: all 302 repeated parks were such atomics, about one S1
-       slot in six; a further 27% of bank 0's S1 slots were lost to landing tag writes. The test
-       still meets its target (0.999). A wake-up on the atomic unit becoming free instead of on
-       any FILL was tried and measured (0.935 to 0.976 on an earlier integration, no measurable
-       change on this RTL) but is not in this RTL.
+     - An atomic miss that parks because the atomic unit tracks another atomic miss now wakes
+       when the unit is free (wake reason ``amo``), no longer at every FILL; the repeated parks
+       this removes were not counted again on this RTL.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
        which a tag write lands no FILL or scrub step, and no request of another set than the
@@ -559,11 +561,25 @@ Weaknesses found by review, probes or measurement
        ``axl_wrr_arb`` and ``axl_rr_arb`` (``duplicates --change``); ``axl_wrr_arb`` with its unit
        test and proofs should go, or the QoS cell be built on it. The register offsets package
        ``axl_regs_map_pkg.sv`` is generated and repeats one shape per register by design.
-   * - Coding standard, bank
-     - ``rtl/bank/axl_bank.sv`` holds well over the standard's "about 600 lines of logic" (the
-       stage registers, S4/S5 control, the fill and critical-beat paths and the assertions of
-       the bank in one module); splitting S4-S6 and the fill path into modules of their own is
-       not done.
+   * - Coding standard, bank and front end
+     - ``rtl/bank/axl_bank.sv`` is 1,520 lines (1,266 without comments and blank lines) after
+       the S5 datapath (``axl_bank_s5``), the error and event outputs (``axl_bank_evt``) and the
+       write data store (``axl_bank_wds``) moved into modules of their own; most of the rest is
+       instances, declarations and assertions, but the stage registers, S4 control and the fill
+       and critical-beat paths are still in it: over the standard's "about 600 lines of logic"
+       by line count. ``rtl/fe/axl_fe_rob.sv`` has about 710 lines without comments; not split.
+   * - Simulation time of the clock gates
+     - Every gated register group is a clock of its own in Verilator: with the gates of the
+       common cells only, ``gateway/perf_hit_bw`` took about 24% and ``gateway/random`` about
+       18% more CPU time (``common_cells.rst``); the gates of the units add to it (not measured
+       on their own; the CI figures of this list are for the whole design).
+   * - Performance figures and stimulus
+     - The figures of the performance tests move by a few hundredths with small timing
+       changes of the design (``gateway/perf_hit_under_miss`` seeds 1 to 5 spread over 0.96 to
+       0.999, ``perf_miss_bw`` over 0.90 to 0.97 on one RTL). Until this release the RAM models'
+       initial fill drew from the simulator's random stream, so any added RAM changed every
+       test's stimulus; the models now fill from a generator of their own
+       (``axl_pkg::sim_ram_seed``), which changed the stimulus of every test once.
    * - Timing, paths added without synthesis
      - Not synthesized since they were added: the critical-beat decision from the arriving fill
        beat and the CRIT operation's S1-to-S4 entry (about 600 bits of S4 register select,
