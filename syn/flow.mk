@@ -39,10 +39,7 @@ export SDC_FILE = $(AXL_ROOT)/syn/constraints.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 2000
 
 export SYNTH_HDL_FRONTEND = slang
-# -nofsm: no FSM extraction and recoding. On the whole Gateway top Yosys spent over half an hour
-# in FSM_OPT without finishing; the design's state machines are few and small, with their
-# encodings written in the RTL.
-export SYNTH_ARGS = -noabc -nofsm
+export SYNTH_ARGS = -noabc
 # Hierarchical optimization (Yosys synth -hieropt): constants and unused outputs propagate across
 # the module boundaries that the hierarchy keeps, as they would in a flat run (a field that a
 # requester drives constant, a response field that a requester never reads).

@@ -96,6 +96,9 @@ module axl_pf_train #(
   // Update stage registers (loaded by M)
   // =============================================================================================
   logic                         u_valid_q;  // U writes u_dest_q this cycle
+  // A stage payload, not a state machine: Yosys would extract it as one (its FSM optimization
+  // did not finish on Gateway's whole top), so its encoding is kept as written.
+  (* fsm_encoding = "none" *)
   axl_pf_act_e                  u_act_q;
   logic        [NumStreams-1:0] u_dest_q;  // one-hot destination entry
   logic        [NumStreams-1:0] u_lrh_q;  // one-hot entry that may give depth, or zero

@@ -36,6 +36,8 @@ module axl_fakeram_model #(
     end
   end
 
+  // Simulation only (the model is read, never instantiated, in synthesis).
+`ifndef SYNTHESIS
   initial begin : p_fill
     logic [Width-1:0] word;
     longint unsigned rng;
@@ -53,6 +55,7 @@ module axl_fakeram_model #(
       mem[i] = word;
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

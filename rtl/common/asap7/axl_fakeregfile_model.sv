@@ -46,6 +46,8 @@ module axl_fakeregfile_model #(
     end
   end
 
+  // Simulation only (the model is read, never instantiated, in synthesis).
+`ifndef SYNTHESIS
   initial begin : p_fill
     logic [Width-1:0] word;
     longint unsigned rng;
@@ -63,6 +65,7 @@ module axl_fakeregfile_model #(
       mem[i] = word;
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------------------------
   // Assertions (no reset on the macro: the checks fire only on an enable known to be high)
