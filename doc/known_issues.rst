@@ -99,7 +99,14 @@ Performance targets
 -------------------
 
 Gateway, ``make test``: each performance test prints one ``PERF`` line in its log
-(``build/.../test/gateway/<test>.1.log``). A missed target does not fail its test.
+(``build/.../test/gateway/<test>.1.log``). A missed target does not fail its test. Figures of
+the clean-clone ``.ci/run`` of this release's RTL, seed 1. The same tests on the RTL before this
+release's area work, with the same stimulus (its RAM models given the fill of their own
+generator, "Performance figures and stimulus" below), gave hit latency 7, hit bandwidth 3.995,
+miss bandwidth 0.936, atomics 2.000, hit bandwidth under miss 0.960 (Controller 0.786, smoke
+point 0.984), prefetch 92.292%, miss latency 115, miss bandwidth with dirty victims 0.955: no
+Gateway figure is lower now; the smoke point's hit bandwidth under miss is (0.980 against 0.984,
+no target there).
 
 .. list-table::
    :header-rows: 1
@@ -116,11 +123,11 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
        printed in the log). Met.
    * - Hit bandwidth
      - at least 3.4 beats per cycle
-     - 3.993
+     - 3.995
      - ``gateway/perf_hit_bw``. Met.
    * - Miss bandwidth
      - at least 0.9 beats per cycle
-     - 0.982
+     - 0.980
      - ``gateway/perf_miss_bw``. Met.
    * - Atomics
      - at most 4 cycles per atomic
@@ -128,15 +135,15 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
      - ``gateway/perf_atomic``. Met.
    * - Hit bandwidth under miss
      - at least 0.95
-     - 0.999
-     - ``gateway/perf_hit_under_miss``. Met (Controller 0.801, smoke point 0.996; no target
+     - 0.994
+     - ``gateway/perf_hit_under_miss``. Met (Controller 0.787, smoke point 0.980; no target
        there).
    * - Prefetch: demand reads resident at the banks' S3 decision, eight ascending streams at
        one line per 32 cycles
      - at least 90% (goal 97%)
-     - 92.5%
-     - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``). Met with 2.5 points of
-       margin; the 97% goal is not reached. Controller and smoke point 0% (no target): the
+     - 92.3%
+     - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``; 92.292%). Met with 2.3
+       points of margin; the 97% goal is not reached. Controller and smoke point 0% (no target): the
        test's rate is beyond their MSHR-bound rate (weaknesses, "Prefetcher").
    * - Unloaded read-miss latency, AR handshake to first R handshake
      - at most memory latency + 16 = 116 cycles
@@ -147,11 +154,11 @@ Gateway, ``make test``: each performance test prints one ``PERF`` line in its lo
        latency"). Smoke point 115, Controller 119 (no target there).
    * - Miss bandwidth with every victim dirty
      - at least 0.9 beats per cycle
-     - 0.973
+     - 0.958
      - ``gateway/perf_miss_bw_dirty`` (100-cycle memory; the write-backs share the manager ports
-       with the refills; ports 0.973 and 0.980). A write-back's data entry frees at the
+       with the refills). A write-back's data entry frees at the
        hand-over to the manager and a record of 16 per bank follows it to its acknowledgement
-       (``mem_mgr.rst``, "Throughput"). Smoke point 0.535, Controller 0.272 (no target there).
+       (``mem_mgr.rst``, "Throughput"). Smoke point 0.530, Controller 0.272 (no target there).
 
 Failing tests
 -------------

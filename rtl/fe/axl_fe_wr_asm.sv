@@ -159,6 +159,8 @@ module axl_fe_wr_asm #(
 
   // Current burst
   logic cur_valid_d, cur_valid_q;
+  // Encoding as written: Yosys's FSM optimization did not finish on Gateway's whole top.
+  (* fsm_encoding = "none" *)
   mode_e cur_mode_q;
   logic cur_spm_q;
   logic cur_ret_q;

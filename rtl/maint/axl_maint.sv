@@ -226,6 +226,8 @@ module axl_maint #(
   // Walker
   // ---------------------------------------------------------------------------------------------
   axl_mnt_walk_e state_d;
+  // Encoding as written: Yosys's FSM optimization did not finish on Gateway's whole top.
+  (* fsm_encoding = "none" *)
   axl_mnt_walk_e state_q;
   logic [LineAddrW-1:0] pos_d;
   logic [LineAddrW-1:0] pos_q;  // position of the next line request

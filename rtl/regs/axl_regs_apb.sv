@@ -43,7 +43,10 @@ module axl_regs_apb (
   // Byte address of ID, read without side effects.
   localparam logic [axl_pkg::ApbAddrW-1:0] SyncAddr = {axl_regs_map_pkg::RegId, 2'b00};
 
-  axl_regs_pkg::axl_regs_apb_state_e state_d, state_q;
+  axl_regs_pkg::axl_regs_apb_state_e state_d;
+  // Encoding as written: Yosys's FSM optimization did not finish on Gateway's whole top.
+  (* fsm_encoding = "none" *)
+  axl_regs_pkg::axl_regs_apb_state_e state_q;
   logic [GuardW-1:0] guard_d, guard_q;  // cycles waited in APB_GUARD
   logic busy_d, busy_q;  // access sent, not yet completed on APB
   logic tag_d, tag_q;  // tag of the last request sent

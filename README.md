@@ -56,7 +56,14 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   (early restart), full-line writes without a fill, tree pseudo-LRU within per-partition way masks, a scratchpad split of ways at
   run time, an eight-entry write-back buffer per bank matched against new misses (its data
   entries free at the hand-over to memory; a small record follows each write-back to its
-  acknowledgement), tags of all ways of a set in one SRAM word.
+  acknowledgement), tags of all ways of a set in one SRAM word, write data held from acceptance
+  to its merge in a RAM store indexed by the request (the request window, pipeline and wait
+  table carry the command only).
+- Area: line and queue storage in RAM behind the technology wrappers where one read and one
+  write per cycle suffice (on the ASAP7 platform's macros: tag and data arrays, reorder-buffer
+  lines, the write data store, the response and AR queues, write-back data and replacement
+  state on Gateway); register groups that share an enable are clocked through the clock-gate
+  wrapper (the platform's integrated clock gate), so no enable multiplexer is built for them.
 - SECDED on every 64 data bits and every tag with in-place correction; poison kept per 64-bit
   word (a mark that no further single-bit upset turns into a correctable word), carried to
   memory and back on the manager ports' user signals; reads answer SLVERR on the beats that
@@ -105,13 +112,13 @@ one `PERF` line in its log under `build/test/gateway/`):
 | Figure | Specification | Measured | Test |
 |---|---|---|---|
 | Read-hit latency, unloaded, AR handshake to first R beat | at most 9 cycles | 7 cycles (8 to the first R handshake) | `perf_hit_latency` |
-| Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.993 | `perf_hit_bw` |
-| Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.982 | `perf_miss_bw` |
-| 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.016 cycles | `perf_atomic` |
-| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
-| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.9% | `perf_hit_under_miss` |
+| Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.995 | `perf_hit_bw` |
+| Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
+| 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
+| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, classified by the banks' own state | at least 90% | 92.3% | `perf_prefetch` |
+| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.4% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | memory latency + 16 = 116 cycles | 115 cycles | `perf_miss_latency` |
-| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.973 | `perf_miss_bw_dirty` |
+| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.958 | `perf_miss_bw_dirty` |
 
 `perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
 cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
