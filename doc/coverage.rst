@@ -94,21 +94,21 @@ Measured figures
 ----------------
 
 Last run: ``.ci/run`` on a clean clone of the integrated design (``make test`` then ``make
-coverage``; Verilator 5.052, 8-core machine shared with other builds). After the exclusions:
+coverage``; Verilator 5.052, 8-core machine shared with synthesis runs). After the exclusions:
 
-- Gateway: lines 97.1% (824/849), branches 97.3% (1,253/1,288); Controller: 96.5% (821/851),
-  96.8% (1,247/1,288); smoke point 96.9%, 97.3%; unit tests 96.1%, 97.1%; all runs 97.2%
-  (839/863), 98.5% (1,289/1,308). The test-only configurations ``spm2k`` and ``bank1m`` run a
-  few tests each (88.1%/87.0% and 87.7%/85.5%) and are not gated.
+- Gateway: lines 96.7% (859/888), branches 97.3% (1,315/1,352); Controller: 96.2% (857/891),
+  96.7% (1,308/1,352); smoke point 96.7%, 97.3%; unit tests 95.6%, 96.7%; all runs 97.2%
+  (878/903), 98.3% (1,351/1,374). The test-only configurations ``spm2k`` and ``bank1m`` run a
+  few tests each (87.9%/86.6% and 87.5%/85.9%) and are not gated.
 - Below 90% on Gateway and Controller: ``repl`` lines (85.7%, the split replacement arrays are
-  built on ``bank1m`` only) and ``pkg`` branches (one of two, constant per configuration):
+  built on ``bank1m`` only) and ``pkg`` branches (two of four, constant per configuration):
   ``known_issues.rst``, "Coverage below target". Every other unit meets 90% of lines and of
   branches on both.
 - Covergroups: 130 of 143 bins hit (90.9%); the bins not hit are listed in
   ``known_issues.rst``, "Cover points not hit". Race bins (``cg_race``) over every run (all,
-  Gateway, Controller, smoke point): ``victim_remiss`` 650 (464, 43, 143), ``victim_remiss_wb``
-  1,665, ``merge_fill`` 855 (243, 364, 240), ``clean_wr_hit`` 4,006 (3,122, 154, 708),
-  ``spm_drain_dirty`` 382 (276, 20, 78), ``wb_uncorr`` 133 (42, 42, 49), ``mshr_full`` 736,116
+  Gateway, Controller, smoke point): ``victim_remiss`` 674 (484, 43, 147), ``victim_remiss_wb``
+  1,995, ``merge_fill`` 879 (245, 391, 236), ``clean_wr_hit`` 4,011 (3,117, 157, 712),
+  ``spm_drain_dirty`` 382 (275, 20, 79), ``wb_uncorr`` 131 (42, 43, 46), ``mshr_full`` 751,715
   cycles.
 
 What was not run or not measured

@@ -348,28 +348,27 @@ Weaknesses found by review, probes or measurement
        LO and HI read changes the high half returned. Occupancy counts wrap rather than
        saturate and rely on the banks reporting every install and departure once; they are not
        cleared by ``PMU_CTRL.RESET``.
-   * - Gateway whole top, ``make synth``
-     - Run on the RTL before the early restart, write-back record, tag-word and latency
-       changes (they remove the managers' refill assembly RAMs, about 17,900 flops each, and
-       the Controller's tag flops; not re-run). Against the sign-off targets (``synthesis.rst``,
-       "Results, Gateway"): 1,818,832 cells
-       against at most 400,000; standard-cell area 249,930 um2 against at most a third of the
-       450,450 um2 of macros (150,150 um2); setup -327.2 ps (13,298 failing endpoints), -277.4 ps
-       register to register (the front end's AR queue through the read splitter into the
-       reorder buffer's free-slot register), -124.9 ps in the banks' S3 into the exclusive and
-       wait tables, -120.2 ps in the prefetcher's training table; hold at ``BC`` -1.3 ps on the
-       reorder buffers' macro write data (as on Controller), before layout.
    * - Controller whole top, ``make synth``
-     - Run on the RTL before the early restart, write-back record, tag-word and latency
-       changes (they remove the managers' refill assembly RAMs, about 17,900 flops each, and
-       the Controller's tag flops; not re-run). Against the sign-off targets (``synthesis.rst``,
-       "Results, Controller"): 409,582 cells
-       against at most 60,000; setup at ``WC`` -308.1 ps (port AR inputs into the reorder
-       buffer's allocation; 1,994 failing endpoints, all in the front ends) and -176.4 ps
-       register to register (the AR queue's read pointer through the read splitter into the
-       reorder buffer's free-slot register) against at least +200 ps; hold at ``BC`` -1.3 ps on
-       the reorder buffers' macro write data (``wdata_in`` straight from the crossbar's response
-       register, 50 ps macro hold), before layout, with ideal clocks.
+     - Missed after two attempts (``synthesis.rst``, "Results of this release, Controller"):
+       229,535 cells against at most 60,000 (3.8 times; 409,582 in the first attempt, on the
+       earlier RTL); setup at ``WC`` +103.7 ps worst (port 1's AR inputs into the reorder
+       buffer's bypass-candidate registers) and +167.1 ps register to register (the bank's S3
+       tag word through the S3 decision into the request window's issue pointer) against at
+       least +200 ps (first attempt -308.1 and -176.4 ps); macro paths +442.1 ps, met; hold at
+       ``BC`` -2.3 ps (the data macros' per-column address and enable registers, the tag write
+       register, straight into the macros' pins, 50 ps macro hold), before layout. What is left
+       of the count is mostly line-wide flops: the MSHR line buffer, the merge buffer, the
+       crossbar's and the front ends' request and response registers and the reorder buffer's
+       slot control; the response path still moves a whole line per transfer ("Features not
+       built").
+   * - Gateway whole top, ``make synth``
+     - Not measured on this release's RTL: two runs did not finish Yosys's FSM optimization
+       (``synthesis.rst``, "Results of this release, Gateway"); the registers it extracted now
+       keep their written encoding, and a run with that change was not finished before this
+       release. First attempt, on the earlier RTL ("Results, Gateway (earlier RTL)"): 1,818,832
+       cells against at most 400,000; standard-cell area 249,930 um2 against at most a third of
+       the 450,450 um2 of macros; setup -327.2 ps, -277.4 ps register to register; hold -1.3 ps
+       before layout.
    * - Timing
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven
@@ -587,15 +586,13 @@ Weaknesses found by review, probes or measurement
        initial fill drew from the simulator's random stream, so any added RAM changed every
        test's stimulus; the models now fill from a generator of their own
        (``axl_pkg::sim_ram_seed``), which changed the stimulus of every test once.
-   * - Timing, paths added without synthesis
-     - Not synthesized since they were added: the critical-beat decision from the arriving fill
-       beat and the CRIT operation's S1-to-S4 entry (about 600 bits of S4 register select,
-       ``axl_mshr``, ``axl_bank``), the refill accept-register bypass of the memory-side manager
-       (``axl_mem_ar``), the S3 range compare of the filtered maintenance walk (two 34-bit
-       magnitude compares after the tag ECC correction, ``axl_bank_ctl``), and the exclusive
-       slot room check that gates the AW queue head (``axl_fe_wr_asm``). Their timing is argued
-       by gate-level estimates in ``bank.rst``, ``mem_mgr.rst``, ``maint.rst`` and ``fe.rst``
-       only; ``make synth`` of ``synthesis.rst`` predates them.
+   * - Timing, paths of the whole top
+     - The Controller whole top of this release is synthesized and timed (``make synth``, above):
+       every path of Controller, including the critical-beat decision, the CRIT operation's
+       S1-to-S4 entry, the manager's accept-register bypass, the S3 range compare and the
+       exclusive slot room check, has at least +103.7 ps of setup slack at ``WC`` before layout.
+       On Gateway these paths are timed only in the per-unit runs of the units' documents, not on
+       the whole top of this RTL.
    * - Maintenance engine, filtered walk
      - A filtered (range larger than the cache) set/way request that meets a way reserved by an
        MSHR waits for the install even when the incoming line lies outside the range.
@@ -633,11 +630,12 @@ figure below the target, and on a row that is no longer a miss.
    * - ``line repl controller``
      - 85.7% (12 of 14), as ``line repl gateway``.
    * - ``branch pkg gateway``
-     - 50.0% (1 of 2): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
-       in one configuration (always true on Gateway, always false on Controller); both
-       branches are taken over all runs.
+     - 50.0% (2 of 4): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
+       in one configuration (always true on Gateway, always false on Controller; both branches
+       are taken over all runs), and the plusarg test of ``sim_ram_seed`` (simulation only, the
+       RAM models' initial fill) always finds ``+seed``, which every run passes.
    * - ``branch pkg controller``
-     - 50.0% (1 of 2), as ``branch pkg gateway``.
+     - 50.0% (2 of 4), as ``branch pkg gateway``.
 
 Cover points not hit
 --------------------

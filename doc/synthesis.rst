@@ -95,8 +95,179 @@ endpoint among them shows ``>`` and the slack of the last one. Two named paths c
 macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoint, and
 ``macro_wr`` from any register into the macros' input pins.
 
-Results, Controller
-~~~~~~~~~~~~~~~~~~~
+Results of this release, Controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d syn/top``), 2026-12-19,
+on the RTL of commit ``48ff4be``; the later commits of this release add ``fsm_encoding``
+attributes to three state registers (no logic, a synthesis directive that the Controller run
+did not need) and change documents. Flow settings of ``syn/flow.mk``: hierarchy kept,
+hierarchical optimization (``SYNTH_OPT_HIER``: constants and unused outputs cross the kept
+module boundaries), ``OPENROAD_CLKGATE`` defined (the clock-gate wrapper becomes the platform's
+``ICGx1_ASAP7_75t_R``; without the define the flow's map file makes it a wire, and every gated
+group would load in every cycle). Yosys 594 s of synthesis, 0.72 GB peak; then OpenSTA at
+``WC`` and ``BC``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 8 5 9 9 9 9 7 8
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Std-cell area (um2)
+     - Macro area (um2)
+     - WNS setup (ps)
+     - TNS setup (ps)
+     - Failing endpoints
+     - WNS hold, BC (ps)
+   * - (top level)
+     - 1,768
+     - 430
+     - 0
+     - 276
+     - 0
+     - +534.4
+     - 0.0
+     - 0
+     - +446.9
+   * - ``gen_bank[0].u_bank``
+     - 78,235
+     - 13,217
+     - 30
+     - 11,255
+     - 11,916
+     - +167.1
+     - 0.0
+     - 0
+     - -2.3
+   * - ``gen_mem[0].u_mem_mgr``
+     - 3,419
+     - 837
+     - 13
+     - 570
+     - 1,071
+     - +1,139.3
+     - 0.0
+     - 0
+     - +18.1
+   * - ``gen_port[0].u_fe``
+     - 54,994
+     - 8,330
+     - 14
+     - 7,521
+     - 1,154
+     - +165.3
+     - 0.0
+     - 0
+     - -1.9
+   * - ``gen_port[1].u_fe``
+     - 55,466
+     - 8,330
+     - 14
+     - 7,525
+     - 1,154
+     - +103.7
+     - 0.0
+     - 0
+     - -1.9
+   * - ``u_maint``
+     - 4,019
+     - 691
+     - 0
+     - 546
+     - 0
+     - +1,263.6
+     - 0.0
+     - 0
+     - +31.1
+   * - ``u_pf``
+     - 7,335
+     - 837
+     - 0
+     - 941
+     - 0
+     - +733.6
+     - 0.0
+     - 0
+     - +35.1
+   * - ``u_regs``
+     - 9,759
+     - 1,426
+     - 0
+     - 1,292
+     - 0
+     - +647.0
+     - 0.0
+     - 0
+     - +30.8
+   * - ``u_xbar``
+     - 14,540
+     - 4,602
+     - 0
+     - 2,630
+     - 0
+     - +1,066.8
+     - 0.0
+     - 0
+     - +35.3
+   * - total
+     - 229,535
+     - 38,700
+     - 71
+     - 32,555
+     - 15,295
+     - 
+     - 
+     - 
+     - 
+
+
+Worst paths:
+
+- setup, worst: ``s_axi_arsize_i[3]`` (port 1's ARSIZE under the 400 ps input delay) into the
+  reorder buffer's bypass-candidate slot register ``gen_port[1].u_fe.u_rob/cand_slot_q[1]``,
+  +103.7 ps, 23 logic cells of 33;
+- setup, register to register: the bank's S3 tag word ``u_tag/s3_word_q`` through the S3
+  decision into the request window's issue pointer ``u_front/iss_q``, +167.1 ps, 29 logic
+  cells of 37;
+- macros: read data +442.1 ps (a data macro's ``rd_out`` into the error record queue of
+  ``u_evt``), write +875.7 ps (into a tag macro's ``addr_in``); no failing endpoint at ``WC``;
+  the 88 clock-domain crossing endpoints as before;
+- hold at ``BC``: -2.3 ps, the data macros' per-column address and enable registers of
+  ``axl_ram_1p`` (``RegCtl``) straight into ``addr_in``/``ce_in`` (the macro's 50 ps hold), and
+  the tag write register into the tag macros' ``wd_in``; 43,875 hold endpoints reported, every
+  one of the other units at least +18.1 ps.
+
+Against the specification's sign-off targets: 229,535 cells against at most 60,000 (missed,
+3.8 times; on the RTL before this release's area work 353,900 with the same flow less the
+hierarchical optimization and 322,106 with it, and 409,582 on the earlier RTL below); setup slack at least 200 ps
+on every register-to-register and macro path: the macro paths meet it (+442.1 ps), the
+register paths do not (+167.1 ps in the bank's S3, +165.3 ps and +103.7 ps from the front
+ends' AR inputs into the bypass candidates); hold at ``BC``: not met before layout (-2.3 ps).
+The largest parts now: per front end about 55,000 cells (8,330 flops: the reorder buffer's slot
+attributes, ordering matrix and eight bypass candidates, the write assembler and response
+tables), the bank 78,235 (13,217 flops: the MSHR line buffer of 2,048 bits with a clock gate per
+byte, the merge buffer, the stage registers, the wait table and window commands), the crossbar
+14,540, the register block 9,759.
+
+Results of this release, Gateway
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not measured on this release's RTL. Two runs of ``make synth SYNTH_TOPS=gateway`` on it did not
+finish synthesis: Yosys stayed over half an hour in its FSM optimization (``FSM_OPT``) of the
+registers it extracted as state machines (the prefetcher's stage action register, the
+maintenance engine's and the APB block's states, the write assembler's burst mode), where the
+earlier RTL's run had finished in 43 minutes. Those registers now carry ``(* fsm_encoding =
+"none" *)`` (Yosys's ``fsm_detect`` finds no state machine in the design with the flow's
+defines); a third run started with them had not finished synthesis when this document was
+written. The figures of the earlier RTL are below ("Results, Gateway (earlier RTL)"); the
+per-unit runs in the units' documents (``bank.rst``, ``fe.rst``, ``xbar.rst``,
+``mem_mgr.rst``) were taken on branches of this release and are not a whole-top figure.
+
+Results, Controller (earlier RTL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``syn/synth_unit.sh -d syn/top -o build/synth/top -j 1 controller`` (the command of ``make
 synth`` with ``BUILD=build/synth/..``; ``NUM_CORES=2``), 2026-12-19, on the RTL of commit
@@ -268,8 +439,8 @@ merge buffer (11,721); per front end the reorder buffer's slot control (about 22
 queue (14,283) and the write request queue (6,496); the crossbar's response stages (4,666
 each).
 
-Results, Gateway
-~~~~~~~~~~~~~~~~
+Results, Gateway (earlier RTL)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``syn/synth_unit.sh -d syn/top -o build/synth/top -j 1 gateway`` with ``NUM_CORES=1``,
 ``SYNTH_TIMEOUT=21600``, ``STA_TIMEOUT=7200`` (the settings of ``make synth``), started

@@ -123,12 +123,13 @@ one `PERF` line in its log under `build/test/gateway/`):
 `perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
 cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
 direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
-The per-unit synthesis figures of `make synth-units` in `doc/synthesis.rst` predate the current
-RTL. `make synth` (whole top level, ASAP7, before layout), run on the RTL before this
-release's early restart, write-back record and tag-word changes: Controller 409,582 cells against
-the 60,000 of the sign-off, setup -308.1 ps at the slow corner; Gateway 1,818,832 cells against
-400,000, standard-cell area 0.55 of the macro area against a third, setup -327.2 ps
-(`doc/synthesis.rst`, `doc/known_issues.rst`). Coverage (`make coverage`),
+`make synth` (whole top level, ASAP7, before layout, slow corner for setup): Controller
+229,535 cells against the sign-off's 60,000 (missed; 409,582 in the first attempt), setup slack
++103.7 ps worst and +167.1 ps register to register against the +200 ps target (missed), hold
+-2.3 ps before layout. The Gateway whole top was not synthesized on this RTL (the runs did not
+finish; the first attempt, on earlier RTL, gave 1,818,832 cells against 400,000). Figures,
+worst paths and the reasons are in `doc/synthesis.rst` and `doc/known_issues.rst`; the
+per-unit figures of `make synth-units` there predate the current RTL. Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
 arbiter at reduced sizes), mutants (`make mutants`, `dv/mutants/mutants.tsv`) and the deliberate test bugs
 (`make test-bugs`) run in `.ci/run`; their figures are in `doc/coverage.rst`, `doc/formal.rst`
