@@ -561,6 +561,16 @@ Weaknesses found by review, probes or measurement
        ``fakeregfile_*`` black boxes share one port list (the macros' fixed names and widths). The manager-port interface
        ``axl_axi_dram_if`` repeats most of ``axl_axi_if`` because slang rejects a signal that is
        both a clocking-block output and continuously assigned.
+   * - Code duplication, request command records
+     - The command part of ``axl_req_t`` (every field but write data, strobes and the atomic
+       compare value) is declared three times: the front end's request-register header
+       (``axl_fe_pkg``), the crossbar's header (``axl_xbar_pkg``) and the bank's request record
+       (``axl_bk_req_t`` of ``axl_bank_pkg``, with the write data store index and ``full_line``),
+       each with its own split and join functions (``duplicates --change``). The bank's record has
+       an elaboration check of its width against ``axl_req_t``; the three should become one
+       command record of ``axl_pkg`` that ``axl_req_t`` contains. ``axl_fifo_ram`` repeats the
+       pointer and count logic of ``axl_fifo``, and the crossbar's bank stage
+       (``axl_xbar_stage``) the occupancy logic of ``axl_spill_reg``.
    * - Code duplication, arbiters
      - ``axl_qos_wrr_arb`` (the crossbar's arbiter) repeats most of ``axl_wrr_arb``, which no
        unit instantiates any more, and its proof and proof bench repeat those of
