@@ -362,10 +362,10 @@ Weaknesses found by review, probes or measurement
        slot control; the response path still moves a whole line per transfer ("Features not
        built").
    * - Gateway whole top, ``make synth``
-     - Not measured on this release's RTL: two runs did not finish Yosys's FSM optimization
-       (``synthesis.rst``, "Results of this release, Gateway"); the registers it extracted now
-       keep their written encoding, and a run with that change was not finished before this
-       release. First attempt, on the earlier RTL ("Results, Gateway (earlier RTL)"): 1,818,832
+     - Not measured on this release's RTL: the first run stayed in Yosys's FSM passes for over
+       half an hour and was stopped (``synthesis.rst``, "Results of this release, Gateway"); the
+       registers Yosys extracted as state machines now keep their written encoding, and the run
+       on the final RTL was not finished before this release. First attempt, on the earlier RTL ("Results, Gateway (earlier RTL)"): 1,818,832
        cells against at most 400,000; standard-cell area 249,930 um2 against at most a third of
        the 450,450 um2 of macros; setup -327.2 ps, -277.4 ps register to register; hold -1.3 ps
        before layout.

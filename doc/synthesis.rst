@@ -255,13 +255,15 @@ byte, the merge buffer, the stage registers, the wait table and window commands)
 Results of this release, Gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Not measured on this release's RTL. Two runs of ``make synth SYNTH_TOPS=gateway`` on it did not
-finish synthesis: Yosys stayed over half an hour in its FSM optimization (``FSM_OPT``) of the
-registers it extracted as state machines (the prefetcher's stage action register, the
-maintenance engine's and the APB block's states, the write assembler's burst mode), where the
-earlier RTL's run had finished in 43 minutes. Those registers now carry ``(* fsm_encoding =
-"none" *)`` (Yosys's ``fsm_detect`` finds no state machine in the design with the flow's
-defines); a third run started with them had not finished synthesis when this document was
+Not measured on this release's RTL. The first run of ``make synth SYNTH_TOPS=gateway`` on a
+merge of this release's branches was still in Yosys's FSM passes (``FSM_OPT``, by its log) more
+than half an hour after entering them, where the earlier RTL's whole synthesis had taken 43
+minutes, and was stopped. Yosys's ``fsm_detect`` (with the flow's defines) found the prefetcher's
+stage action register, the maintenance engine's and the APB block's states and the write
+assembler's burst mode as state machines; they now carry ``(* fsm_encoding = "none" *)``, after
+which it finds none. A second run, with the first of these attributes only, was stopped after a
+few minutes to add the others; a third run, on the final RTL, had not finished synthesis when
+this document was
 written. The figures of the earlier RTL are below ("Results, Gateway (earlier RTL)"); the
 per-unit runs in the units' documents (``bank.rst``, ``fe.rst``, ``xbar.rst``,
 ``mem_mgr.rst``) were taken on branches of this release and are not a whole-top figure.

@@ -126,8 +126,8 @@ direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issue
 `make synth` (whole top level, ASAP7, before layout, slow corner for setup): Controller
 229,535 cells against the sign-off's 60,000 (missed; 409,582 in the first attempt), setup slack
 +103.7 ps worst and +167.1 ps register to register against the +200 ps target (missed), hold
--2.3 ps before layout. The Gateway whole top was not synthesized on this RTL (the runs did not
-finish; the first attempt, on earlier RTL, gave 1,818,832 cells against 400,000). Figures,
+-2.3 ps before layout. The Gateway whole top was not synthesized on this RTL (no run finished in
+time; the first attempt, on earlier RTL, gave 1,818,832 cells against 400,000). Figures,
 worst paths and the reasons are in `doc/synthesis.rst` and `doc/known_issues.rst`; the
 per-unit figures of `make synth-units` there predate the current RTL. Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
