@@ -54,10 +54,10 @@ Features not built
    * - ``make pnr``
      - No target: no placement or routing has run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
-     - Not confirmed on the current RTL (the table's rule holds on its recorded results): 30
+     - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
        rows drawn once (``test_plan.rst``, "Mutants"; seed
-       ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``), 15 control and 15 data: 27 killed by their
-       named checker in the last whole run, ``m26`` (ARCACHE into the read request, a field no
+       ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``), 15 control and 15 data, every row on the
+       line that now holds its logic: 27 killed by their named checker, ``m26`` (ARCACHE into the read request, a field no
        logic reads) proved equivalent by eqy, and two waived with their reasons (``m05``, the
        reset value of ``axl_wbuf``'s ``lk_busy_q``, read only while S3 holds an operation;
        ``m25``, the address of ``axl_regs_apb``'s one read after an APB-domain reset, whose
@@ -67,7 +67,8 @@ Features not built
        not the combinational proof of ``m26``). The ``m26`` proof (``dv/formal/mutant_m26.eqy``, run
        by ``make mutants`` through ``dv/scripts/mutant_eqy.sh``) covers the Controller top with
        every unit but the port front ends' read path as a black box, with the bits of each matched
-       net joined into one partition (394 partitions, all proved). With ``EQY_JOBS=2`` the row took
+       net joined into one partition (540 partitions on this RTL, all proved; 394 on the RTL of
+       the figures that follow). With ``EQY_JOBS=2`` the row took
        186 s in ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two builds through a warm
        compiler cache, the ``pmu`` runs and the proof; the proof alone 70 s), against 1125 s with
        16,138 single-bit partitions, whose proof alone took 1079 s on the same machine
@@ -76,12 +77,10 @@ Features not built
        template run on a copy with ARQOS instead of ARCACHE zeroed (a field that reaches the
        crossbar and the refill), as a control, fails: the read split's queue output of each port is
        not equivalent and the 64 queue entries are undecided at depth 2 (328 of 394 partitions
-       proved, eqy exit 2). ``make mutants``'s script was last run for three rows only:
-       ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (``PROVED EQUIVALENT``) and the same
-       with ``m05 m25`` (both survive ``controller/reset.1`` and are ``WAIVED``: two waivers); the
-       other 27 rows were not run again on the current RTL. One whole run
-       of the first table took 1183 s with four mutants at a time; a complete run of the final
-       table has not been timed outside CI.
+       proved, eqy exit 2; that control was not run again on this RTL). The rows ``m04``,
+       ``m24`` and ``m25``, whose lines moved by synthesis attributes after that run, were run
+       again on the final text (``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m04 m24 m25``:
+       two killed, ``m25`` waived).
    * - Formal proofs
      - ``axl_wrr_arb``'s starvation bound is proved at six requesters with 1-bit weights and only
        simulated at the Gateway widths (4-bit weights and QoS; ``abc pdr`` did not finish in ten
