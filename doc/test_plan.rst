@@ -346,7 +346,8 @@ must report the fault, waiver reason (empty, at most two rows), note.
   front ends and their read split flattened and mapped to single-bit cells, every other unit a black
   box whose inputs are proved equal; Yosys asserts first that no output port and no black box is in
   the fan-out of ARCACHE). Its ``[collect]`` rule joins the bits of each matched net into one
-  partition: 394 partitions on Controller, each proved by SAT-based temporal induction at depth 2,
+  partition: 540 partitions on Controller on this RTL (394 on the RTL of the times below), each
+  proved by SAT-based temporal induction at depth 2,
   instead of 16,138 single-bit ones. With ``EQY_JOBS=2`` the row took 186 s in
   ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two testbench builds through a warm
   compiler cache, the two ``pmu`` runs and the proof; the proof alone 70 s), against 1,125 s for the
