@@ -208,14 +208,15 @@ Verification gaps
        register injections of ``inj_random`` (data checked: a corrected error must be
        invisible) and on a scrub step by ``scrub`` (record checked); no directed test checks the
        error record of each of the first three sources on its own.
-   * - CI time on two cores
-     - ``.ci/run`` has been timed on an 8-core machine only: on a clean clone with a cold
-       compiler cache, shared with other builds, lint 19 s, test 578 s, elab 36 s, coverage 7 s,
-       formal 26 s, mutants 472 s, test-bugs 667 s (30 minutes in all; in that run the last four
-       deliberate test bugs failed to build when the machine's disk filled, and were run again
-       alone with ``dv/scripts/test_bugs.sh``: all four caught), 6,218 s of user and
-       347 s of system CPU time (``/usr/bin/time``). Its time on a 2-core machine (limit two
-       hours) has not been measured; the CPU time alone gives at least 55 minutes there.
+   * - CI time
+     - ``.ci/run`` on a clean clone of this release's RTL, 8-core machine shared with two
+       synthesis runs, cold compiler cache: lint 73 s, test 1,811 s, elab 210 s, coverage 7 s,
+       formal 26 s, mutants 609 s, test-bugs 1,050 s, 63 minutes in all, against the half hour
+       the specification aims at; 11,275 s of user and 432 s of system CPU time
+       (``/usr/bin/time``), against 6,565 s before this release (the clock gates make each gated
+       register group a clock of its own in Verilator, and ``wr_park`` was added). Its time on a
+       2-core machine (limit two hours) has not been measured; the CPU time alone gives at
+       least 98 minutes there, close to the limit.
    * - Coverage
      - Figures in ``coverage.rst`` (``make coverage``).
    * - Mutants
