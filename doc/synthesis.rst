@@ -266,7 +266,8 @@ few minutes to add the others; a third run, on the final RTL, had not finished s
 this document was
 written. The figures of the earlier RTL are below ("Results, Gateway (earlier RTL)"); the
 per-unit runs in the units' documents (``bank.rst``, ``fe.rst``, ``xbar.rst``,
-``mem_mgr.rst``) were taken on branches of this release and are not a whole-top figure.
+``mem_mgr.rst``) are of each unit alone, on RTL of this release before its last changes, and
+are not a whole-top figure.
 
 Results, Controller (earlier RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
