@@ -186,14 +186,22 @@ decision, so the pass/fail decision is made there.
   slot's reservation between the check and the write's S3 decision; leaving the front end in
   order is not enough, since a bank orders only requests to one line (``fe.rst``, "Exclusive
   slots").
+- Scratchpad: exclusive accesses to the scratchpad window follow the same rules as cacheable
+  ones, with SPM_READ in the place of READ and SPM_WRITE in the place of WRITE (same slots, same
+  reservation table, keyed by the line address of the window; a scratchpad line always maps to
+  the same bank, so every access to it meets the same table). An exclusive scratchpad read
+  reserves and is answered EXOKAY; an exclusive scratchpad write passes (performed, EXOKAY) or
+  fails (OKAY, memory unchanged) exactly as a cacheable one. A line of the window beyond the
+  scratchpad ways answers DECERR and reserves nothing.
 - Bank (reservation table at S3): one entry ``{valid, line}`` per ``(port, slot)``. An exclusive
-  READ that commits at S3 (hit, merge or allocation) sets the entry of ``(src, excl_slot)`` to
-  its line and is answered ``rsp.exokay = 1``. Any write that commits at S3 (WRITE, ATOMIC,
-  SPM_WRITE, an exclusive write that passes) clears every entry holding its line, from every port
-  and slot. An exclusive WRITE passes when the entry ``(src, excl_slot)`` is valid and holds its
-  line: it is performed as a write, clears every entry of the line and is acknowledged with
-  ``exokay = 1``; otherwise it writes nothing, changes no state and is acknowledged with
-  ``exokay = 0``. The table is read and written at S3 only (compare in parallel with the tag
+  READ or SPM_READ that commits at S3 (hit, merge or allocation; a scratchpad read at its way)
+  sets the entry of ``(src, excl_slot)`` to its line and is answered ``rsp.exokay = 1``. Any
+  write that commits at S3 (WRITE, ATOMIC, SPM_WRITE, an exclusive write that passes) clears
+  every entry holding its line, from every port and slot. An exclusive WRITE or SPM_WRITE passes
+  when the entry ``(src, excl_slot)`` is valid and holds its line: it is performed as a write,
+  clears every entry of the line and is acknowledged with ``exokay = 1``; otherwise it writes
+  nothing, changes no state and is acknowledged with ``exokay = 0``. A failed exclusive write
+  never changes memory, on any path: it is not merged, allocated, pushed or written around. The table is read and written at S3 only (compare in parallel with the tag
   decode), so an operation sees every earlier decision; exclusive operations are ``upd`` for the
   set hazard.
 - The front end answers an exclusive read EXOKAY when ``exokay`` is set (OKAY otherwise), and an
@@ -212,8 +220,37 @@ Poison and error containment
   ``w`` of the line; ``rsp.resp`` stays the line's own response (OKAY, or the refill's error).
   The front end answers an R beat SLVERR when ``resp`` is not OKAY or any poisoned word overlaps
   the beat's bytes. An atomic whose operand word is poisoned answers SLVERR and writes nothing.
-- A write that covers a whole poisoned word replaces it (the word's poison clears); a partial
-  write leaves it poisoned. Invalidation drops the line with its poison.
+- The poison rule, one rule on every write path (write hit, write merged into an MSHR and
+  installed with its fill, full-line write allocated without a fill, scratchpad write, exclusive
+  write that passes, atomic, write-back). A word that is poisoned stays poisoned, and reads of it
+  answer SLVERR, until its line is invalidated; the cache's word granularity stays (the line's
+  other words are not poisoned and read OKAY):
+
+  - A write of a part of a line leaves every poisoned word of the line poisoned, whatever bytes
+    it writes: a write of some bytes of the word, a write of all eight bytes of the word and
+    several writes that together cover the word or the line all leave it poisoned. The bytes
+    written are stored (and read back, with SLVERR, while the word stays poisoned); the line's
+    other words keep their own poison.
+  - A full-line write, one line request whose byte strobes cover all 64 bytes of the line
+    (``req.full_line``), replaces the line: like an invalidation followed by a new line, it ends
+    the poison of every word of the line. It is the one write that clears poison, and the way
+    software repairs a line that it cannot invalidate (a scratchpad line). Only the strobes of
+    that one request count: two writes that cover the line between them are two partial writes.
+  - The rule is judged per write request, the same way on the hit path and at an MSHR install:
+    the words that a refill brings poisoned are installed poisoned unless a full-line write was
+    merged into the MSHR (an MSHR allocated by a full-line write needs no refill and installs no
+    poison); writes merged with partial strobes, whatever bytes they cover together, leave them
+    poisoned.
+  - An atomic writes only its operand word: with that word poisoned it answers SLVERR and writes
+    nothing; otherwise it is performed and the line's poison is unchanged.
+  - Invalidation (INVAL, CLEAN_INVAL) drops the line with its poison. An eviction writes a dirty
+    line back with its poison (below), so the poison comes back with the next refill; a clean
+    line is evicted without write-back and memory keeps its own poison of the line.
+  - A write that goes around the cache (a non-allocating write miss) and the pending bytes of a
+    failed refill are sent to memory with their strobes and no poison flag; the poison of the
+    words they write in part or whole is then memory's: a memory that stores poison as AMBA 5
+    Poison signalling describes, such as the test bench's DRAM model, clears a 64-bit granule's
+    poison when a write without poison writes all its bytes (``known_issues.rst``).
 - A dirty line with poisoned words is written back with ``wb.poison`` set for those words; the
   memory-side manager drives ``m_axi_wuser_o`` (one bit per 64 bits of each W beat, as AMBA 5
   Poison signalling) and takes ``m_axi_ruser_i`` on refills into ``fill.poison``; a refilled line
@@ -237,9 +274,15 @@ Maintenance barrier and way-mask commands
 
 - ``AXL_OP_SYNC`` (bank request): answered once every write-back that the bank accepted before it
   has been acknowledged by memory. ``AXL_MNT_SYNC`` sends one to every bank and completes when all
-  have answered. Whole-cache, partition, way-mask and range commands end with that barrier.
-- A clean or clean-and-invalidate that finds the newest data of its line in the write-back buffer
-  is answered only after that write-back is acknowledged.
+  have answered. Every command with line requests ends with that barrier: range, set and way,
+  way-mask, partition and whole-cache commands.
+- A clean or clean-and-invalidate by address is answered only after every write-back of its line
+  that the bank accepted before it has been acknowledged by memory (the write's B): whether the
+  line is absent (its newest data is in the write-back buffer), present and clean (an older
+  clean or a write-back pushed it and it is not yet acknowledged) or present and dirty (it
+  pushes the line itself and is answered after that write-back, which memory receives after
+  the older ones of the line). A request by set and way names no line before its S3 decision;
+  the barrier that ends its command covers the write-backs in flight.
 - ``AXL_MNT_BY_WAYS``: every set of every bank, the ways of ``way_mask``. A change of the
   scratchpad split is drained by hardware: the register block issues a clean-and-invalidate by
   way mask of the ways that move, beside live traffic, and raises the drain-done interrupt.
@@ -282,9 +325,12 @@ Error responses
    * - Condition
      - Response
      - Cache state
-   * - Read of a line with an uncorrectable data error, or of a line marked poisoned
-     - SLVERR on the beats of that line
-     - line marked poisoned until invalidated; error logged
+   * - Read (cacheable or scratchpad) of a line with an uncorrectable data error, or of a line
+       with poisoned words (poison is kept per 64-bit word)
+     - SLVERR on each R beat whose bytes overlap an uncorrectable or poisoned word; OKAY on the
+       line's other beats
+     - each such word marked poisoned until the line is invalidated or replaced by a full-line
+       write; error logged
    * - Refill answered SLVERR or DECERR downstream
      - the same response to every target of the MSHR
      - line not installed
@@ -311,9 +357,23 @@ Error responses
    * - Exclusive access with a size or alignment that the AXI rules forbid
      - OKAY for a read; OKAY without the write for a write (the exclusive fails)
      - unchanged
-   * - Write to a poisoned line
-     - OKAY; the line stays poisoned
-     - bytes written
+   * - Exclusive write that fails (cacheable or scratchpad): no exclusive slot of its ID,
+       address, size and length in the front end (a lone exclusive write, or a second one
+       without a new exclusive read), or no valid reservation of its line in the bank
+     - OKAY (not EXOKAY), in its ID's order
+     - unchanged: nothing written, no reservation cleared
+   * - Write to a line with poisoned words, other than a full-line write (a write of a whole
+       poisoned word, or several writes that together cover the word or the line, included);
+       exclusive write that passes; atomic whose operand word is not poisoned
+     - OKAY (EXOKAY for the exclusive write; the atomic's R data as for any atomic)
+     - bytes written; every poisoned word stays poisoned
+   * - Full-line write (one line request with all 64 byte strobes set) to a line with poisoned
+       words, cacheable or scratchpad
+     - OKAY
+     - the line replaced; no word poisoned
+   * - Atomic whose operand word is uncorrectable or poisoned
+     - SLVERR (on B, and on R for an atomic that returns data)
+     - unchanged: nothing written
    * - Dirty victim with an uncorrectable error during eviction
      - none (no requester)
      - written back as read; error logged, error interrupt

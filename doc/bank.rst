@@ -323,8 +323,14 @@ matches; a way with an uncorrectable tag error is neither a hit nor valid):
        data is in the write-back buffer (an entry of the line not yet acknowledged: a victim
        just evicted, a write around, pending bytes of a failed refill; lookup registered at S2,
        ``lk_busy``) parks until a write-back entry is freed and is replayed, so it is answered
-       only after that write-back was acknowledged. Any other maintenance request (clean line,
-       INVAL, absent line) is answered at S5
+       only after that write-back was acknowledged. So does a CLEAN or CLEAN_INVAL by address of
+       a present line that is clean (nothing to push) while ``lk_busy`` is set: an older clean or
+       eviction of the line pushed it and its write-back is not yet acknowledged. A dirty present
+       line pushes itself and is answered after its own acknowledgement, which the write-back
+       buffer orders after the older ones of the line (``dep``). Any other maintenance request
+       (INVAL, a clean line with no write-back of it in flight, an absent line with none, a
+       request by set and way, which has no line before S3 and is covered by its command's
+       barrier) is answered at S5
    * - SYNC
      - SYNC: no lookup and no state change. At S5 the write-back buffer marks every entry not
        yet acknowledged (every write-back the bank accepted before the SYNC: pushes of older
@@ -339,11 +345,13 @@ matches; a way with an uncorrectable tag error is neither a hit nor valid):
        maintenance engine can report a status per command; a write-back answered with an error is
        also reported by its error record (``AXL_ERR_MEM_WRITE``), as for any write-back
    * - SPM_READ, SPM_WRITE
-     - at ``{set, req.way}``, no tag compare: DECERR (no state change) when ``req.way`` is not a
-       scratchpad way in ``csr_i.spm_ways``; otherwise as RD_HIT or WR_HIT on that way, without
-       tag or replacement update. A scratchpad line is never invalidated, so SPM_WRITE
-       repairs it word by word: a word that the write covers whole loses its poison (see
-       "Errors")
+     - at ``{set, req.way}``, no tag compare: DECERR (no state change, no reservation) when
+       ``req.way`` is not a scratchpad way in ``csr_i.spm_ways``; otherwise as RD_HIT or WR_HIT
+       on that way, without tag or replacement update. Exclusive: as READ and WRITE (see
+       "Exclusive reservations"): an exclusive SPM_READ sets its reservation and answers
+       ``exokay``; an exclusive SPM_WRITE without a valid reservation of its line is ERR_RSP
+       with OKAY (nothing written, no wait for a merge-buffer entry). A scratchpad line is never
+       invalidated, so only a full-line SPM_WRITE ends the poison of its words (see "Errors")
    * - scrub step (SCRUB)
      - the line of the step's way is read at S4 if the way holds a valid line or is a
        scratchpad way, and checked at S5; a set hazard drops the step, which the scrubber
@@ -471,7 +479,8 @@ Which requests park (the S3 wait conditions of the action table)
          tracked line has cleared it). Waking such an atomic at every FILL would replay it at
          each install of another line, each replay taking an S1 slot and parking again
      * - miss with a dirty victim and no write-back entry; WRITE without allocation or clean of
-         a dirty line without a write-back entry
+         a dirty line without a write-back entry; clean by address of a line (absent, or present
+         and clean) with a write-back of it not yet acknowledged (``lk_busy``)
        - ``wb``: a write-back entry freed
      * - WR_HIT, SPM_WRITE or ATOMIC hit without a merge-buffer entry
        - ``wmb``: a merge-buffer entry freed
@@ -668,12 +677,20 @@ earlier commit.
 
 - An exclusive READ that commits (hit, MSHR merge or allocation) sets its entry to its line and
   is answered ``rsp.exokay = 1``: directly (hit), or by the FILL or TGT of its MSHR, whose target
-  record carries ``exokay``.
-- A WRITE, an ATOMIC, an SPM_WRITE that commits, and an exclusive WRITE that passes, clear every
-  entry holding the line, from every port and slot.
-- An exclusive WRITE passes when its entry is valid and holds its line: it is performed as a
-  write (hit, MSHR merge, allocation or write-around) and acknowledged ``exokay = 1``. Otherwise
-  S3 decides ERR_RSP with OKAY: no state change, no clear, acknowledged ``exokay = 0``.
+  record carries ``exokay``. An exclusive SPM_READ of a scratchpad way sets its entry the same
+  way and is answered ``exokay`` directly; one answered DECERR (``req.way`` not in
+  ``spm_ways``) sets nothing (the table's ``spm_ok`` input, a select of ``csr_i.spm_ways`` by
+  the S3 record's way).
+- A WRITE, an ATOMIC, an SPM_WRITE that commits, and an exclusive WRITE or SPM_WRITE that
+  passes, clear every entry holding the line, from every port and slot.
+- An exclusive WRITE or SPM_WRITE passes when its entry is valid and holds its line: it is
+  performed as a write (hit, MSHR merge, allocation or write-around; a scratchpad write at its
+  way) and acknowledged ``exokay = 1``. Otherwise S3 decides ERR_RSP with OKAY: no state change,
+  no clear, acknowledged ``exokay = 0``; it is never merged, allocated, pushed or written
+  around, and never waits for a resource.
+- The line of a scratchpad request is the line of its window address (``req.addr``), as for a
+  cacheable one; a scratchpad line maps to one bank (without the hash), so every access to it
+  meets the same table.
 - Exclusive operations are ``upd`` for the set hazard. A parked exclusive is decided at the
   S3 pass of its replay, in its line's order.
 
@@ -783,8 +800,8 @@ the merged data; a drop in the drain cycle removes it (the array gets the line a
 before. The S3 check
 reserves an entry for every write in S4, S5 and S6 (merges, atomics, a pending corrected
 line). ``poison`` has one flag per 64-bit word: the S5 merge sets it for the words of the line it
-merged into that were uncorrectable or poisoned and that the write does not cover whole (a
-write that covers a whole word replaces it and clears its flag); an atomic result keeps the
+merged into that were uncorrectable or poisoned, unless the write is a full-line write, which
+replaces the line and clears every flag (a write of a whole word leaves its flag); an atomic result keeps the
 flags of the line it read (its own operand word is clean, or it writes nothing); a corrected
 line of S6 carries the flags of its uncorrectable words. A drain (and a FILL install, with the
 fill's poisoned words) encodes each word on its own and stores every flagged word with the
@@ -803,7 +820,8 @@ MSHR file (``axl_mshr``)
 ``refill_o.prot``); ``part``,
 ``pf_hint``; ``pf`` (opened by a prefetch); ``need_refill`` (0 for a full-line write);
 ``sent`` (refill handed to the memory side); ``install`` (install issued for an entry without
-refill); ``wb_wait`` (one bit per write-back entry of the same line not yet handed over);
+refill); ``full`` (a full-line write allocated the entry or merged into it: the install clears
+the refill's poison, see "Errors"); ``wb_wait`` (one bit per write-back entry of the same line not yet handed over);
 ``pend_data`` (512, the line buffer) and ``pend_mask`` (64): merged write bytes and the refill
 beats, the write bytes winning over the beats; ``arrived`` (``WordsPerLine`` = 8 bits: words of
 the refill written), ``poison`` (8 bits: RUSER flag of each arrived word), ``rresp`` (response of
@@ -851,8 +869,8 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
   every stage.
 - Fill: the head of the fill queue is issued as FILL at S1 (one FILL in S2 to S4 at a time); at
   S4 the entry is read, the line of ``pend_data`` is installed (tag ``{valid, dirty =
-  |pend_mask, prefetched = pf, part}``) with the ``poison`` flags of the words not wholly
-  covered by merged writes, the entry is released and the queue popped. Secondary targets go to
+  |pend_mask, prefetched = pf, part}``) with the ``poison`` flags of the arrived words, none
+  when ``full`` is set, the entry is released and the queue popped. Secondary targets go to
   the fill target sequencer, which issues one TGT per cycle with the highest priority at S1;
   each reads the installed line at S4 and answers at S5. The primary target is answered by the
   FILL itself at S5 unless a CRIT answered it (always so for a primary read; the FILL answers a
@@ -1155,14 +1173,23 @@ Errors
 - Where poison is kept: the data array (the mark), the merge buffer (one flag per word), the
   write-back buffer (one flag per word, sent as ``wb.poison``) and the responses
   (``rsp.poison``). The MSHR's pending data holds only bytes written by requesters, which are
-  never poisoned, so it has no poison field; poison of a refill is taken from the fill.
-- Writes: a write that covers a whole poisoned word replaces it and clears its poison; a
-  partial write leaves it poisoned; the other words keep their own poison (cache lines and
-  scratchpad lines alike). A scratchpad line, which is never invalidated, is thus repaired word
-  by word by SPM_WRITEs that cover the poisoned words. An invalidation or eviction drops the
-  line in the cache with its poison.
-- Fill: ``fill.poison[w]`` installs word ``w`` poisoned unless the MSHR's pending writes cover
-  it whole; the FILL answers its primary target with that poison and reports
+  never poisoned, so it has no poison field; poison of a refill is taken from the fill (the
+  ``poison`` flags of the arrived words), and one flag per entry, ``full``, records that a
+  full-line write allocated or merged into it.
+- Writes (architecture, "Poison and error containment": one rule on every write path): a write
+  request that is not a full-line write leaves every poisoned word of its line poisoned,
+  whatever its strobes, a write of all eight bytes of the word included; its bytes are merged
+  and stored with the word still marked. A full-line write (``req.full_line``: all 64 strobes of
+  one request) replaces the line and clears the poison of every word. The other words keep their
+  own poison (cache lines and scratchpad lines alike). The rule is judged per request: on the
+  hit path the S5 merge keeps ``base_poison`` unless the request is a full-line write; at an
+  install the refill's poisoned words stay poisoned unless the MSHR's ``full`` flag is set,
+  whatever bytes its merged partial writes cover together, so two writes of one poisoned word
+  leave the same poison whether they hit or merge into an MSHR. A scratchpad line, which is
+  never invalidated, is repaired by a full-line SPM_WRITE. An invalidation drops the line in the
+  cache with its poison; an eviction writes a dirty line back with it.
+- Fill: ``fill.poison[w]`` installs word ``w`` poisoned unless a full-line write was merged into
+  the MSHR (``full``); the FILL answers its primary target with that poison and reports
   ``AXL_ERR_MEM_READ`` (source ``AXL_ESRC_FILL``, the first poisoned word). A refill answered
   SLVERR or DECERR installs nothing and is not reported by the bank (its targets receive the
   response).

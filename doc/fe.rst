@@ -472,6 +472,12 @@ length}`` that pair an exclusive write with the exclusive read of its ID.
   the front end (no bank write, OKAY in its ID's B order).
 - EXOKAY on R comes from ``rsp.exokay`` of the exclusive read, on B from the write's
   acknowledgement with ``exokay = 1``.
+- Scratchpad window: the same rules. A one-line exclusive read of the window is sent as an
+  SPM_READ with ``excl = 1`` and its slot, an exclusive write that matches its slot as an
+  SPM_WRITE with ``excl = 1`` and that slot, and the bank decides them as cacheable ones
+  (architecture, "Exclusive accesses"); one that matches no slot fails here (OKAY, nothing
+  written), as a cacheable one. A one-line exclusive access to a line beyond the scratchpad
+  ways is answered DECERR without a request and takes no reservation in the bank.
 - Exclusive accesses over one line (128 bytes) answer OKAY on the read (sent as a normal read,
   no slot) and fail on the write.
 

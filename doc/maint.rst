@@ -181,9 +181,9 @@ command operation maps to the bank operation: clean to ``AXL_OP_CLEAN``, invalid
      - ``op = AXL_OP_SYNC``, ``bank_valid = 1``, ``bank`` = the bank, ``setway = 0``,
        ``addr = 0``
 
-Barrier at the end of a command: range, way-mask, partition and whole-cache commands (not a
-set/way command) end with one ``AXL_OP_SYNC`` to every bank, issued after every line request of
-the command has been answered. A bank answers its SYNC once every write-back it accepted before
+Barrier at the end of a command: every command with line requests (range, set and way, way
+mask, partition and whole cache) ends with one ``AXL_OP_SYNC`` to every bank, issued after every
+line request of the command has been answered. A bank answers its SYNC once every write-back it accepted before
 the SYNC has been acknowledged by memory, so the command completes only after every write-back
 that its line requests caused, and every write-back that the banks had accepted before them
 (dirty victims of live traffic included), is in memory. The engine waits for the line answers
@@ -191,7 +191,12 @@ before it sends the SYNCs because a bank orders requests by line only: a line re
 in the bank could otherwise be performed after the SYNC of its bank. A line answer means the
 bank has performed the request (its write-back, if any, is accepted), so a SYNC sent after it
 covers that write-back whether the bank answers a clean before or after its write-back is
-acknowledged. An ``AXL_MNT_SYNC`` command is the barrier alone.
+acknowledged. An ``AXL_MNT_SYNC`` command is the barrier alone. A set/way command needs the
+barrier as much as a walk: its request names a (set, way), not a line, so the bank cannot match
+it against the write-backs of a line in flight, and a clean by set and way of a line that an
+older clean or eviction pushed would otherwise complete before that write-back's B. A clean or
+clean-and-invalidate by address waits for those write-backs in the bank itself (bank document,
+S3 action MAINT), so a command by range completes after them even without its barrier.
 
 Walk order of the partition, way-mask and whole-cache scopes: the walk index ``{way, set, bank}``
 counts the set and bank bits from zero to all ones within a way, then moves to the next way set
@@ -235,11 +240,11 @@ Walker
   modulo: the bank, set and way of a walk index are bit fields of the counter.
 
 Barrier phase
-  A request at the last position of a command with a barrier (range, way mask, partition, whole
-  cache) moves the walker to its barrier phase; an ``AXL_MNT_SYNC`` command starts in it. The
+  A request at the last position of a command with a barrier (range, set and way, way mask,
+  partition, whole cache) moves the walker to its barrier phase; an ``AXL_MNT_SYNC`` command starts in it. The
   walker waits until the context's count of outstanding requests is zero, then issues one
   ``AXL_OP_SYNC`` per bank, bank 0 first, one per cycle under the same credit and output rules.
-  After the last SYNC (or the only request of a set/way command) the context is marked walked,
+  After the last SYNC the context is marked walked,
   and the walker may start the next command in the following cycle while the answers of the
   walked one are still outstanding. An empty range or an empty way mask issues no line
   request and goes straight to its barrier.
@@ -469,8 +474,10 @@ plus the manager and bank); the measured figures are under "Measured maintenance
      - 1 x 0.25
      - about 14,000 cycles (28 us), set by the write-back buffers
 
-A set/way command is one request; its cost is set by the register accesses that issue it (three
-APB writes and a status read, registers document, "Maintenance command and interrupt").
+A set/way command is one line request and its barrier (one SYNC per bank, answered once the
+banks' earlier write-backs are acknowledged); without write-backs in flight its cost is set by
+the register accesses that issue it (three APB writes and a status read, registers document,
+"Maintenance command and interrupt"), with them by their write round trip.
 
 Measured maintenance times
   The top-level test ``perf_maint`` (``dv/tests/axl_test_perf_maint.svh``) measures, with no
