@@ -571,16 +571,17 @@ module axl_bank #(
   axl_bank_excl #(
       .Cfg(Cfg)
   ) u_excl (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .s3_req_i (s3_valid_q && (s3_op_q.kind == AXL_BK_REQ)),
-      .s3_op_i  (s3_op_q.req.op),
-      .s3_src_i (s3_op_q.req.src),
-      .s3_excl_i(s3_op_q.req.excl),
-      .s3_slot_i(s3_op_q.req.excl_slot),
-      .s3_line_i(line_of(s3_op_q.req.addr)),
-      .pass_o   (excl_pass),
-      .commit_i (commit)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .s3_req_i   (s3_valid_q && (s3_op_q.kind == AXL_BK_REQ)),
+      .s3_op_i    (s3_op_q.req.op),
+      .s3_src_i   (s3_op_q.req.src),
+      .s3_excl_i  (s3_op_q.req.excl),
+      .s3_slot_i  (s3_op_q.req.excl_slot),
+      .s3_line_i  (line_of(s3_op_q.req.addr)),
+      .s3_spm_ok_i((32'(s3_op_q.req.way) < Cfg.NumWays) && csr_q.spm_ways[s3_op_q.req.way]),
+      .pass_o     (excl_pass),
+      .commit_i   (commit)
   );
 
   // A write merging into the MSHR of the FILL in S3; a SYNC pending or in S4, S5.

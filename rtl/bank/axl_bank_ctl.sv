@@ -510,6 +510,19 @@ module axl_bank_ctl #(
           d         = ds;
           need_wait = ds_wait;
           wake      = '{wmb: 1'b1, default: 1'b0};
+          // Exclusive scratchpad accesses follow the rules of cacheable ones: a read of a
+          // scratchpad way sets its reservation, a write without one writes nothing.
+          if (req.excl && (req.op == AXL_OP_SPM_WRITE) && (ds.act != AXL_ACT_ERR_RSP) &&
+              !excl_pass_i) begin
+            d          = '0;
+            d.act      = AXL_ACT_ERR_RSP;
+            d.rsp      = 1'b1;
+            d.rsp_resp = AXL_RESP_OKAY;
+            need_wait  = 1'b0;
+          end
+          d.exokay = req.excl && (ds.act != AXL_ACT_ERR_RSP) &&
+              ((req.op == AXL_OP_SPM_READ) || excl_pass_i);
+          d.upd = d.upd || req.excl;
         end
         AXL_OP_SYNC: begin
           // Barrier: marks the write-backs not yet acknowledged at S5 and is answered by an MRSP

@@ -3,9 +3,9 @@
 // One entry {valid, line} per (port, reservation slot): NumPorts * ExclReservations entries. The
 // entry of the request in S3, (src, excl_slot), is compared with the request's line in S3, in
 // parallel with the tag decode (pass_o, combinational). At the commit of the request in S3
-// (commit_i): an exclusive READ sets its entry to its line; a write that is performed (WRITE, an
-// exclusive WRITE that passes, ATOMIC, SPM_WRITE) clears every entry holding its line, from every
-// port and slot; an exclusive WRITE that fails changes nothing. One request commits per cycle, so
+// (commit_i): an exclusive READ, or SPM_READ of a scratchpad way, sets its entry to its line; a
+// write that is performed (WRITE, SPM_WRITE, an exclusive one that passes, ATOMIC) clears every
+// entry holding its line, from every port and slot; an exclusive write that fails changes nothing. One request commits per cycle, so
 // every decision sees every earlier one (architecture, "Exclusive accesses").
 // Timing: the commit, the last signal of S3, only loads the two flags of a pending-update
 // register (with the line and entry, loaded every cycle); the table applies that update in the
@@ -28,6 +28,7 @@ module axl_bank_excl #(
     input logic s3_excl_i,  // exclusive access
     input logic [axl_pkg::ExclSlotW-1:0] s3_slot_i,  // its reservation slot
     input logic [axl_pkg::LineAddrW-1:0] s3_line_i,  // its line
+    input logic s3_spm_ok_i,  // an SPM_READ or SPM_WRITE names a scratchpad way (no DECERR)
     output logic pass_o,  // the entry of (src, slot) is valid and holds the line
     // S3 decision
     input logic commit_i  // the request in S3 passed S3
@@ -44,6 +45,8 @@ module axl_bank_excl #(
   logic                                      set;  // the request in S3 may set its entry
   logic                                      clr;  // the request in S3 may clear its line
   logic                                      is_write;
+  logic                                      is_excl_wr;  // exclusive WRITE or SPM_WRITE
+  logic                                      is_excl_rd;  // exclusive READ or SPM_READ
   // Unused top bits when there are fewer than four ports.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PortW+ExclSlotW-1:0]                own_full;
@@ -78,11 +81,14 @@ module axl_bank_excl #(
   assign own_line = (pend_set_q && (pend_own_q == own)) ? pend_line_q : line_q[own];
   assign pass_o = own_ok && cur_valid[own] && (own_line == s3_line_i);
 
-  // A failed exclusive write is not performed and clears nothing.
+  // A failed exclusive write is not performed and clears nothing. Scratchpad accesses follow the
+  // rules of cacheable ones; one answered DECERR reserves nothing.
   assign is_write = (s3_op_i == AXL_OP_WRITE) || (s3_op_i == AXL_OP_ATOMIC) ||
                     (s3_op_i == AXL_OP_SPM_WRITE);
-  assign set = s3_req_i && own_ok && (s3_op_i == AXL_OP_READ);
-  assign clr = s3_req_i && is_write && !((s3_op_i == AXL_OP_WRITE) && s3_excl_i && !pass_o);
+  assign is_excl_wr = s3_excl_i && ((s3_op_i == AXL_OP_WRITE) || (s3_op_i == AXL_OP_SPM_WRITE));
+  assign is_excl_rd = (s3_op_i == AXL_OP_READ) || ((s3_op_i == AXL_OP_SPM_READ) && s3_spm_ok_i);
+  assign set = s3_req_i && own_ok && is_excl_rd;
+  assign clr = s3_req_i && is_write && !(is_excl_wr && !pass_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
     if (!rst_ni) begin
@@ -113,6 +119,8 @@ module axl_bank_excl #(
   `AXL_ELAB_CHECK(gen_chk_cfg, axl_pkg::cfg_legal(Cfg), "illegal configuration")
   `AXL_ELAB_CHECK(gen_chk_slots, ExclReservations == (1 << ExclSlotW), "slot index width")
   `AXL_ASSERT_NEVER(a_set_and_clear, set && clr)
+  // A failed exclusive write (cacheable or scratchpad) clears no reservation.
+  `AXL_ASSERT_NEVER(a_fail_no_clear, is_excl_wr && !pass_o && clr)
   // A write that was performed leaves no reservation of its line, so of competing exclusive
   // writes to one line at most one passes: once its pending clear has been applied, no valid
   // entry holds the line.
