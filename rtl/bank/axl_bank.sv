@@ -707,13 +707,10 @@ module axl_bank #(
   assign s4_way       = s4_fill ? m_inst_way : s4_dec_q.way;
   // The line buffer holds the merged line: a beat never overwrites a byte of a merged write.
   assign s4_fill_line = m_inst_pdata;
-  // Words that arrived poisoned stay poisoned unless the pending writes cover them whole.
+  // Words that arrived poisoned stay poisoned, whatever bytes the merged writes cover, unless a
+  // full-line write was merged (the MSHR clears them then): the rule of the hit path.
   logic [WordsPerLine-1:0] s4_fill_poison;
-  always_comb begin : p_s4_fill_poison
-    for (int unsigned w = 0; w < WordsPerLine; w++) begin
-      s4_fill_poison[w] = !s4_op_q.self_fill && m_inst_poison[w] && !(&m_inst_pmask[8*w+:8]);
-    end
-  end
+  assign s4_fill_poison = s4_op_q.self_fill ? '0 : m_inst_poison;
   assign fq_pop = s4_fill && !s4_op_q.self_fill;
 
   always_comb begin : p_s4_tgt
@@ -775,12 +772,14 @@ module axl_bank #(
       .alloc_tgt_i      (s4_tgt),
       .alloc_wdata_i    (s4_wd.wdata),
       .alloc_wstrb_i    ((s4_op_q.req.op == AXL_OP_WRITE) ? s4_wd.wstrb : '0),
+      .alloc_full_i     ((s4_op_q.req.op == AXL_OP_WRITE) && s4_op_q.req.full_line),
       .mrg_rd_i         (s4_req && (s4_dec_q.act == AXL_ACT_MERGE_RD)),
       .mrg_wr_i         (s4_req && (s4_dec_q.act == AXL_ACT_MERGE_WR)),
       .mrg_idx_i        (s4_dec_q.mshr),
       .mrg_tgt_i        (s4_tgt),
       .mrg_wdata_i      (s4_wd.wdata),
       .mrg_wstrb_i      (s4_wd.wstrb),
+      .mrg_full_i       (s4_op_q.req.full_line),
       .s1_idx_i         (s1_mshr),
       .s1_line_o        (s1_mshr_line),
       .inst_req_valid_o (m_si_valid),

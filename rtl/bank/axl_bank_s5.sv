@@ -4,8 +4,8 @@
 //
 // The line read at S4 arrives as base_i (corrected, or taken from the merge buffer) with its
 // uncorrectable words in base_poison_i; the write data of a request comes from the write data
-// store's S5 register (s5_wd_i). Poison is per 64-bit word: a write that covers a whole word
-// clears its poison, a partial write leaves it. A victim or cleaned line is pushed with its
+// store's S5 register (s5_wd_i). Poison is per 64-bit word: a write leaves it, a whole-word
+// write included; a full-line write (one request, every strobe) clears it. A victim or cleaned line is pushed with its
 // uncorrectable words poisoned; other pushes (write-around, pending bytes of a failed refill)
 // carry requester bytes, which are never poisoned.
 // Latency: the FILL/CRIT registers load at the S4 edge (s4_load_i); the rest is combinational
@@ -84,7 +84,6 @@ module axl_bank_s5 (
   // Write merge
   // ---------------------------------------------------------------------------------------------
   logic [LineAddrW-1:0] s5_line;
-  logic [WordsPerLine-1:0] s5_word_full;
   logic [WordsPerLine-1:0] s5_merged_poison;
   logic [LineBits-1:0] s5_merged;
   logic s5_amo_poison;
@@ -92,13 +91,12 @@ module axl_bank_s5 (
   assign s5_line   = s5_op_i.req.addr[AddrW-1:OffW];
   assign s5_merged = merge_bytes(base_i, s5_wd_i.wdata, s5_wd_i.wstrb);
 
-  // Poison is per 64-bit word: a write that covers a whole poisoned word replaces it, a partial
-  // write leaves it poisoned, and the other words keep their own poison (cache and scratchpad).
+  // Poison is per 64-bit word and judged per request (architecture, "Poison and error
+  // containment"): a write leaves every poisoned word poisoned, a whole-word write included;
+  // only a full-line write (every strobe of the request, the record's full_line bit) replaces
+  // the line and clears it (cache and scratchpad alike).
   always_comb begin : p_merge_poison
-    for (int unsigned w = 0; w < WordsPerLine; w++) begin
-      s5_word_full[w] = &s5_wd_i.wstrb[8*w+:8];
-    end
-    s5_merged_poison = base_poison_i & ~s5_word_full;
+    s5_merged_poison = base_poison_i & ~{WordsPerLine{s5_op_i.req.full_line}};
   end
 
   assign merged_o = s5_merged;

@@ -11,7 +11,8 @@
 // needs no refill (full-line write) requests an install instead (inst_req_*, taken at S1).
 // Refill beats (beat_*, no ready, one per cycle) are written into the entry's line buffer under
 // the bytes that merged writes have not set (a write in the same cycle wins), with their poison
-// flags; the entry records the words arrived and the response so far. Critical beat first: an
+// flags, installed unless a full-line write was merged; the entry records the words arrived and
+// the response so far. Critical beat first: an
 // entry whose primary target is a read asks for a CRIT (crit_*, taken at S1) once every word in
 // that target's need mask has arrived, from the cycle of the beat that completes them.
 // wb_handover_i clears the write-back waits. Latency: lookup one cycle; refill request in the
@@ -63,6 +64,7 @@ module axl_mshr #(
     input axl_bank_pkg::axl_bk_tgt_t alloc_tgt_i,  // primary target
     input logic [axl_pkg::LineBits-1:0] alloc_wdata_i,  // write data (write miss)
     input logic [axl_pkg::LineBytes-1:0] alloc_wstrb_i,  // write strobes, or zero
+    input logic alloc_full_i,  // a full-line write (every strobe of the request)
     // Merge (S4)
     input logic mrg_rd_i,  // add a read target
     input logic mrg_wr_i,  // merge write bytes
@@ -73,6 +75,7 @@ module axl_mshr #(
     input axl_bank_pkg::axl_bk_tgt_t mrg_tgt_i,  // read target
     input logic [axl_pkg::LineBits-1:0] mrg_wdata_i,  // write data
     input logic [axl_pkg::LineBytes-1:0] mrg_wstrb_i,  // write strobes
+    input logic mrg_full_i,  // the merged write is a full-line write
     // Install (S1 line read; S4 entry read and release)
     // Index at record width; bits above the entry count are zero.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -93,7 +96,7 @@ module axl_mshr #(
     output logic inst_pf_o,  // opened by a prefetch
     output logic [axl_pkg::LineBits-1:0] inst_pdata_o,  // line buffer: beats and write bytes
     output logic [axl_pkg::LineBytes-1:0] inst_pmask_o,  // pending write mask
-    output logic [axl_pkg::WordsPerLine-1:0] inst_poison_o,  // words that arrived poisoned
+    output logic [axl_pkg::WordsPerLine-1:0] inst_poison_o,  // words to install poisoned
     output logic [axl_pkg::WordsPerLine-1:0] inst_need_o,  // words the primary read needs
     output axl_pkg::axl_resp_e inst_rresp_o,  // response of the beats arrived
     output logic inst_crit_o,  // the primary read was answered by a CRIT
@@ -179,6 +182,7 @@ module axl_mshr #(
   logic        [NumMshr-1:0][          2:0] prot_q;
   logic        [NumMshr-1:0][ LineBits-1:0] pdata_q;
   logic        [NumMshr-1:0][LineBytes-1:0] pmask_q;
+  logic        [NumMshr-1:0]                full_q;  // a full-line write allocated or merged
   logic        [NumMshr-1:0][   MaxTgt-1:0] tgt_we;  // target slot written this cycle
   axl_bk_tgt_t [NumMshr-1:0][   MaxTgt-1:0] tgt_q;
 
@@ -437,12 +441,15 @@ module axl_mshr #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_pmask
     if (!rst_ni) begin
       pmask_q <= '0;
+      full_q  <= '0;
     end else begin
       for (int unsigned e = 0; e < NumMshr; e++) begin
         if (alloc_oh[e]) begin
           pmask_q[e] <= alloc_wstrb_i;
+          full_q[e]  <= alloc_full_i;
         end else if (mrg_oh[e] && mrg_wr_i) begin
           pmask_q[e] <= pmask_q[e] | mrg_wstrb_i;
+          full_q[e]  <= full_q[e] || mrg_full_i;
         end
       end
     end
@@ -460,7 +467,10 @@ module axl_mshr #(
   assign inst_pf_o      = pf_q[inst_idx];
   assign inst_pdata_o   = pdata_q[inst_idx];
   assign inst_pmask_o   = pmask_q[inst_idx];
-  assign inst_poison_o  = ppoison_q[inst_idx] & arr_q[inst_idx];
+  // Poison is judged per write request (architecture, "Poison and error containment"): the words
+  // that arrived poisoned stay poisoned whatever bytes the merged writes cover together, unless
+  // a full-line write replaced the line.
+  assign inst_poison_o  = ppoison_q[inst_idx] & arr_q[inst_idx] & ~{WordsPerLine{full_q[inst_idx]}};
   assign inst_need_o    = need_q[inst_idx];
   assign inst_rresp_o   = rresp_q[inst_idx];
   assign inst_crit_o    = crit_sent_q[inst_idx];
