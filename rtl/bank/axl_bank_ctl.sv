@@ -372,9 +372,11 @@ module axl_bank_ctl #(
       dm.occ_dec      = inval;
       dm.occ_part     = e.part;
       dm.upd          = dm.tag_we;
-      // A pushed line is answered when the memory side acknowledges its write-back (MRSP).
+      // A pushed line is answered when the memory side acknowledges its write-back (MRSP). A
+      // clean line by address whose write-back is still in flight (an older clean or eviction
+      // pushed it) is answered once that write-back is acknowledged: it waits, as an absent one.
       dm.rsp          = !dm.victim_wb;
-      dm_wait         = dm.victim_wb && !wb_room;
+      dm_wait         = dm.victim_wb ? !wb_room : (clean && !req.setway && wb_busy_i);
       dm_wake         = '0;
       dm_wake.wb      = 1'b1;
     end else if (!req.setway && !hit_any && !mshr_any && clean && wb_busy_i) begin

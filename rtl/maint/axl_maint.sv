@@ -6,8 +6,8 @@
 // crossbar), one for a set/way command, one per (bank, set, way) for a partition, a way mask, the
 // whole cache or a larger range (bank fastest, then set, then the ways of the mask), so that
 // consecutive requests to one bank never name the same set. The requests of a larger range carry
-// range_match; the banks act only on lines inside mnt_range_o. Range, way-mask, partition and
-// whole-cache commands then wait for every answer and send one AXL_OP_SYNC per bank; a barrier
+// range_match; the banks act only on lines inside mnt_range_o. Every command with line requests
+// (set/way ones too) then waits for every answer and sends one AXL_OP_SYNC per bank; a barrier
 // command is the SYNCs alone. A request takes a credit slot of its bank (sixteen per bank), tag
 // {bank, slot}. Commands complete in order when walked and answered, done_o pulsing with
 // status_o (OKAY or the command's first error answer); four contexts let the walker start the
@@ -162,9 +162,10 @@ module axl_maint #(
         cmd_entry.filter = big;
       end
       AXL_MNT_BY_SETWAY: begin
-        cmd_entry.first   = walk_index(cmd_i.bank, cmd_i.set, cmd_i.way);
-        cmd_entry.last    = walk_index(cmd_i.bank, cmd_i.set, cmd_i.way);
-        cmd_entry.barrier = 1'b0;
+        // A set/way request names no line, so the bank cannot hold it for the write-backs of a
+        // line in flight: the barrier covers them.
+        cmd_entry.first = walk_index(cmd_i.bank, cmd_i.set, cmd_i.way);
+        cmd_entry.last  = walk_index(cmd_i.bank, cmd_i.set, cmd_i.way);
       end
       AXL_MNT_BY_WAYS: begin
         cmd_entry.way_mask = ways;
@@ -648,6 +649,8 @@ module axl_maint #(
   `AXL_ASSERT(a_cmd_part_range,
               cmd_valid_i && (cmd_i.scope == AXL_MNT_BY_PART) |-> (32'(cmd_i.part) < Cfg.NumParts))
   `AXL_ASSERT(a_queue_bound, 32'(queue_count) <= MaintQueueDepth)
+  // Every command with line requests ends with the barrier (set/way commands included).
+  `AXL_ASSERT(a_lines_barrier, cmd_valid_i && !cmd_entry.empty |-> cmd_entry.barrier)
   // Credits: per bank, consistent with the per-context counts
   `AXL_ASSERT(a_credit_bound, busy_slots <= NumCredits)
   `AXL_ASSERT(a_credit_ctx, outstanding == busy_slots)
