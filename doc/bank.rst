@@ -1272,6 +1272,14 @@ Known limitations
 - An atomic whose operand word is uncorrectable or poisoned answers SLVERR and writes nothing;
   the AXI reference documents leave the memory effect of a failed atomic to the
   implementation.
+- Not synthesized since they were added: the exclusive scratchpad decision (the reservation
+  compare, already an S3 input of the cacheable exclusive write, now also selects the SPM
+  action and its wait; the table's ``spm_ok`` is a select of the registered ``spm_ways`` into the
+  pending-update flag), the clean's wait for a write-back in flight (``lk_busy``, a register,
+  selected by the decoded dirty bit beside the existing write-back-room term) and the poison
+  rule (the record's ``full_line`` bit at S5 in place of eight 8-input ANDs of the strobes, and
+  one ``full`` flop per MSHR set from the S4 record). None adds a stage or a register to the
+  hit path; their slack is not measured.
 
 Timing
 ------
