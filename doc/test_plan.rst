@@ -666,6 +666,65 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        mismatches on Controller and the smoke point; so do ``random`` and ``random_amo`` (and
        ``backpressure`` on the smoke point), while ``pmu_events`` (Controller) passes: the
        fault is not one that only this test finds.
+   * - ``excl_spm``
+     - Exclusive accesses to the scratchpad window as to cacheable memory (``architecture.rst``,
+       "Exclusive accesses", scratchpad rule; error table, failed exclusive write): half the
+       ways given to the scratchpad, every line used written first; per port an exclusive read
+       of one word, half a line and a whole line (EXOKAY on every beat) and its exclusive write
+       (EXOKAY, performed); an exclusive write after a one-byte write from another port or ID
+       (OKAY, memory keeps the other write), and once more (OKAY); a lone exclusive write of a
+       word and of a line (OKAY, nothing written); an LDXR/STXR-style retry loop of every port
+       incrementing one scratchpad counter (each increment must pass within 64 attempts; the
+       counter ends at the number of increments); every line read back by the scoreboard.
+   * - ``poison_merge``
+     - One poison rule on the hit and the MSHR path (``architecture.rst``, "Poison and error
+       containment"): writes with strobes 0x8b and 0xf5 to one poisoned word, as two hits on a
+       resident line (poison by register-armed double-bit injection) and as a write-allocate
+       miss plus a write merged into its MSHR before the fill (poison from the DRAM model on
+       RUSER, 400-cycle memory; both B within half the latency, else the case counts as not
+       reached and the test fails when none is): afterwards a whole-line read answers SLVERR on
+       that word's beat only (data of the other beats by the scoreboard).
+   * - ``maint_clean_wb``
+     - A maintenance command completes only after the write-backs it covers reached memory
+       (``architecture.rst``, "Maintenance barrier and way-mask commands"): DRAM model with W
+       ready 1% of cycles and B delayed at random; the cycle at which a written 8-byte value
+       appears in the DRAM model's memory (applied when B is presented) against the first
+       ``MNT_STATUS`` read whose ``DONE_COUNT`` includes the command. Cases: a set/way CLEAN of
+       a set whose dirty line was just evicted (write-back in flight, checked); set/way CLEANs of
+       every way of a dirty line's set then a CLEAN_INVAL by address (line read back); two
+       cleans of one dirty line in a row, by address and by set and way. A case whose
+       write-back was already in memory is not counted; each case must be reached once.
+   * - ``excl_plain_read``
+     - A plain read neither takes nor refreshes a reservation: eight IDs of a port reserve a
+       line each, another port writes every line, every line is read plainly with every one of
+       the eight IDs and by another port, then each exclusive write must answer OKAY; a
+       reservation of L survives plain reads of another line with its ID and of L with another
+       ID (EXOKAY), and an ID that read M only plainly fails its exclusive write of M; an ID that
+       never read exclusively fails. Data by the scoreboard.
+   * - ``amo_err``
+     - Error responses to atomics beat by beat and on B (error table): AtomicStore ADD,
+       AtomicLoad ADD, AtomicLoad UMAX big-endian, AtomicSwap and AtomicCompare to lines of
+       SLVERR and DECERR DRAM read-error ranges (failed refill: every R beat and B carry the
+       range's response), to the poisoned word of a resident line (SLVERR on R and B, nothing
+       written) and to another word of it (OKAY, old data by the scoreboard; the line then reads
+       SLVERR on the poisoned word only), and to a word poisoned in the DRAM model (atomic miss:
+       SLVERR). Not covered: an atomic with no cacheable way, which the register rules do not
+       let the top reach.
+   * - ``reg_fields``
+     - Every read-write field with values that differ from its neighbours' (``registers.rst``):
+       a walking one and a walking zero over the write mask of every plain read-write register
+       (reg_map's map), each read back; PF_CTRL and PF_DEPTH with two settings whose fields all
+       differ; a walking one in each field of MNT_SETWAY, INJ_SETWAY and INJ_CTRL (ARM = 0)
+       within the configuration's limits; MNT_PART with each partition; MNT_CMD (GO = 0) with
+       four OP and SCOPE pairs; every PART_WAYSn a different single way at once, rotated through
+       the ways; each way alone in SPM_WAYS. Everything back at its reset value at the end.
+   * - ``pf_age``
+     - The stream table's age saturation (``pf.rst``, "State" and "Depth and budget rules"),
+       counted with the issued-prefetch performance counter (event 16): per case the
+       prefetcher is switched off and on, a stream is opened by a demand read of line 0 of a
+       fresh page and confirmed with stride 2 by a read of line 2 ``gap`` cycles later; the
+       counter must read ``1 + min(MaxDepth, 1 + floor(160 / min(gap, 255)))``. Gaps 270, 300,
+       400 and 700 cycles (saturated age: two prefetches) and 100 and 130 (three).
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -912,7 +971,12 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   gives exactly its two records, and the planted errors are removed); ``inj`` (single and
   double data-bit injection at a set and way with one ``inj_done_o`` pulse each, the
   corrected or poisoned word and its record; a tag-bit injection; a command for another bank
-  ignored); ``scrub``; ``scrub_traffic``; ``spm_move``;
+  ignored); ``scrub``; ``scrub_traffic``; ``scrub_progress`` (the scrubber's walk seen through
+  its records only: clean lines placed by partition way masks at the first and last set at both
+  ends of the ways and at the set of each single set-index bit, a single-bit data error
+  planted in each; one pass at interval 2 must report each once, in walk order of {set, way}
+  with at most one wrap, and correct it in place; the errors planted again are found by the
+  next pass); ``spm_move``;
   ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
   ``rsp.poison`` naming them, one ``AXL_ERR_MEM_READ`` record from the fill naming the first, each
   word stored with the poison mark; a second read reports ``AXL_ERR_DATA_UNCORR``; a write

@@ -20,11 +20,18 @@
 // Poison (architecture, "Poison and error containment"): a 64-bit word is poisoned from the
 // time the test makes it so (an injected uncorrectable error, or poison preloaded in the DRAM
 // model); an R beat whose bytes overlap a poisoned word answers SLVERR, and an atomic whose
-// operand word is poisoned answers SLVERR and writes nothing. A write burst whose strobes cover
-// all eight bytes of the word clears it (a partial write leaves it poisoned); the poison moves
-// with the data through eviction and refill, so it belongs to the address here. An invalidation
-// or a reset leaves a poisoned word poisoned or not (the line may or may not have been written
-// back with its poison), until a full write clears it.
+// operand word is poisoned answers SLVERR and writes nothing. One rule on every write path
+// (architecture, "Poison and error containment"): a full-line write, one burst whose strobes
+// cover all 64 bytes of the line, replaces the line and clears the poison of its words; any
+// other write leaves every poisoned word poisoned, a write of all eight bytes of the word
+// included, when it is performed in the cache. A write that goes around the cache (a
+// non-allocating write miss) leaves the poison to memory, whose rule (the DRAM model's, AMBA 5
+// Poison) clears a word written whole; the scoreboard does not tell the model whether a write
+// went around, so a word written whole by a burst that is not a full-line write may be either
+// afterwards (`maybe`). The poison moves with the data through eviction and refill, so it
+// belongs to the address here. An invalidation or a reset leaves a poisoned word poisoned or
+// not (the line may or may not have been written back with its poison), until a full-line
+// write clears it.
 class axl_ref_mem;
 
   typedef struct {
@@ -50,11 +57,17 @@ class axl_ref_mem;
   poison_t poison[bit [36:0]];  // poisoned 64-bit words, by word address
   bit ever_poison[bit [36:0]];  // words that were poisoned at some time
   int unsigned n_image_errors;  // DRAM bytes or poison bits no legal history explains
+  // Words written whole by the burst the scoreboard is folding in (word_overwritten), per line.
+  longint cur_aw;
+  longint cur_b;
+  bit [7:0] cur_cover[bit [33:0]];
 
   function new(int unsigned num_ports, int unsigned num_banks, int unsigned num_ways,
                int unsigned cache_bytes);
     map = new(num_banks, num_ways, cache_bytes);
     n_image_errors = 0;
+    cur_aw = -1;
+    cur_b = -1;
     excl = new[num_ports];
     foreach (excl[p]) excl[p] = new(8);
   endfunction
@@ -316,12 +329,33 @@ class axl_ref_mem;
     ever_poison[a[39:3]] = 1'b1;
   endfunction
 
-  // A write burst between t_aw and t_b covered every byte of the word holding `a`.
+  // A write burst between t_aw and t_b covered every byte of the word holding `a`. The
+  // scoreboard names the words of one burst one after the other, so the words of the current
+  // burst are gathered per line: once all eight words of a line are named by one burst, it was
+  // a full-line write and the line's poison clears; a word written whole by a burst that does
+  // not cover its line stays poisoned in the cache and clears when the write went around it
+  // (see the header), so it becomes `maybe`.
   function void word_overwritten(bit [39:0] a, longint t_aw, longint t_b);
-    if (!poison.exists(a[39:3])) return;
-    if (poison[a[39:3]].clr_b >= 0 || t_aw < poison[a[39:3]].t_set) return;
-    poison[a[39:3]].clr_aw = t_aw;
-    poison[a[39:3]].clr_b  = t_b;
+    bit [33:0] l;
+    if (t_aw != cur_aw || t_b != cur_b) begin
+      cur_aw = t_aw;
+      cur_b  = t_b;
+      cur_cover.delete();
+    end
+    l = a[39:6];
+    if (!cur_cover.exists(l)) cur_cover[l] = '0;
+    cur_cover[l][a[5:3]] = 1'b1;
+    if (poison.exists(a[39:3]) && t_aw >= poison[a[39:3]].t_set) poison[a[39:3]].maybe = 1'b1;
+    if (cur_cover[l] != 8'hff) return;
+    for (int unsigned k = 0; k < 8; k++) line_replaced({l, 3'(k)}, t_aw, t_b);
+  endfunction
+
+  // A full-line write between t_aw and t_b replaced word `w`: its poison clears.
+  function void line_replaced(bit [36:0] w, longint t_aw, longint t_b);
+    if (!poison.exists(w)) return;
+    if (poison[w].clr_b >= 0 || t_aw < poison[w].t_set) return;
+    poison[w].clr_aw = t_aw;
+    poison[w].clr_b  = t_b;
   endfunction
 
   // Poison of the word holding `a` for an access between t_ar and t_rd: 0 not poisoned,

@@ -36,6 +36,13 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_mshr_reuse mshr_reuse;
   axl_test_poison_partial poison_partial;
   axl_test_wr_park wr_park;
+  axl_test_excl_spm excl_spm;
+  axl_test_poison_merge poison_merge;
+  axl_test_maint_clean_wb maint_clean_wb;
+  axl_test_excl_plain_read excl_plain_read;
+  axl_test_amo_err amo_err;
+  axl_test_reg_fields reg_fields;
+  axl_test_pf_age pf_age;
   case (name)
     "races": begin
       races = new(cfg);
@@ -176,6 +183,34 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "wr_park": begin
       wr_park = new(cfg);
       return wr_park;
+    end
+    "excl_spm": begin
+      excl_spm = new(cfg);
+      return excl_spm;
+    end
+    "poison_merge": begin
+      poison_merge = new(cfg);
+      return poison_merge;
+    end
+    "maint_clean_wb": begin
+      maint_clean_wb = new(cfg);
+      return maint_clean_wb;
+    end
+    "excl_plain_read": begin
+      excl_plain_read = new(cfg);
+      return excl_plain_read;
+    end
+    "amo_err": begin
+      amo_err = new(cfg);
+      return amo_err;
+    end
+    "reg_fields": begin
+      reg_fields = new(cfg);
+      return reg_fields;
+    end
+    "pf_age": begin
+      pf_age = new(cfg);
+      return pf_age;
     end
     default: return null;
   endcase

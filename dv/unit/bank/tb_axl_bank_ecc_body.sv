@@ -31,6 +31,9 @@
 //                  finds planted single-bit data and tag errors and a double-bit error with no
 //                  request to those lines, corrects or reports them
 //   scrub_traffic  scrub steps keep being taken under back-to-back request traffic
+//   scrub_progress the walk visits every {set, way}: errors planted at the first and last sets
+//                  and ways and at each set-index bit are found once each per pass, in walk
+//                  order, and again by the next pass
 //   spm_move       ways moved to the scratchpad at run time while they hold dirty lines and an
 //                  MSHR reservation, then SPM accesses, scrubbing of a scratchpad line, and the
 //                  ways returned to the cache
@@ -966,6 +969,8 @@ module tb_axl_bank_ecc_body #(
 
   `include "dv/unit/bank/tb_axl_bank_ecc_t_scrub_traffic.svh"
 
+  `include "dv/unit/bank/tb_axl_bank_ecc_t_scrub_progress.svh"
+
   `include "dv/unit/bank/tb_axl_bank_ecc_t_spm_move.svh"
 
   `include "dv/unit/bank/tb_axl_bank_ecc_t_fill_poison.svh"
@@ -1080,6 +1085,7 @@ module tb_axl_bank_ecc_body #(
     t_inj();
     t_scrub();
     t_scrub_traffic();
+    t_scrub_progress();
     t_spm_move();
     t_fill_poison();
     final_compare();
