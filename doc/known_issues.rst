@@ -167,6 +167,21 @@ reported and not counted, and the summary says when a listed test passes again. 
 failed in the full ``make test`` (``.res`` files of every list and every unit test read): none;
 ``dv/tests/known_failures.list`` lists no test.
 
+Tests of the correctness fixes, listed in ``dv/tests/known_failures.list`` until the RTL fixes
+they test are merged (run on Controller, seed 1, against the RTL before those fixes, with the
+Makefile's test build; failures as seen):
+
+- ``excl_spm``: every exclusive read of the scratchpad window answers OKAY (EXOKAY due), every
+  exclusive write after one answers OKAY (EXOKAY due), the retry loop's reads answer OKAY and
+  the loop stops at once (88 scoreboard mismatches).
+- ``poison_merge``: the hit path passes; on the MSHR path, after a write with strobes 0x8b that
+  allocated the line and one with 0xf5 merged into its MSHR before the fill, the read answers
+  OKAY on the word the refill brought poisoned (SLVERR due), in all four cases.
+- ``maint_clean_wb``: a set/way CLEAN of a set whose dirty line was just evicted is seen complete
+  (``DONE_COUNT``) 507 to 1,087 cycles before the line's write-back is in the DRAM model, in all
+  three trials; the set/way-then-by-address and the two-cleans cases pass (completion in order
+  hides the younger clean's early answer at the top).
+
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
 
@@ -616,6 +631,35 @@ Weaknesses found by review, probes or measurement
        says the front end's check consumes the slot; the documents do not settle which the AXI
        rules require, and the stimulus does not reach the case (a failed exclusive write
        followed by a second exclusive write of the same slot without a new exclusive read).
+   * - Reference model, poison of a word written whole
+     - The scoreboard does not tell the model whether a write went around the cache (where the
+       DRAM model's AMBA 5 rule clears a word written whole) or was performed in it (where the
+       word stays poisoned), so after a write of a whole poisoned word that is not a full-line
+       write the model accepts SLVERR or OKAY for it; ``poison_merge`` and ``poison_partial``
+       check that case by their own response checks. The model recognizes a full-line write as
+       one burst naming all eight words of a line (``word_overwritten``, keyed by the burst's AW
+       and B cycles: two bursts with the same two cycles would be taken as one), and takes a
+       WRAP burst that covers a line in two pieces as a full-line write.
+   * - Reference model, exclusive read answered DECERR
+     - A one-line exclusive read of a scratchpad line beyond the scratchpad ways takes the ID's
+       reservation in the model, while the front end takes none; no test sends one.
+   * - Clean after write-back, observation
+     - ``maint_clean_wb`` sees a write-back complete when the DRAM model presents its B (the
+       model applies the write then), not at the B handshake, and a command complete at the
+       first ``MNT_STATUS`` read that counts it (tens of cycles late); a completion between B
+       presentation and handshake is not caught. The younger clean of a present clean line whose
+       write-back is in flight is hidden at the top by in-order completion; no bank unit test
+       checks that answer on its own.
+   * - Atomics with no cacheable way
+     - The SLVERR of a request with no allowed way (every way scratchpad, ``bank.rst``,
+       "Replacement") is reached by no test: the register rules keep a non-zero partition mask
+       disjoint from ``SPM_WAYS``, so the top cannot reach it, and no bank unit test drives it.
+   * - Prefetcher, age against the demand gap
+     - In a ``pf_age`` run with two demand reads 66 cycles apart (submission to submission,
+       Controller, seed 1) the stream was confirmed with a start depth of 4, the depth of an age
+       of 41 to 53 cycles, not 3; the test now uses gaps of 100 and 130 cycles below the
+       saturation. Whether the age lags the port-side gap by the events' path or by more was not
+       examined.
 
 Coverage below target
 ---------------------
