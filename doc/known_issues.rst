@@ -178,7 +178,7 @@ Makefile's test build; failures as seen):
   allocated the line and one with 0xf5 merged into its MSHR before the fill, the read answers
   OKAY on the word the refill brought poisoned (SLVERR due), in all four cases.
 - ``maint_clean_wb``: a set/way CLEAN of a set whose dirty line was just evicted is seen complete
-  (``DONE_COUNT``) 507 to 1,087 cycles before the line's write-back is in the DRAM model, in all
+  (``DONE_COUNT``) 509 to 1,087 cycles before the line's write-back is in the DRAM model, in all
   three trials; the set/way-then-by-address and the two-cleans cases pass (completion in order
   hides the younger clean's early answer at the top).
 
