@@ -976,7 +976,10 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   ends of the ways and at the set of each single set-index bit, a single-bit data error
   planted in each; one pass at interval 2 must report each once, in walk order of {set, way}
   with at most one wrap, and correct it in place; the errors planted again are found by the
-  next pass); ``spm_move``;
+  next pass. On a copy of the RTL whose walk wraps one position early, never visiting the last
+  way of the last set (``axl_scrub``, ``pos_q == PosLast - PosOne``; run by hand on
+  ``tb_axl_bank_ecc_ctl``, seed 1, not in ``dv/mutants/test_bugs.tsv``), ``scrub_progress``
+  fails at both passes while ``scrub`` and ``scrub_traffic`` pass); ``spm_move``;
   ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
   ``rsp.poison`` naming them, one ``AXL_ERR_MEM_READ`` record from the fill naming the first, each
   word stored with the poison mark; a second read reports ``AXL_ERR_DATA_UNCORR``; a write
