@@ -182,6 +182,13 @@ Makefile's test build; failures as seen):
   three trials; the set/way-then-by-address and the two-cleans cases pass (completion in order
   hides the younger clean's early answer at the top).
 
+On a copy of this branch with the RTL of the fixes (bank, MSHR and maintenance engine files of
+the branch that makes them, at its commit "Clean of a present line waits for its write-back in
+flight; set/way commands end with the barrier"), Controller, seed 1: ``excl_spm``,
+``poison_merge``, ``maint_clean_wb``, ``excl_plain_read``, ``amo_err``, ``reg_fields`` and
+``pf_age`` pass; ``poison_partial`` fails on its last step (it expects a whole-word write to
+clear the poison, the rule before the fixes). The smoke point was not run.
+
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
 
