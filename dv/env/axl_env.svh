@@ -42,6 +42,7 @@ class axl_env;
     end
     ref_mem = new(cfg.num_ports, cfg.num_banks, cfg.num_ways, cfg.cache_bytes);
     sb = new(cfg, ref_mem);
+    sb.tally_on = 1'b1;
     foreach (mon[p]) begin
       sb.start_mbx[p] = mon[p].start_mbx;
       sb.done_mbx[p]  = mon[p].done_mbx;
@@ -57,6 +58,7 @@ class axl_env;
         drv[i].run();
         mon[i].run();
         collect(i);
+        count_r(i);
       join_none
     end
     foreach (dram[m]) begin
@@ -68,6 +70,18 @@ class axl_env;
     fork
       sb.run();
     join_none
+  endtask
+
+  // Counts the R handshakes of port p for the scoreboard's beat accounting, apart from the
+  // monitor, on the monitor's sampling (no count while the port's reset is asserted).
+  task count_r(int p);
+    forever begin
+      @(cfg.port_vif[p].mon_cb);
+      if (cfg.port_vif[p].mon_cb.rst_n === 1'b1 && cfg.port_vif[p].mon_cb.r_valid === 1'b1 &&
+          cfg.port_vif[p].mon_cb.r_ready === 1'b1) begin
+        sb.count_r_beat(p);
+      end
+    end
   endtask
 
   // Moves the drivers' completed transactions into done_q.

@@ -41,7 +41,17 @@
 // either write's AW. A failed exclusive write changes nothing.
 //
 // Poison: an R beat overlapping a word the model holds poisoned must answer SLVERR (axl_ref_mem,
-// "Poison"). Reset: every transaction in flight is discarded; the cache loses its dirty lines,
+// "Poison"). Register-armed injections at places the model does not know (inj_armed): an R
+// beat or an atomic answered SLVERR where the model expects OKAY is accepted only when it
+// overlaps a word that an earlier accepted SLVERR tied to a double-bit injection, or when a
+// double-bit injection armed before its completion in the beat's bank, at the beat's word
+// index, is not tied to a word yet (it is then tied to that word); anything else is a mismatch.
+//
+// Beat accounting: every R beat is checked. Each read's beat count on the bus (the monitor's
+// r_count) must be ARLEN+1, each check must examine that many beats, and at the report the R
+// handshakes counted on each port apart from the monitor (count_r_beat, from the environment)
+// must equal the beats the scoreboard examined, plus the beats of transactions a reset dropped
+// and those still in flight; a difference is a mismatch. Reset: every transaction in flight is discarded; the cache loses its dirty lines,
 // so each byte may then hold any value written to it: the DRAM image is checked against those
 // values, and the first read of a byte after the reset fixes which one it holds.
 class axl_scoreboard;
@@ -87,11 +97,29 @@ class axl_scoreboard;
   // wlast_beat): the front end answers them SLVERR and writes nothing (front end, "Decode of
   // the AW"; the monitors do not report WLAST, so the test names these IDs).
   bit wlast_fault_id[SbPorts][NumIds];
-  // With injection of uncorrectable errors at places the model does not know: any R beat, and
-  // any atomic, may answer SLVERR instead of OKAY (its data is then not checked; an atomic so
-  // answered wrote nothing); data answered OKAY is checked as always.
-  bit slverr_any;
-  int unsigned n_slverr_unknown;
+  // Double-bit injections armed by register (bank, 64-bit word index of the line, cycle of
+  // arming) and the word each was tied to by the first SLVERR it explains (see the header).
+  // A beat or atomic so answered is not checked for data (an atomic so answered wrote nothing);
+  // data answered OKAY is checked as always.
+  typedef struct {
+    int unsigned bank;
+    int unsigned word;
+    longint t_arm;
+    bit tied;
+    bit [36:0] at;  // word address, once tied
+  } inj_t;
+  inj_t inj_q[$];
+  bit inj_word[bit [36:0]];  // words tied to an injection
+  int unsigned n_slverr_inj;  // SLVERR beats and atomics accepted through an injection
+
+  // R beats: handshakes counted per port apart from the monitor (count_r_beat), beats the
+  // checks examined, beats of transactions dropped by a reset; tally_on when the environment
+  // counts (the selftest's second scoreboard has no bus).
+  bit tally_on;
+  int unsigned n_r_hs[SbPorts];
+  int unsigned n_r_seen[SbPorts];
+  int unsigned n_r_reset[SbPorts];
+  int unsigned n_r_beats_resp;  // R beats whose response was checked, all ports
 
   // +sb_watch=<hex address>: every write, read and atomic that touches that byte is printed.
   bit watch_on;
@@ -133,8 +161,14 @@ class axl_scoreboard;
     in_reset = 1'b0;
     next_wid = 1;
     watch_on = $value$plusargs("sb_watch=%h", watch_addr) != 0;
-    slverr_any = 1'b0;
-    n_slverr_unknown = 0;
+    n_slverr_inj = 0;
+    tally_on = 1'b0;
+    n_r_beats_resp = 0;
+    foreach (n_r_hs[p]) begin
+      n_r_hs[p] = 0;
+      n_r_seen[p] = 0;
+      n_r_reset[p] = 0;
+    end
     foreach (wlast_fault_id[p, i]) wlast_fault_id[p][i] = 1'b0;
     now = 0;
     last_fold = 0;
@@ -546,9 +580,10 @@ class axl_scoreboard;
       n   = axl_ref_amo::operand_bytes(s.atop, s.size, s.len);
       pst = ref_mem.poison_range(s.addr, s.addr + 40'(n) - 40'd1, op.t_start, op.t_done);
       if (pst == 1 || (pst == 2 && 2'(d.bresp) === 2'b10)) exp = 2'b10;
-      if (slverr_any && 2'(d.bresp) === 2'b10) begin
+      if (exp == 2'b00 && 2'(d.bresp) === 2'b10 &&
+          inj_explains(s.addr, s.addr + 40'(n) - 40'd1, op.t_done)) begin
         exp = 2'b10;
-        n_slverr_unknown++;
+        n_slverr_inj++;
       end
     end
     n_atomics_checked++;
@@ -566,17 +601,21 @@ class axl_scoreboard;
             ));
     end
     if (axl_ref_amo::has_rdata(s.atop)) begin
-      if (d.rresp.size() != int'(s.r_beats())) begin
+      if (d.rresp.size() != int'(s.r_beats()) || d.r_count != s.r_beats()) begin
         error($sformatf(
-              "port %0d: %s: %0d R beats, expected %0d",
+              "port %0d: %s: %0d R beats on the bus (%0d recorded), expected %0d",
               op.port,
               s.sprint(),
+              d.r_count,
               d.rresp.size(),
               s.r_beats()
               ));
+        n_r_seen[op.port] += d.r_count;
         return;
       end
       foreach (d.rresp[i]) begin
+        n_r_seen[op.port]++;
+        n_r_beats_resp++;
         if (2'(d.rresp[i]) !== exp) begin
           error($sformatf(
                 "port %0d: %s (%s): R beat %0d RRESP %0d, expected %0d",
@@ -1184,11 +1223,10 @@ class axl_scoreboard;
     return s;
   endfunction
 
-  // Poison of the bytes of beat `i` of the burst of `s` (axl_ref_mem::poison_state).
-  function int beat_poison(axl_axi_txn s, int unsigned i, longint t_ar, longint t_rd);
+  // First and last byte of beat `i` of the burst of `s`; 0 when the beat has no lane.
+  function bit beat_range(axl_axi_txn s, int unsigned i, output bit [39:0] lo,
+                          output bit [39:0] hi);
     bit [15:0] lanes;
-    bit [39:0] lo;
-    bit [39:0] hi;
     bit any;
     int unsigned bus;
     bus = cfg.port_bytes();
@@ -1202,13 +1240,102 @@ class axl_scoreboard;
       hi  = axl_ref_axi::lane_addr(s.addr, s.len, s.size, s.burst, i, l, bus);
       any = 1'b1;
     end
-    if (!any) return 0;
+    return any;
+  endfunction
+
+  // Poison of the bytes of beat `i` of the burst of `s` (axl_ref_mem::poison_state).
+  function int beat_poison(axl_axi_txn s, int unsigned i, longint t_ar, longint t_rd);
+    bit [39:0] lo;
+    bit [39:0] hi;
+    if (!beat_range(s, i, lo, hi)) return 0;
     return ref_mem.poison_range(lo, hi, t_ar, t_rd);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Register-armed injections (see the header)
+  // ------------------------------------------------------------------------------------------
+  // A double-bit injection armed at cycle `t` (before its register write) in `bank`, word
+  // index `word` (0 to 7) of the line it lands on.
+  function void inj_armed(int unsigned bank, int unsigned word, longint t);
+    inj_t e;
+    e.bank = bank;
+    e.word = word;
+    e.t_arm = t;
+    e.tied = 1'b0;
+    e.at = '0;
+    inj_q.push_back(e);
+  endfunction
+
+  // Whether SLVERR on bytes [lo, hi] of one line, answered by `t_done`, is explained by a
+  // double-bit injection: a word of the range already tied to one, or a free injection armed
+  // by then in the line's bank at the index of a word of the range (which it is tied to).
+  function bit inj_explains(bit [39:0] lo, bit [39:0] hi, longint t_done);
+    int unsigned b;
+    for (bit [36:0] w = lo[39:3]; w <= hi[39:3]; w++) if (inj_word.exists(w)) return 1'b1;
+    b = ref_mem.map.bank_of(lo[39:6]);
+    foreach (inj_q[k]) begin
+      if (inj_q[k].tied || inj_q[k].bank != b || inj_q[k].t_arm > t_done) continue;
+      for (bit [36:0] w = lo[39:3]; w <= hi[39:3]; w++) begin
+        if (w[2:0] == 3'(inj_q[k].word)) begin
+          inj_q[k].tied = 1'b1;
+          inj_q[k].at = w;
+          inj_word[w] = 1'b1;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit inj_explains_beat(axl_axi_txn s, int unsigned i, longint t_done);
+    bit [39:0] lo;
+    bit [39:0] hi;
+    if (!beat_range(s, i, lo, hi)) return 1'b0;
+    return inj_explains(lo, hi, t_done);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // R beat accounting (see the header)
+  // ------------------------------------------------------------------------------------------
+  // One R handshake of port `p` outside reset, counted by the environment.
+  function void count_r_beat(int p);
+    n_r_hs[p]++;
+  endfunction
+
+  // R beats received so far by a read or an atomic that returns data (0 for any other).
+  function int unsigned r_beats_of(axl_axi_txn t);
+    if (t.kind == AXL_TXN_READ) return t.r_count;
+    if (t.atop != 6'd0 && axl_ref_amo::has_rdata(t.atop)) return t.r_count;
+    return 0;
+  endfunction
+
+  // Every R handshake of each port was examined, dropped by a reset or is still in flight.
+  function void check_r_tally();
+    int unsigned fl[SbPorts];
+    foreach (fl[p]) fl[p] = 0;
+    foreach (open_rd[i]) fl[open_rd[i].port] += r_beats_of(open_rd[i].start_txn);
+    foreach (pend_rd[i]) fl[pend_rd[i].port] += r_beats_of(pend_rd[i].start_txn);
+    foreach (open_wr[i]) fl[open_wr[i].port] += r_beats_of(open_wr[i].start_txn);
+    for (int p = 0; p < cfg.num_ports; p++) begin
+      $display("SCOREBOARD: port %0d: R beats on the bus %0d, examined %0d, dropped by reset %0d%s",
+               p, n_r_hs[p], n_r_seen[p], n_r_reset[p],
+               fl[p] != 0 ? $sformatf(", in flight %0d", fl[p]) : "");
+      if (n_r_hs[p] != n_r_seen[p] + n_r_reset[p] + fl[p]) begin
+        error($sformatf(
+              "port %0d: %0d R beats on the bus, %0d accounted for (examined, dropped, in flight)",
+              p,
+              n_r_hs[p],
+              n_r_seen[p] + n_r_reset[p] + fl[p]
+              ));
+      end
+    end
   endfunction
 
   function void check_read(axl_sb_op op);
     axl_axi_txn s;
     axl_axi_txn d;
+    int unsigned beats;
+    int unsigned seen;
     bit [1:0] exp;
     bit [15:0] lanes;
     bit [39:0] a;
@@ -1233,20 +1360,28 @@ class axl_scoreboard;
             d.sprint()
             ));
     end
-    if (d.rdata.size() != int'(s.len) + 1 || d.rresp.size() != int'(s.len) + 1) begin
+    beats = int'(s.len) + 1;
+    // The monitor sizes the burst's records from ARLEN; r_count is what came on the bus.
+    if (d.r_count != beats || d.rdata.size() != int'(beats) || d.rresp.size() != int'(beats))
+        begin
       error($sformatf(
-            "port %0d: %s: %0d R beats, ARLEN+1 = %0d",
+            "port %0d: %s: %0d R beats on the bus (%0d recorded), ARLEN+1 = %0d",
             op.port,
             s.sprint(),
+            d.r_count,
             d.rdata.size(),
-            int'(s.len) + 1
+            beats
             ));
+      n_r_seen[op.port] += d.r_count;
       return;
     end
     any_ovl = 1'b0;
     any_err = 1'b0;
     bad = 0;
-    for (int unsigned i = 0; i <= s.len; i++) begin
+    seen = 0;
+    for (int unsigned i = 0; i < beats; i++) begin
+      seen++;
+      n_r_beats_resp++;
       exp = ref_mem.read_resp(s.addr, s.len, s.size, s.burst, bus, i);
       if (exp != 2'b00) any_err = 1'b1;
       if (s.lock) exp = ref_mem.excl_read_resp(s.addr, s.len, s.size, exp);
@@ -1257,9 +1392,10 @@ class axl_scoreboard;
         exp = 2'b10;
         n_poison_beats++;
         any_err = 1'b1;
-      end else if (slverr_any && ref_mem.read_data_defined(exp) && 2'(d.rresp[i]) === 2'b10) begin
+      end else if (ref_mem.read_data_defined(exp) && 2'(d.rresp[i]) === 2'b10 &&
+                   inj_explains_beat(s, i, op.t_done)) begin
         exp = 2'b10;
-        n_slverr_unknown++;
+        n_slverr_inj++;
       end
       if (2'(d.rresp[i]) !== exp) begin
         error($sformatf(
@@ -1319,6 +1455,12 @@ class axl_scoreboard;
       end
     end
     if (bad > 4) error($sformatf("port %0d: %s: %0d bytes wrong in all", op.port, s.sprint(), bad));
+    n_r_seen[op.port] += seen;
+    if (seen != d.r_count) begin
+      error($sformatf(
+            "port %0d: %s: %0d of its %0d R beats examined", op.port, s.sprint(), seen, d.r_count
+            ));
+    end
     if (any_ovl) n_reads_overlap++;
     if (any_err) n_resp_err_reads++;
   endfunction
@@ -1386,7 +1528,12 @@ class axl_scoreboard;
   function void drain_mailboxes();
     axl_axi_txn t;
     for (int p = 0; p < cfg.num_ports; p++) begin
-      while (start_mbx[p].try_get(t) != 0) n_dropped_reset++;
+      // A transaction whose start is still here is in no list: its beats are counted here (a
+      // completion left here belongs to a transaction of the lists, counted at enter_reset).
+      while (start_mbx[p].try_get(t) != 0) begin
+        n_dropped_reset++;
+        n_r_reset[p] += r_beats_of(t);
+      end
       while (done_mbx[p].try_get(
           t
       ) != 0) begin
@@ -1398,6 +1545,9 @@ class axl_scoreboard;
     in_reset = 1'b1;
     n_resets++;
     n_dropped_reset += open_rd.size() + open_wr.size() + pend_rd.size() + pend_at.size();
+    foreach (open_rd[i]) n_r_reset[open_rd[i].port] += r_beats_of(open_rd[i].start_txn);
+    foreach (pend_rd[i]) n_r_reset[pend_rd[i].port] += r_beats_of(pend_rd[i].start_txn);
+    foreach (open_wr[i]) n_r_reset[open_wr[i].port] += r_beats_of(open_wr[i].start_txn);
     // A write in flight may have reached memory or not, in part: its bytes may hold anything.
     foreach (open_wr[i]) forget_burst(open_wr[i].start_txn);
     foreach (pend_at[i]) forget_burst(pend_at[i].start_txn);
@@ -1438,10 +1588,23 @@ class axl_scoreboard;
   endfunction
 
   // ------------------------------------------------------------------------------------------
+  // Prints the figures; with tally_on also checks the R beat accounting, and that a run whose
+  // ports carried R beats had the data of at least one beat checked.
   function void report();
+    int unsigned hs;
     n_errors += ref_mem.take_image_errors();
     $display("SCOREBOARD: reads checked %0d (beats %0d, bytes %0d), writes checked %0d",
              n_reads_checked, n_read_beats_checked, n_bytes_checked, n_writes_checked);
+    $display("SCOREBOARD: R beats checked %0d (response), %0d (response and data)",
+             n_r_beats_resp, n_read_beats_checked);
+    if (tally_on) begin
+      check_r_tally();
+      hs = 0;
+      foreach (n_r_hs[p]) hs += n_r_hs[p];
+      if (hs != 0 && n_read_beats_checked == 0) begin
+        error($sformatf("%0d R beats on the bus and the data of none was checked", hs));
+      end
+    end
     $display("SCOREBOARD: overlapping reads %0d, ambiguous bytes %0d, deferred reads %0d",
              n_reads_overlap, n_bytes_ambiguous, n_reads_deferred);
     $display("SCOREBOARD: reads with error responses %0d, writes with error responses %0d",
@@ -1456,7 +1619,8 @@ class axl_scoreboard;
              n_order_edges, n_amo_strict);
     $display("SCOREBOARD: R beats expected SLVERR for poison %0d, poisoned words %0d",
              n_poison_beats, ref_mem.poison.num());
-    $display("SCOREBOARD: SLVERR accepted at unknown error places %0d", n_slverr_unknown);
+    $display("SCOREBOARD: SLVERR explained by register injections %0d (%0d armed, %0d words)",
+             n_slverr_inj, inj_q.size(), inj_word.num());
     $display("SCOREBOARD: resets %0d, dropped by reset %0d, open bytes %0d, mismatches %0d",
              n_resets, n_dropped_reset, hist.num(), n_errors);
   endfunction

@@ -4,7 +4,10 @@
 // scoreboard is seen to accept what it must and to flag what it must: a stale value, a value no
 // order allows, an overlap (old and new accepted), a deferred check, a wrong response code, a
 // wrong beat count, two bursts of one ID in the wrong order, a response without a request, two
-// writes that overlapped each other; an atomic's old value, its result seen by a later read,
+// writes that overlapped each other; every byte lane of every beat of a line read corrupted in
+// turn, every wrong response code on every beat of a read expected OKAY, DECERR (outside the
+// scratchpad) and SLVERR (a poisoned word), a burst one beat short or long on the bus, every
+// wrong BRESP of a plain and of a DECERR write, every wrong response of an atomic; an atomic's old value, its result seen by a later read,
 // a wrong old value, an AtomicStore (alone, and among overlapping writes, where its result is
 // bounded byte by byte), a refused atomic answered OKAY; an exclusive read and
 // write that must pass, a second exclusive write on a used reservation, an exclusive read
@@ -132,6 +135,7 @@ class axl_test_selftest extends axl_test_base;
       end
       t.rresp[i] = resp;
     end
+    t.r_count = n;
     if (use_v0) t.rdata[0][7:0] = v0;
   endfunction
 
@@ -333,6 +337,7 @@ class axl_test_selftest extends axl_test_base;
       end
       t.rresp[0] = bresp;
     end
+    t.r_count = t.r_beats();
     return t;
   endfunction
 
@@ -351,6 +356,7 @@ class axl_test_selftest extends axl_test_base;
       t.rdata[0][8*lane+:8] = v[8*i+:8];
     end
     t.rresp[0] = resp;
+    t.r_count = 1;
     return t;
   endfunction
 
@@ -446,6 +452,7 @@ class axl_test_selftest extends axl_test_base;
            25, a, 64'h1, 1'b1, axl_pkg::AXL_RESP_EXOKAY), 1'b1);
     one_op("exclusive read answered OKAY", mk_rd8(27, a, 64'h5555_aaaa_5555_aaaa, 1'b1), 1'b1);
     store_bounds_check();
+    corruption_checks();
     sb2.report();
     if (!sb2.idle()) fail("second scoreboard not idle after the atomics and exclusives");
   endtask
@@ -486,6 +493,114 @@ class axl_test_selftest extends axl_test_base;
     v = {8'h03, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08, 8'h09, 8'h0a};
     one_op("byte-bounded AtomicStore: legal bytes", mk_rd8(37, a, v, 1'b0), 1'b0);
     one_op("byte-bounded AtomicStore: a zero byte", mk_rd8(37, a, v & ~64'hff, 1'b0), 1'b1);
+  endtask
+
+  // Every beat position, byte lane and response code: a line read of settled bytes answered
+  // correctly, then with one byte of one lane of one beat changed (a different bit for each
+  // position), one beat answered with each wrong code, one beat short or long on the bus; a read
+  // of the scratchpad window (DECERR, no scratchpad ways) and one overlapping a poisoned word
+  // (SLVERR on the beat of that word) answered with each wrong code on that beat; every wrong
+  // BRESP of a plain write and of a write to the window; an atomic answered with each wrong B
+  // and with a wrong code on its R beat alone. Each corruption must be flagged.
+  task corruption_checks();
+    axl_axi_txn r;
+    axl_axi_txn w;
+    bit [39:0] a;
+    bit [39:0] win;
+    bit [39:0] pa;
+    int beats;
+    int bus;
+    int n0;
+    axl_pkg::axl_resp_e codes[4];
+    codes = '{
+        axl_pkg::AXL_RESP_OKAY,
+        axl_pkg::AXL_RESP_EXOKAY,
+        axl_pkg::AXL_RESP_SLVERR,
+        axl_pkg::AXL_RESP_DECERR
+    };
+    beats = int'(cfg.port_line_beats());
+    bus = int'(cfg.port_bytes());
+    a = base + 40'h400;
+    n0 = fail_msgs.size();
+    r = mk(AXL_TXN_READ, 40, a, beats);
+    fill_read(r, 0, 1'b0);
+    one_op("line read answered correctly", r, 1'b0);
+    for (int i = 0; i < beats; i++) begin
+      for (int l = 0; l < bus; l++) begin
+        r = mk(AXL_TXN_READ, 40, a, beats);
+        fill_read(r, 0, 1'b0);
+        r.rdata[i][8*l+:8] ^= 8'(1 << ((i + l) % 8));
+        one_op($sformatf("beat %0d lane %0d corrupted", i, l), r, 1'b1);
+      end
+      foreach (codes[c]) begin
+        if (codes[c] == axl_pkg::AXL_RESP_OKAY) continue;
+        r = mk(AXL_TXN_READ, 41, a, beats);
+        fill_read(r, 0, 1'b0);
+        r.rresp[i] = codes[c];
+        one_op($sformatf("beat %0d answered %0d, expected OKAY", i, codes[c]), r, 1'b1);
+      end
+    end
+    r = mk(AXL_TXN_READ, 42, a, beats);
+    fill_read(r, 0, 1'b0);
+    r.r_count = beats - 1;
+    one_op("last R beat missing on the bus", r, 1'b1);
+    r = mk(AXL_TXN_READ, 42, a, beats);
+    fill_read(r, 0, 1'b0);
+    r.r_count = beats + 1;
+    one_op("one R beat too many on the bus", r, 1'b1);
+    // Outside the scratchpad: every beat DECERR, its data not checked (the window at its reset
+    // place, the top cache_bytes of the address space, with no scratchpad way).
+    win = m2.map.spm_base + 40'h40;
+    if (!m2.map.spm_decerr(win)) fail($sformatf("%h is not in the scratchpad window", win));
+    for (int i = 0; i < beats; i++) begin
+      foreach (codes[c]) begin
+        r = mk(AXL_TXN_READ, 43, win, beats);
+        fill_read(r, 0, 1'b0, axl_pkg::AXL_RESP_DECERR);
+        r.rresp[i] = codes[c];
+        one_op($sformatf("window read: beat %0d answered %0d, expected DECERR", i, codes[c]), r,
+               codes[c] != axl_pkg::AXL_RESP_DECERR);
+      end
+    end
+    // A poisoned word in beat i of its own line: SLVERR on that beat, OKAY on the others.
+    for (int i = 0; i < beats; i++) begin
+      pa = a + 40'h40 * 40'(i + 1);
+      m2.poison_word(pa + 40'(i * bus), sb2.now - 1);
+      foreach (codes[c]) begin
+        r = mk(AXL_TXN_READ, 44, pa, beats);
+        fill_read(r, 0, 1'b0);
+        r.rresp[i] = codes[c];
+        one_op($sformatf("poisoned word in beat %0d answered %0d, expected SLVERR", i, codes[c]),
+               r, codes[c] != axl_pkg::AXL_RESP_SLVERR);
+      end
+    end
+    // Write responses: each on a line of its own (a write answered wrongly is still recorded).
+    foreach (codes[c]) begin
+      w = gen.make(AXL_TXN_WRITE, 0, a + 40'h1000 + 40'h40 * 40'(c), 0, cfg.port_size(),
+                   axl_pkg::AXL_BURST_INCR, 6'd45);
+      w.bresp = codes[c];
+      one_op($sformatf("plain write answered %0d, expected OKAY", codes[c]), w,
+             codes[c] != axl_pkg::AXL_RESP_OKAY);
+      w = gen.make(AXL_TXN_WRITE, 0, win + 40'h40 * 40'(c), 0, cfg.port_size(),
+                   axl_pkg::AXL_BURST_INCR, 6'd46);
+      w.bresp = codes[c];
+      one_op($sformatf("window write answered %0d, expected DECERR", codes[c]), w,
+             codes[c] != axl_pkg::AXL_RESP_DECERR);
+    end
+    // Atomics: AtomicLoad ADD of a settled word, answered with each code on B and R; then OKAY on
+    // B and each wrong code on its R beat alone.
+    foreach (codes[c]) begin
+      bit [39:0] aa;
+      aa = a + 40'h2000 + 40'h40 * 40'(c);
+      if (codes[c] == axl_pkg::AXL_RESP_OKAY) continue;
+      r = mk_amo(47, {2'b10, 1'b0, 3'(axl_ref_amo::AMO_ADD)}, aa, 1, 0, m2.get_value(aa, 8),
+                 codes[c]);
+      one_op($sformatf("atomic answered %0d, expected OKAY", codes[c]), r, 1'b1);
+      aa = aa + 40'h1000;
+      r = mk_amo(48, {2'b10, 1'b0, 3'(axl_ref_amo::AMO_ADD)}, aa, 1, 0, m2.get_value(aa, 8));
+      r.rresp[0] = codes[c];
+      one_op($sformatf("atomic R beat answered %0d, B OKAY", codes[c]), r, 1'b1);
+    end
+    $display("%s: corruption checks: %0d cases failed", name, fail_msgs.size() - n0);
   endtask
 
   // ------------------------------------------------------------------------------------------
