@@ -190,7 +190,7 @@ class axl_test_base;
   // The specification states its performance targets for the Gateway configuration only, so
   // elsewhere the figure is printed with target=none and status=INFO. On Gateway `ge` is 1 for
   // a lower bound (value >= target) and 0 for an upper bound (value <= target); status is MET
-  // or MISSED. A missed target does not fail the test.
+  // or MISSED, and perf_verdict decides whether the test fails.
   function void perf_line(string pname, real value, string unit, bit ge, real target);
     string tgt;
     string status;
@@ -204,6 +204,130 @@ class axl_test_base;
     end
     $display("PERF name=%s value=%0.3f unit=%s target=%s cfg=%s status=%s", pname, value, unit,
              tgt, cfg.cfg_name, status);
+    if (status != "INFO") perf_verdict(pname, status == "MET");
+  endfunction
+
+  // A missed target fails the test unless doc/known_issues.rst lists it (section "Performance
+  // targets missed", a row whose first column is ``<configuration>/<PERF name>``); a figure
+  // that met its target in the last release (dv/tests/perf_release.tsv) and misses it now fails
+  // whether listed or not; a listed miss that is met fails too (the row is to be removed). A
+  // file that cannot be read fails the test. Both files are read from the working folder of
+  // the run (the repository root).
+  function void perf_verdict(string pname, bit met);
+    string key;
+    string rel;
+    bit listed;
+    key = {cfg.cfg_name, "/", pname};
+    if (!perf_read_release(cfg.cfg_name, pname, rel)) return;
+    if (!perf_read_known(key, listed)) return;
+    if (met) begin
+      if (listed) fail($sformatf("%s is listed as a missed target in %s but met: remove the row",
+                                 key, KnownIssuesFile));
+    end else if (rel != "") begin
+      fail($sformatf("%s missed its target, which it met in the last release (%s in %s)", key, rel,
+                     PerfReleaseFile));
+    end else if (!listed) begin
+      fail($sformatf("%s missed its target and %s does not list it (\"Performance targets missed\")",
+                     key, KnownIssuesFile));
+    end else begin
+      $display("%s: %s: target missed, a known miss listed in %s", name, key, KnownIssuesFile);
+    end
+  endfunction
+
+  localparam string PerfReleaseFile = "dv/tests/perf_release.tsv";
+  localparam string KnownIssuesFile = "doc/known_issues.rst";
+
+  // Text of `s` without trailing white space and line end.
+  static function string rtrim(string s);
+    int n;
+    n = s.len();
+    while (n > 0 && (s[n-1] == "\n" || s[n-1] == "\r" || s[n-1] == " " || s[n-1] == "\t")) n--;
+    return (n == 0) ? "" : s.substr(0, n - 1);
+  endfunction
+
+  // Index of `pat` in `s` from `from` on, -1 when absent.
+  static function int find_str(string s, string pat, int from = 0);
+    for (int i = from; i + pat.len() <= s.len(); i++) begin
+      if (s.substr(i, i + pat.len() - 1) == pat) return i;
+    end
+    return -1;
+  endfunction
+
+  // The last-release figure of `pname` on `cfgn` (empty when not listed); 0 when the table
+  // cannot be read or has a line that does not parse.
+  function bit perf_read_release(string cfgn, string pname, output string fig);
+    int fd;
+    string l;
+    string c;
+    string n;
+    string v;
+    fig = "";
+    fd  = $fopen(PerfReleaseFile, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read %s", PerfReleaseFile));
+      return 1'b0;
+    end
+    while ($fgets(l, fd) != 0) begin
+      l = rtrim(l);
+      if (l == "" || l[0] == "#") continue;
+      if ($sscanf(l, "%s %s %s", c, n, v) != 3) begin
+        fail($sformatf("%s: line not parsed: %s", PerfReleaseFile, l));
+        $fclose(fd);
+        return 1'b0;
+      end
+      if (c == cfgn && n == pname) fig = v;
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // Whether the section "Performance targets missed" of doc/known_issues.rst has a row whose
+  // first column is ``key``; 0 when the file or the section cannot be found.
+  function bit perf_read_known(string key, output bit listed);
+    int fd;
+    int k;
+    int e;
+    bit in_sec;
+    bit found_sec;
+    string l;
+    string prev;
+    listed = 1'b0;
+    fd = $fopen(KnownIssuesFile, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read %s", KnownIssuesFile));
+      return 1'b0;
+    end
+    in_sec = 1'b0;
+    found_sec = 1'b0;
+    prev = "";
+    while ($fgets(l, fd) != 0) begin
+      l = rtrim(l);
+      // A section title is the line above an underline of at least four '-', '=' or '~'.
+      if (l.len() >= 4 && (l[0] == "-" || l[0] == "=" || l[0] == "~") && is_rule(l)) begin
+        in_sec = (prev == "Performance targets missed");
+        if (in_sec) found_sec = 1'b1;
+      end
+      if (in_sec) begin
+        k = find_str(l, "* - ``");
+        if (k >= 0) begin
+          e = find_str(l, "``", k + 6);
+          if (e > k + 6 && l.substr(k + 6, e - 1) == key) listed = 1'b1;
+        end
+      end
+      prev = l;
+    end
+    $fclose(fd);
+    if (!found_sec) begin
+      fail($sformatf("%s has no section \"Performance targets missed\"", KnownIssuesFile));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Whether `l` is one character repeated (a section underline).
+  static function bit is_rule(string l);
+    for (int i = 1; i < l.len(); i++) if (l[i] != l[0]) return 1'b0;
+    return 1'b1;
   endfunction
 
 endclass

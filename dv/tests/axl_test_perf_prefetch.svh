@@ -15,7 +15,8 @@
 // architecture defines it). For comparison the test also prints the count by bus latency (first
 // R beat within 18 cycles of the AR, twice the specification's hit latency), which R-channel
 // queueing of several streams on one port pushes below the resident count. A missed target
-// does not fail the test; a read that no bank classified, or no read measured, does.
+// fails the test as axl_test_base::perf_verdict rules; a read that no bank classified, or no
+// read measured, fails it too.
 class axl_test_perf_prefetch extends axl_test_feat_base;
 
   localparam int MemLat = 100;
