@@ -16,7 +16,9 @@
 # point that was hit, a line or branch figure of a unit below the specification's 90% in a
 # gated configuration, a covergroup bin never hit that doc/known_issues.rst does not list in its
 # section "Cover points not hit" (one ``<bin path regex>`` per row), a unit's line or branch
-# figure below the target that it does not list in its section "Coverage below target".
+# figure below the target that it does not list in its section "Coverage below target", one of
+# the specification's five races hit fewer than 100 times in a gated configuration that it
+# does not list in its section "Races below target".
 set -u -o pipefail
 
 run_dir=${1:?usage: coverage.sh RUN_DIR OUT_DIR GATED_CONFIGS RUN_ID...}
@@ -399,6 +401,78 @@ for my $g (@gaps) {
   push @fails, "known gap ``$g->{re}`` of $gapf matches no bin that is not hit: remove it"
     unless $g->{used};
 }
+
+# The specification's five races, each at least $race_min hits per gated configuration from
+# the bins of axl_bank_race_mon::cg_race (race 1 in either form: victim_remiss, the miss that
+# waits for the write-back of its own line, and victim_remiss_wb, the miss accepted while that
+# write-back is handed over and not acknowledged). A race below it fails unless
+# doc/known_issues.rst lists it in its section "Races below target", one ``<race> <config>``
+# per row in the first column; a listed race that meets the target fails too (remove the row).
+my $race_min = 100;
+my @races = (['victim_remiss', qr/^(victim_remiss|victim_remiss_wb)$/],
+             ['merge_fill', qr/^merge_fill$/], ['clean_wr_hit', qr/^clean_wr_hit$/],
+             ['spm_drain_dirty', qr/^spm_drain_dirty$/], ['wb_uncorr', qr/^wb_uncorr$/]);
+my %krace;
+{
+  open(my $K, '<', $gapf) or die "cannot read $gapf\n";
+  my ($in, $prev, $sec) = (0, '', 0);
+  while (my $l = <$K>) {
+    if ($l =~ /^[-=~^]{4,}\s*$/) {
+      $in = ($prev =~ /^Races below target\s*$/);
+      $sec = 1 if $in;
+    }
+    if ($in && $l =~ /^\s*\*\s+-\s+``(\w+) (\S+)``/) { $krace{"$1 $2"} = 0; }
+    $prev = $l;
+  }
+  die "$gapf has no section \"Races below target\"\n" unless $sec;
+}
+print "\nRaces of the specification (axl_bank_race_mon::cg_race), hits per configuration;\n";
+print "target $race_min per race in each of: " . join(' ', sort keys %gated) . "\n\n";
+{
+  my $hdr = sprintf("%-16s", 'race');
+  for my $g (@groups) { $hdr .= sprintf(" %12s", $g); }
+  print "$hdr\n";
+}
+my %race_bins;
+for my $b (keys %allbins) {
+  next unless $b =~ /^axl_bank_race_mon::cg_race\s+cp_ev\.(\w+)$/;
+  $race_bins{$1} = $b;
+}
+for my $r (@races) {
+  my ($rname, $re) = @$r;
+  my @bins = grep { $_ =~ $re } keys %race_bins;
+  die "no bin of race $rname in the data\n" unless @bins;
+  printf "%-16s", $rname;
+  for my $g (@groups) {
+    my $n = 0;
+    $n += $grp{$g}{bins}{$race_bins{$_}} // 0 for @bins;
+    my $mark = ' ';
+    if ($gated{$g} && $n < $race_min) {
+      if (exists $krace{"$rname $g"}) {
+        $mark = 'k';
+        $krace{"$rname $g"} = 1;
+      } else {
+        $mark = '<';
+        push @fails, "race $rname on $g: $n hits, below $race_min";
+      }
+    } elsif ($gated{$g} && exists $krace{"$rname $g"}) {
+      push @fails, "race ``$rname $g`` of $gapf is not below the target ($n hits): remove it";
+      $krace{"$rname $g"} = 1;
+    }
+    printf " %11d%s", $n, $mark;
+  }
+  print "\n";
+}
+# A row of a gated configuration that ran must name one of the five races; rows of other
+# configurations are not checked in this report.
+my %ran = map { $_ => 1 } @groups;
+for my $k (sort keys %krace) {
+  my ($kr, $kg) = split(/ /, $k);
+  next if $krace{$k} || !($gated{$kg} && $ran{$kg});
+  push @fails, "known race miss ``$k`` of $gapf names none of the five races";
+}
+print "('<' below the target, 'k' a known miss listed in $gapf)\n";
+
 my %dir = %{$all->{dir}};
 print "\nCover directives of the RTL (cover property; no target)\n\n";
 for my $d (sort keys %dir) { printf "%9s  %s\n", $dir{$d}[0] ? 'hit' : 'not hit', $d; }
