@@ -8,14 +8,17 @@
 // that every beat is checked against a known AWLEN. The scoreboard is told the faulty IDs
 // (SLVERR expected, nothing written); the lines are then read back and checked against the
 // model, and a plain write and read after the phase, with the checker strict again, must pass.
-// Concurrent assertions are off ($assertoff) while the bad bursts are on the bus (the
-// checker's WLAST rule is procedural and stays on) and back on ($asserton) after.
+// Assertion control is scoped to the one rule the test breaks on purpose: the protocol
+// checker's WLAST rule, through chk_wlast_mismatch_ok (it counts instead of failing). Every
+// other assertion of the design and of the checkers stays on while the bad bursts are on the
+// bus; the test makes no $assertoff (which in this simulator would switch off every assertion,
+// immediate ones included, of every module).
 class axl_test_wlast_chk extends axl_test_base;
 
   localparam int NumPerPort = 12;
 
   function new(axl_env_cfg cfg);
-    super.new("wlast", cfg);
+    super.new("wlast_chk", cfg);
   endfunction
 
   virtual function void configure();
@@ -40,7 +43,6 @@ class axl_test_wlast_chk extends axl_test_base;
     for (int p = 0; p < int'(cfg.num_ports); p++) begin
       for (int i = 0; i < NumPerPort; i++) env.sb.wlast_fault_id[p][i] = 1'b1;
     end
-    $assertoff;
     ctrl.wait_cycles(2);
     for (int i = 0; i < NumPerPort; i++) begin
       for (int p = 0; p < int'(cfg.num_ports); p++) begin
@@ -58,7 +60,6 @@ class axl_test_wlast_chk extends axl_test_base;
     for (int p = 0; p < int'(cfg.num_ports); p++) begin
       for (int i = 0; i < NumPerPort; i++) env.sb.wlast_fault_id[p][i] = 1'b0;
     end
-    $asserton;
     ctrl.chk_wlast_mismatch_ok = 1'b0;
     for (int p = 0; p < int'(cfg.num_ports); p++) begin
       if (ctrl.chk_wlast_mismatches[p] != expect_n[p]) begin
