@@ -1,10 +1,9 @@
 // Random simulation of the formal properties of dv/formal/ as concurrent assertions.
 //
 // One random bench per proved parameterization of the FIFO, spill register and round-robin
-// arbiter wrappers, and of most of the weighted arbiters' (the same parameters as the .sby
-// tasks), plus FIFOs of depth 7, a weighted arbiter of six requesters with 4-bit weights and
-// QoS, and QoS-scaled weighted arbiters of four requesters with 2-bit weights and of six at the
-// crossbar's widths, beyond what the proofs cover. Each bench drives its wrapper at random; the
+// arbiter wrappers, and of the QoS-scaled weighted arbiter's (the same parameters as the .sby
+// tasks), plus FIFOs of depth 7 and QoS-scaled weighted arbiters of four requesters with 2-bit
+// weights and of six at the crossbar's widths, beyond what the proofs cover. Each bench drives its wrapper at random; the
 // wrappers' concurrent assertions and the cells' own do the checking (an assertion failure is
 // an %Error line, which fails the run). The clock runs for
 // Cycles cycles with an asynchronous reset at the start and NumResets more at random cycles in
@@ -16,7 +15,7 @@ module tb_axl_formal;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned NumResets = 4;
   localparam int unsigned MinChecks = 500;
-  localparam int unsigned NumBench = 19;
+  localparam int unsigned NumBench = 16;
   localparam time HalfPeriod = 5;
 
   logic clk;
@@ -82,29 +81,7 @@ module tb_axl_formal;
     initial names[RrBase+g] = $sformatf("round-robin arbiter N %0d", RrReq[g]);
   end
 
-  localparam int unsigned WrrBase = RrBase + RrN;
-  localparam int unsigned WrrN = 3;
-  localparam int unsigned WrrReq[WrrN] = '{2, 3, 6};
-  localparam int unsigned WrrWeightW[WrrN] = '{1, 2, 4};
-  localparam int unsigned WrrQosW[WrrN] = '{1, 2, 4};
-  for (genvar g = 0; g < WrrN; g++) begin : gen_wrr
-    tb_axl_wrr_arb_prop #(
-        .N      (WrrReq[g]),
-        .WeightW(WrrWeightW[g]),
-        .QosW   (WrrQosW[g])
-    ) u_bench (
-        .clk_i    (clk),
-        .rst_ni   (rst_n),
-        .checks_o (checks[WrrBase+g]),
-        .corners_o(corners[WrrBase+g])
-    );
-    initial begin
-      names[WrrBase+g] = $sformatf("weighted arbiter N %0d WeightW %0d QosW %0d", WrrReq[g],
-                                   WrrWeightW[g], WrrQosW[g]);
-    end
-  end
-
-  localparam int unsigned QosWrrBase = WrrBase + WrrN;
+  localparam int unsigned QosWrrBase = RrBase + RrN;
   localparam int unsigned QosWrrN = 3;
   localparam int unsigned QosWrrReq[QosWrrN] = '{3, 4, 6};
   localparam int unsigned QosWrrWeightW[QosWrrN] = '{1, 2, 4};

@@ -14,5 +14,4 @@ rtl/common/axl_secded_dec.sv
 rtl/common/axl_secded_enc.sv
 rtl/common/axl_spill_reg.sv
 rtl/common/axl_sync.sv
-rtl/common/axl_wrr_arb.sv
 rtl/common/axl_qos_wrr_arb.sv
