@@ -2,8 +2,7 @@ Common cells
 ============
 
 The cells in ``rtl/common/`` are written once and shared by the units; no unit writes its own
-FIFO, arbiter, encoder, synchronizer or RAM. One cell, ``axl_wrr_arb``, is a library cell that no
-unit of the design instantiates (below). The port lists below are the contract between the
+FIFO, arbiter, encoder, synchronizer or RAM. The port lists below are the contract between the
 cells and the units. Every cell has the header, the assertion section and the naming of the house
 style (``clk_i``, ``rst_ni`` active-low asynchronous reset, ``_i``/``_o`` ports, ``_d``/``_q``
 registers). Cells with state reset their control state; payload storage is not reset and is
@@ -43,25 +42,18 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        the granted requester), ``gnt_o[N]`` (one-hot, combinational from ``req_i`` and the
        pointer), ``gnt_idx_o`` (width ``$clog2(N)``, at least 1), ``gnt_valid_o``. Starvation
        free: a requester that holds ``req_i`` is granted within ``N`` advances.
-   * - ``axl_wrr_arb``
-     - Credit-based weighted round-robin arbiter honouring QoS. A library cell kept with its unit
-       test and its SymbiYosys proofs (formal document); no unit of the design instantiates it
-       (the crossbar uses ``axl_qos_wrr_arb``). Parameters ``N``, ``WeightW``
-       (credit width), ``QosW`` (4 for AxQOS). Ports ``clk_i``, ``rst_ni``, ``req_i[N]``,
-       ``qos_i[N][QosW]``, ``weight_i[N][WeightW]`` (credits granted per round, 0 treated as 1),
-       ``advance_i``, ``gnt_o[N]``, ``gnt_idx_o``, ``gnt_valid_o``. Rule: among requesters that
-       still hold credit, the highest ``qos_i`` wins and ties go round-robin; an ``advance_i``
-       takes one credit from the granted requester; when no requesting requester holds credit,
-       every credit reloads from ``weight_i`` in that same cycle, so the arbiter never idles
-       while a request is pending. A requester is therefore served at least ``weight_i`` times
-       per round whatever the QoS of the others: QoS orders service within a round and cannot
-       starve a requester.
    * - ``axl_qos_wrr_arb``
      - Credit-based weighted round-robin arbiter whose credits per round scale with a QoS
-       class (the crossbar's per-bank arbiter). Parameters ``N``, ``WeightW``, ``QosW``,
-       ``ClassW`` (QoS bits of the class, default 2). Ports as ``axl_wrr_arb``. Rule: at a
-       reload each count becomes ``max(1, weight_i) << qos_i[QosW-1 -: ClassW]`` (class 0 for a
-       requester that does not request); otherwise as ``axl_wrr_arb``. Under saturation
+       class (the crossbar's per-bank arbiter). Parameters ``N``, ``WeightW`` (weight width),
+       ``QosW`` (4 for AxQOS), ``ClassW`` (QoS bits of the class, default 2). Ports ``clk_i``,
+       ``rst_ni``, ``req_i[N]``, ``qos_i[N][QosW]``, ``weight_i[N][WeightW]`` (base credits per
+       round, 0 treated as 1), ``advance_i``, ``gnt_o[N]``, ``gnt_idx_o``, ``gnt_valid_o``.
+       Rule: among requesters that still hold credit, the highest ``qos_i`` wins and ties go
+       round-robin; an ``advance_i`` takes one credit from the granted requester; when no
+       requesting requester holds credit, every count reloads in that same cycle, so the arbiter
+       never idles while a request is pending: each count becomes ``max(1, weight_i) <<
+       qos_i[QosW-1 -: ClassW]`` (class 0 for a requester that does not request). QoS orders
+       service within a round and cannot starve a requester. Under saturation
        requester ``i`` gets ``credits_i / sum(credits_j)`` of the grants; a requester that
        holds ``req_i`` is granted within ``2 (N - 1) MaxCredit + N`` advances, ``MaxCredit =
        (2^WeightW - 1) << (2^ClassW - 1)``.
@@ -165,19 +157,15 @@ checks are ``gen_chk_*`` blocks.
   first). ``advance_i`` without a grant leaves the mask unchanged. Assertions: ``a_gnt_onehot``,
   ``a_gnt_no_req``, ``a_gnt_valid``, ``a_gnt_idx``, ``a_advance_no_gnt``, ``a_known_gnt``.
 
-``axl_wrr_arb``
-  Credit counters reset to zero, so the first request reloads them. The highest-QoS set is a
-  pairwise compare matrix (``N*(N-1)`` ``QosW``-bit compares, then an AND over ``N``), followed by
-  an ``axl_rr_arb`` over that set, whose mask moves on every ``advance_i``. A requester that does
-  not request keeps its credits until the next reload. About 28 two-input levels at ``N = 8``
-  (24 at ``N = 6``). Assertions: ``a_gnt_onehot``, ``a_gnt_not_eligible``, ``a_no_idle``
-  (``gnt_valid_o`` equals ``|req_i``), ``a_advance_no_gnt``, ``a_gnt_no_credit``,
-  ``a_known_gnt``.
-
 ``axl_qos_wrr_arb``
-  As ``axl_wrr_arb``, with credit counters of ``WeightW + 2^ClassW - 1`` bits (7 at the
-  crossbar's 4-bit weights and 2-bit class) and the reload value shifted by the class; the shift
-  sits beside the reload decision. Assertions: those of ``axl_wrr_arb``, ``a_starve_bound`` (the
+  Credit counters of ``WeightW + 2^ClassW - 1`` bits (7 at the crossbar's 4-bit weights and
+  2-bit class) reset to zero, so the first request reloads them; the reload value is shifted by
+  the class, and the shift sits beside the reload decision. The highest-QoS set is a pairwise
+  compare matrix (``N*(N-1)`` ``QosW``-bit compares, then an AND over ``N``), followed by an
+  ``axl_rr_arb`` over that set, whose mask moves on every ``advance_i``. A requester that does
+  not request keeps its credits until the next reload. Assertions: ``a_gnt_onehot``,
+  ``a_gnt_not_eligible``, ``a_no_idle`` (``gnt_valid_o`` equals ``|req_i``),
+  ``a_advance_no_gnt``, ``a_gnt_no_credit``, ``a_known_gnt``, ``a_starve_bound`` (the
   advances a requesting requester waits, counted per requester, stay within the bound above),
   ``a_credit_bound``; cover point ``c_class_reload``. SymbiYosys proves its contract, the
   starvation bound included, at small parameters (formal document, section

@@ -5,8 +5,10 @@ Axial-L2C code and functional coverage
 which cover points of the test plan they hit (covergroups), and fails when a figure misses the
 specification's sign-off target: 90% of the RTL's lines and of its branches, per unit
 (``rtl/<unit>/``), on each shipped configuration (Gateway and Controller, each from its own
-top-level runs), every exclusion with a reason, and every cover point of the test plan hit at
-least once unless ``known_issues.rst`` lists it as a known gap.
+top-level runs), every exclusion with a reason, every cover point of the test plan hit at
+least once unless ``known_issues.rst`` lists it as a known gap, and each of the specification's
+five races hit at least 100 times in each shipped configuration unless ``known_issues.rst``
+lists that race and configuration as a known miss.
 
 .. contents::
    :local:
@@ -30,6 +32,9 @@ Files
      - the exclusions, each with its reason
    * - ``doc/known_issues.rst``, section "Cover points not hit"
      - the cover points known not to be hit, one bin pattern and its reason per row
+   * - ``doc/known_issues.rst``, section "Races below target"
+     - the races known to have fewer than 100 hits in a shipped configuration, one
+       ``<race> <configuration>`` and its reason per row
 
 Method
 ------
@@ -69,6 +74,14 @@ once instead of twice (the separate coverage builds and runs took 11.6 minutes o
    (a stale gap). ``verilator_coverage --annotate`` writes the annotated sources and every
    uncovered line is listed. A missing report, an unparsed figure, a run without data or a
    group without merged data fails the target: a figure is never a silent zero.
+5. Races. The bins of ``axl_bank_race_mon``'s ``cg_race`` give, per configuration, the hits of
+   the specification's five races: ``victim_remiss`` (race 1, the counts of its two bins
+   ``victim_remiss`` and ``victim_remiss_wb`` added), ``merge_fill``, ``clean_wr_hit``,
+   ``spm_drain_dirty`` and ``wb_uncorr``. A race with fewer than 100 hits in a gated
+   configuration fails the target unless a row of the section "Races below target" of
+   ``known_issues.rst`` names it (``<race> <configuration>`` in the first column); a row
+   whose race meets the target, or that names no race, fails too. A race with no bin in the
+   data fails the report.
 
 What Verilator counts. A *line* point is a block of procedural statements (the body of an
 ``always`` block, a function, an ``if``, ``else if`` or ``else`` arm) or a ``case`` arm; its count
@@ -121,3 +134,6 @@ What was not run or not measured
   union of all runs are reported beside it and decide nothing.
 - The target has not yet run inside ``.ci/run`` from start to end; the figures above come from
   ``make test`` and ``make coverage`` run by hand in one build folder.
+- The race gate (step 5) came after those figures and has not run on a full ``make test`` of
+  both configurations; the known misses of ``known_issues.rst``, "Races below target", are
+  taken from the figures above.

@@ -1,20 +1,18 @@
 Formal proofs of the common cells
 =================================
 
-SymbiYosys proves five control cells of ``rtl/common/`` against their contract in
-``doc/common_cells.rst``: the FIFO, the spill register, the round-robin arbiter, the
-credit-based weighted round-robin arbiter ``axl_wrr_arb`` and the QoS-scaled weighted
-round-robin arbiter ``axl_qos_wrr_arb`` (the crossbar's per-bank arbiter, whose rule is also in
+SymbiYosys proves four control cells of ``rtl/common/`` against their contract in
+``doc/common_cells.rst``: the FIFO, the spill register, the round-robin arbiter and the
+QoS-scaled weighted round-robin arbiter ``axl_qos_wrr_arb`` (the crossbar's per-bank arbiter, whose rule is also in
 ``doc/xbar.rst``, "QoS and bandwidth share"). Every proved property is also a concurrent
 assertion that Verilator checks in a random simulation. The properties were written from the
 contract, not from the RTL of the cells; only the name of the credit register that
 ``p_credit_match`` reads, and the lines that the deliberate faults change, were taken from the
 RTL.
 
-``axl_wrr_arb`` is a library cell that no unit of the design instantiates (``grep`` over
-``rtl/``: only ``rtl/common/common.f`` names it besides its own file; outside ``rtl/`` its unit
-test and these proofs): the crossbar uses ``axl_qos_wrr_arb``. Its proofs stay in the flow while
-the cell stays in ``rtl/common/``; whether to remove the cell is open (known issues document).
+A plain credit-based weighted round-robin arbiter, ``axl_wrr_arb``, which no unit
+instantiated, was removed with its unit test, its proofs, its random bench and its two
+deliberate faults; the results below that name it are of runs before the removal.
 
 .. contents::
    :local:
@@ -156,12 +154,6 @@ Parameter sets
    * - ``axl_rr_arb``
      - ``n2``, ``n5``, ``n8`` (N 2, 5, 8); cover ``cover_n5`` (depth 12)
      - N 2, 5, 8
-   * - ``axl_wrr_arb``
-     - ``n2`` (N 2, WeightW 1, QosW 1), ``n3`` (N 3, WeightW 2, QosW 2), ``n4`` (N 4, WeightW 2,
-       QosW 2), ``n6_w1`` (N 6, WeightW 1, QosW 4), ``n6`` (N 6, WeightW 4, QosW 4, the
-       crossbar's arbiter on Gateway, with ``CheckStarve = 0``: every property but
-       ``p_no_starve``); cover ``cover_n3`` (depth 24)
-     - N 2, 3 and 6 with the widths of ``n2``, ``n3`` and ``n6``, all properties
    * - ``axl_qos_wrr_arb``
      - ``n2`` (N 2, WeightW 1, QosW 1, ClassW 1), ``n2_c2`` (N 2, WeightW 1, QosW 2, ClassW 2),
        ``n3`` (N 3, WeightW 1, QosW 2, ClassW 1), ``n3_w2`` (N 3, WeightW 2, QosW 2, ClassW 1),
@@ -294,58 +286,6 @@ No assumption: ``advance_i`` is free in the proofs, also without a grant. The be
 only with a grant, since the cell's ``a_advance_no_gnt`` flags the other case as a protocol
 error.
 
-``axl_wrr_arb``
-~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 50 28
-
-   * - Property
-     - Statement
-     - Cell assertion
-   * - ``p_gnt_onehot``
-     - at most one grant
-     - ``a_gnt_onehot``
-   * - ``p_gnt_req``
-     - no grant without a request
-     - none (implied by ``a_gnt_not_eligible``)
-   * - ``p_no_idle``
-     - ``gnt_valid_o`` equals both "any request" and "any grant"
-     - ``a_no_idle`` (the first half)
-   * - ``p_gnt_idx``
-     - ``gnt_idx_o`` names the granted requester
-     - ``a_gnt_idx`` of the inner ``axl_rr_arb``
-   * - ``p_gnt_credit``
-     - a grant goes to a requester with credit (model), or every credit reloads in that cycle
-     - ``a_gnt_no_credit`` (on the cell's own counters)
-   * - ``p_gnt_qos``
-     - no eligible requester (with credit, or every requester at a reload) has a higher
-       ``qos_i`` than the granted one
-     - none
-   * - ``p_gnt_order``
-     - the grant is the first member of the highest-QoS eligible set after the last requester
-       granted with ``advance_i`` (ties go round-robin)
-     - none
-   * - ``p_credit_match``
-     - the cell's credit counters (``u_dut.credit_q``) equal the model's
-     - none
-   * - ``gen_bound[i].p_credit_bound``
-     - each of the cell's credit counters is at most the weight of the last reload
-     - none
-   * - ``gen_fair[i].p_no_starve``
-     - a requester that holds its request waits at most ``StarveBound = 2 (N - 1) MaxWeight``
-       advances to others (``MaxWeight = 2^WeightW - 1``)
-     - none
-
-The starvation bound follows from the contract: a requesting requester without credit waits
-while the others spend the credits they hold (at most ``MaxWeight`` each) until the reload;
-after the reload it holds credit, so no reload can happen until it is served, and the others
-spend at most ``MaxWeight`` each again. With the bound lowered by one, ``n2`` and ``n3`` both
-fail (traces of 3 and 13 cycles), so the bound is reached at those parameters; the cover point
-``c_starve_bound`` reaches it at ``n3`` in 14 cycles. No assumption:
-``weight_i``, ``qos_i`` and ``advance_i`` are free and may change in any cycle.
-
 ``axl_qos_wrr_arb``
 ~~~~~~~~~~~~~~~~~~~
 
@@ -445,14 +385,6 @@ replaces the cell in one task or path check, which must then fail. Results of th
      - the priority mask keeps the granted requester
      - ``axl_rr_arb n5``
      - ``p_gnt_order``, step 2
-   * - ``wrr_credit``
-     - an advance takes no credit
-     - ``axl_wrr_arb n3``
-     - ``p_credit_match``, step 2
-   * - ``wrr_qos``
-     - the QoS compare is inverted
-     - ``axl_wrr_arb n3``
-     - ``p_gnt_qos``, ``p_gnt_order``, step 1
    * - ``qos_class_req``
      - a requester that does not request also gets its class at a reload
      - ``axl_qos_wrr_arb n3``
@@ -494,6 +426,9 @@ on it (seed 1, error limit raised), ``p_order``, ``p_out_stable``, the benches' 
 
 Results
 -------
+
+Runs before ``axl_wrr_arb`` was removed (its tasks, faults and random benches included). After
+the removal ``make formal`` has not been run on this tree.
 
 One run of ``make BUILD=build/formal2 formal`` (``FORMAL_JOBS=2``) on the shared 8-core machine
 (load average 25 to 34): 21 proof tasks and 6 cover tasks ``PASS``, both path checks pass, the 14
@@ -539,14 +474,6 @@ Not covered
   with the starvation bound (MaxCredit 8, bound 35) passed in about 280 s, too close to the
   script's time limit (all on the shared machine at a load average near 30). The proved sizes
   include a 2-bit class only at N 2.
-- ``axl_wrr_arb`` is not instantiated by any unit; its proofs and its random bench are kept as
-  long as the cell is in ``rtl/common/``.
-- ``p_no_starve`` of ``axl_wrr_arb`` at N 6, WeightW 4, QosW 4 (the crossbar's arbiters on
-  Gateway): with the starvation counters ``abc pdr`` had not finished after 10 minutes (also
-  at QosW 2), so the ``n6`` task leaves that property out; it is proved at N 6 with 1-bit
-  weights (``n6_w1``) and simulated at the Gateway widths. Runs by hand outside the script,
-  with it: N 5, WeightW 2, QosW 2 passed in 99 s and N 4, WeightW 3, QosW 2 in 369 s, too long
-  for the script's time budget.
 - Larger FIFOs (Depth 7 and the units' depths) are simulated only.
 - ``p_credit_match``, ``p_credit_bound`` (and ``p_credit_max`` of ``axl_qos_wrr_arb``) read
   the cell's internal counter ``credit_q`` by hierarchical name; renaming that register breaks

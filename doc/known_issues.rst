@@ -82,23 +82,21 @@ Features not built
        again on the final text (``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m04 m24 m25``:
        two killed, ``m25`` waived).
    * - Formal proofs
-     - ``axl_wrr_arb``'s starvation bound is proved at six requesters with 1-bit weights and only
-       simulated at the Gateway widths (4-bit weights and QoS; ``abc pdr`` did not finish in ten
-       minutes). ``axl_fifo`` is proved up to depth 4. The credit counters inside
+     - ``axl_fifo`` is proved up to depth 4. The credit counters inside
        ``axl_maint`` and ``axl_fe_rob`` and the cells other than the FIFO, spill register and
        arbiters have no proof. ``axl_qos_wrr_arb`` (the crossbar's arbiter) is proved
        (``make formal``, ``formal.rst``) only at reduced sizes: up to four requesters, 2-bit
        weights and 2-bit QoS, a 2-bit class only at two requesters; at the crossbar's size (six
        requesters, 4-bit weights and QoS, 2-bit class) ``abc pdr`` did not finish in 8 minutes,
        so there its starvation and credit bounds are checked in simulation only.
-       ``axl_wrr_arb`` is instantiated by no unit (only ``rtl/common/common.f``, its
-       unit test and its proofs name it); removing it is open.
 
 Performance targets
 -------------------
 
 Gateway, ``make test``: each performance test prints one ``PERF`` line in its log
-(``build/.../test/gateway/<test>.1.log``). A missed target does not fail its test. Figures of
+(``build/.../test/gateway/<test>.1.log``). A missed target fails its test unless the section
+"Performance targets missed" below lists it, and a figure that met its target in the last
+release fails outright when it misses now (``dv/tests/perf_release.tsv``). Figures of
 the clean-clone ``.ci/run`` of this release's RTL, seed 1. The same tests on the RTL before this
 release's area work, with the same stimulus (its RAM models given the fill of their own
 generator, "Performance figures and stimulus" below), gave hit latency 7, hit bandwidth 3.995,
@@ -158,6 +156,16 @@ no target there).
        with the refills). A write-back's data entry frees at the
        hand-over to the manager and a record of 16 per bank follows it to its acknowledgement
        (``mem_mgr.rst``, "Throughput"). Smoke point 0.530, Controller 0.272 (no target there).
+
+Performance targets missed
+--------------------------
+
+Gateway performance figures below the specification's target that are known. A performance
+test fails on a missed target unless a row below names it, ``<cfg>/<PERF name>`` in the
+first column (``axl_test_base::perf_verdict`` reads this section; a row whose figure meets the
+target fails the test too, so that the row is removed). A figure that met its target in the
+last release (``dv/tests/perf_release.tsv``: every Gateway figure of the release before 1.0)
+fails its test whether a row names it or not. No figure is listed: none misses.
 
 Failing tests
 -------------
@@ -407,10 +415,31 @@ Weaknesses found by review, probes or measurement
        Controller (``random`` seed 2), the rest from Gateway and the smoke point.
 
    * - Verification environment
-     - ``wlast_chk`` turns every concurrent assertion off (``$assertoff``; the simulator's
-       assertion control has no scope) while its WLAST mismatches are on the bus, so that no
-       design assertion stops the run on them; the protocol checker's WLAST rule and
-       the scoreboard stay on.
+     - ``wlast_chk`` relaxes only the protocol checker's WLAST rule (``chk_wlast_mismatch_ok``:
+       counted, not failed) while its mismatches are on the bus; it no longer calls
+       ``$assertoff`` (which switched off every assertion of the design and checkers). Run
+       without it on Controller, seed 1, no assertion fired; the smoke point and Gateway runs
+       without it have not been run.
+   * - Verification environment, performance
+     - Performance figures are checked on Gateway only (the specification states its targets
+       there): on Controller and the smoke point every ``PERF`` line is ``status=INFO``, so a
+       slower design, or a prefetcher that never issues (``pf_forced_off`` of
+       ``dv/mutants/test_bugs.tsv``), passes every Controller and smoke-point run; on Controller
+       ``perf_prefetch`` measures 0% even with the prefetcher working (above). A Gateway figure
+       that met its target in the last release fails its test when it misses; a figure that
+       drops but still meets the target passes (no regression margin is checked).
+   * - Verification environment, X
+     - No Verilator run checks X (two-state: ``AXL_ASSERT_KNOWN``, ``$isunknown`` and the
+       scoreboard's unknown-byte branches never fire; ``dv/README.rst``, "Unknown values (X)").
+       X is checked only after reset on the gate-level netlist in Icarus (``make gatesim``);
+       X in data under traffic is checked nowhere.
+   * - Verification environment, injections
+     - ``inj_random`` accepts SLVERR on a word that a double-bit injection of its bank and word
+       index can have reached; once tied to a word, an injection explains every later SLVERR of
+       that word, also after a write or invalidation has cleared the poison, and an injection
+       whose write never came can explain a SLVERR of any line of its bank at its word index.
+       The test does not know which line an injection landed on (the registers do not report
+       it).
    * - Verification environment
      - ``race_uncorr`` uses the testbench's storage error injector, not the register-based
        injection (``INJ_CTRL``, ``axl_inj_t``), so it does not exercise the injection path.
@@ -572,10 +601,10 @@ Weaknesses found by review, probes or measurement
        pointer and count logic of ``axl_fifo``, and the crossbar's bank stage
        (``axl_xbar_stage``) the occupancy logic of ``axl_spill_reg``.
    * - Code duplication, arbiters
-     - ``axl_qos_wrr_arb`` (the crossbar's arbiter) repeats most of ``axl_wrr_arb``, which no
-       unit instantiates any more, and its proof and proof bench repeat those of
-       ``axl_wrr_arb`` and ``axl_rr_arb`` (``duplicates --change``); ``axl_wrr_arb`` with its unit
-       test and proofs should go, or the QoS cell be built on it. The register offsets package
+     - The proof and proof bench of ``axl_qos_wrr_arb`` (the crossbar's arbiter) repeat parts of
+       those of ``axl_rr_arb`` (``duplicates --change``; measured before the unused plain
+       weighted arbiter ``axl_wrr_arb`` was removed with its unit test and proofs). The register
+       offsets package
        ``axl_regs_map_pkg.sv`` is generated and repeats one shape per register by design.
    * - Coding standard, bank and front end
      - ``rtl/bank/axl_bank.sv`` is 1,520 lines (1,266 without comments and blank lines) after
@@ -673,3 +702,35 @@ the bin's name as the report prints it), and on a row that matches no unhit bin.
      - No top-level test injects a tag error and no test reads the window beyond the scratchpad
        ways at the bank (the ECC and register tests of the test plan's "Not yet written" list).
        Counts read from the coverage data of the full ``make test``.
+
+Races below target
+------------------
+
+The specification's five races with fewer than 100 hits in a shipped configuration
+(``make coverage``; ``dv/scripts/coverage.sh`` reads this section). A race below 100 hits on
+Gateway or Controller fails ``make coverage`` unless a row below names it
+(``<race> <configuration>`` in the first column); a row whose race reaches 100 fails too.
+Race 1 counts the bins ``victim_remiss`` and ``victim_remiss_wb`` together. The race tests
+(``races``, ``race_spm``, ``race_uncorr``) run a fixed number of iterations per seed; none was
+lengthened for the target yet. The figures below are those of the last full ``make coverage``
+(``coverage.rst``, "Measured figures"); the check itself has not yet run on a full
+``make test`` of both configurations. That run gave race 1 on Controller 43 hits of
+``victim_remiss`` and did not report ``victim_remiss_wb`` per configuration, so whether race 1
+reaches 100 there is not known: if it does not, ``make coverage`` fails on it until a row is
+added here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Race
+     - Hits (all runs of the configuration) and reason
+   * - ``wb_uncorr gateway``
+     - 42 in the last full ``make coverage`` (``coverage.rst``, "Measured figures"; not run
+       again here): ``race_uncorr`` runs 40 lines per seed and one seed per configuration, and
+       no other test finds an uncorrectable error on a dirty victim.
+   * - ``wb_uncorr controller``
+     - 43: as ``wb_uncorr gateway``.
+   * - ``spm_drain_dirty controller``
+     - 20: ``race_spm`` fills the upper half of the ways (two of four on
+       Controller) in eight sets, so each run pushes at most 16 dirty lines in the drain.

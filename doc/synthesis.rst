@@ -1026,7 +1026,7 @@ the current RTL:
    * - xbar
      - +461.6
      - ``req_i[0].qos`` (port 0's QoS, bit 657 of ``req_i``) through a bank's QoS arbiter
-       (``axl_wrr_arb``) to port 3's ``req_ready_o[3]``, within the 1,200 ps left between the
+       (the weighted arbiter of that RTL, since removed) to port 3's ``req_ready_o[3]``, within the 1,200 ps left between the
        port delays; register to register: the prefetcher's input stage
        (``gen_head[4].gen_aux.u_aux_stage``) into its skid register, +1,099.2 ps
    * - mem_mgr

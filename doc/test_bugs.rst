@@ -3,8 +3,10 @@ Axial-L2C deliberate test bugs
 
 The verification environment has to show that it fails when the design is wrong. The
 deliberate test bugs below are one-line faults in the RTL, each with the test that must fail
-on it. They are deliberate test bugs applied only to a copy of the RTL under the build folder,
-never a switch, define or parameter in the product: the product sources are never edited.
+on it, and one-line faults of the scoreboard itself, each with the test whose checks must
+catch it (the checks that fail when they should: a checker that cannot fail is a defect). They
+are deliberate test bugs applied only to a copy of the sources under the build folder, never a
+switch, define or parameter in the product or the testbench: the sources are never edited.
 
 .. contents::
    :local:
@@ -107,6 +109,36 @@ Bugs
        ``cmd_i.line_hi <= cmd_i.line_lo``
      - a one-line maintenance range is treated as empty and issues no line request
      - maint_line, smoke point, seed 1
+   * - ``sb_last_beat``
+     - ``dv/env/axl_scoreboard.svh``, beat loop of the read check: ``i < beats`` becomes
+       ``i + 1 < beats``
+     - the scoreboard skips the last R beat of every burst (response and data); the per-burst
+       beat count and the run's R beat tally must report it
+     - smoke, smoke point, seed 1
+   * - ``sb_rresp_beat0``
+     - ``dv/env/axl_scoreboard.svh``, RRESP compare of the read check: ``if (... !== exp)``
+       becomes ``if (i == 0 && ... !== exp)``
+     - the scoreboard compares the response of beat 0 only; the self-test's wrong codes on the
+       later beats must go unflagged and fail it
+     - selftest, smoke point, seed 1
+   * - ``sb_last_lane``
+     - ``dv/env/axl_scoreboard.svh``, byte compare of the read check: ``!byte_ok(...)`` becomes
+       ``l + 1 < bus && !byte_ok(...)``
+     - the scoreboard never compares the highest byte lane of a beat; the self-test's
+       corruption of that lane must go unflagged and fail it
+     - selftest, smoke point, seed 1
+   * - ``pf_forced_off``
+     - ``rtl/pf/axl_pf.sv``, enable register: ``enable_q <= csr_i.pf_enable`` becomes
+       ``enable_q <= 1'b0``
+     - the prefetcher never issues a prefetch; the prefetch figure misses its target, which it
+       met in the last release (``dv/tests/perf_release.tsv``)
+     - perf_prefetch, Gateway, seed 1
+   * - ``poison_line_wide``
+     - ``rtl/fe/axl_fe_rob.sv``, poison of a beat: ``poison[lo_word] || poison[hi_word]``
+       becomes ``... || (|poison)``
+     - a read beat answers SLVERR when any word of its line is poisoned; ``inj_random`` must
+       reject the SLVERR on the words no injection reached
+     - inj_random, smoke point, seed 1
 
 What was run
 ------------

@@ -26,6 +26,19 @@ Method
 - Assertions are on (``--assert``), and every run starts from random state
   (``+verilator+rand+reset+2``, random RAM content). Both resets fall before the first clock
   edge, so that every asynchronously reset flop sees a reset edge.
+- X is not checked by any Verilator run: Verilator is two-state, so the RTL's and the
+  checkers' ``AXL_ASSERT_KNOWN`` assertions, every ``$isunknown`` term and the scoreboard's
+  unknown-byte branches never fire in ``make test``, ``make coverage``, the mutants or the
+  deliberate test bugs (``dv/README.rst``, "Unknown values (X)"). X is checked only by the
+  four-state gate-level reset check of the Controller netlist in Icarus (``make gatesim``,
+  outside ``make test``): every flop starts at X and every control output (valids, readies,
+  interrupts, PREADY) must be known after reset. X in data, from RAM contents or under traffic,
+  is checked nowhere.
+- Every R beat is checked and counted: a read whose beat count on the bus is not ARLEN+1, a
+  check that examined fewer beats than came, or a difference at the end of the run between the
+  R handshakes counted on each port and the beats the scoreboard examined (plus those dropped
+  by a reset) fails the test, and a run whose ports carried R beats but which checked the data
+  of none fails too (``dv/README.rst``, "Scoreboard rules").
 - CI (``.ci/run``) runs ``make lint``, ``test``, ``elab``, ``coverage``, ``formal``,
   ``mutants`` and ``test-bugs`` in that order and prints each step's time. The test builds
   carry coverage, so ``make coverage`` reruns nothing after ``make test`` (its step is the
@@ -188,7 +201,10 @@ cache; the stimulus alone does not count. Each race has a directed test that mak
 construction and one bin of ``cg_race`` in the race monitor bound to every bank
 (``dv/checkers/axl_bank_race_mon.sv``), which follows the bank's ports and the ports of its MSHR
 file and counts the exact event; every run prints the counts as ``RACE EVENTS`` lines, and
-``make coverage`` lists each bin with its count (target: at least 100 hits over ``make test``).
+``make coverage`` lists each bin with its count and fails when a race has fewer than 100 hits
+in a shipped configuration (Gateway, Controller; race 1 counts ``victim_remiss`` and
+``victim_remiss_wb`` together) unless ``known_issues.rst`` lists that race and configuration in
+its section "Races below target" (``dv/scripts/coverage.sh``, ``coverage.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -268,8 +284,13 @@ Performance tests
 Each prints one line
 ``PERF name=<name> value=<v> unit=<u> target=<op><t> cfg=<configuration> status=<MET|MISSED>``.
 The specification states its targets on Gateway; on the other configurations the figure is
-printed with ``target=none status=INFO``. A missed target does not fail the test (it goes on the
-known-issues list); a data mismatch does.
+printed with ``target=none status=INFO``. On Gateway a missed target fails the test unless
+``known_issues.rst`` lists it in its section "Performance targets missed" (``<cfg>/<name>`` in
+the first column); a figure that met its target in the last release
+(``dv/tests/perf_release.tsv``) fails outright when it misses now, listed or not; a listed miss
+that is met fails (``axl_test_base::perf_verdict``, ``dv/README.rst``). On Controller and the
+smoke point no figure is checked (the specification gives none), so a slower design passes
+there. A data mismatch fails the test as always.
 
 - ``perf_hit_latency``: one port, unloaded; each of 32 lines is read once, then read again alone
   with RREADY high; the figure is the largest count, over the second reads, of cycles from the
@@ -310,10 +331,12 @@ port has 32 reads and 16 writes accepted (the test fails when a port does not ge
 ``PORT_WEIGHT`` and non-empty ``PART_WAYSn``, checks each read-back, and sends AxUSER partition
 IDs on half of its transactions; AxQOS is random on every random transaction. ``reset`` also
 resets each clock domain alone with port traffic in flight (APB alone: nothing dropped, a
-written register kept; core alone: the register file back at its reset values). ``wlast``
-drives WLAST mismatches on purpose, tells the protocol checkers (``chk_wlast_mismatch_ok``)
-and checks that each port's checker counted every one; elsewhere a WLAST that disagrees with
-AWLEN is an error of the checker.
+written register kept; core alone: the register file back at its reset values).
+``wlast_chk`` drives WLAST mismatches on purpose, tells the protocol checkers
+(``chk_wlast_mismatch_ok``) and checks that each port's checker counted every one; that switch
+is the only assertion control of the test (no ``$assertoff``: every other assertion of the
+design and the checkers stays on); elsewhere a WLAST that disagrees with AWLEN is an error of
+the checker.
 
 Mutants
 -------
@@ -378,13 +401,20 @@ writes the table skeleton and refuses to overwrite a table; the new text, the te
 and the checker of each row are then written by hand from the specification, and the table is
 committed with its generator's seed in its header.
 
+Row ``m16`` was first drawn on ``axl_wrr_arb``, a cell that no configuration instantiated
+(its row ran against the cell's own unit test). The cell was removed with its unit test and
+proofs, and the row redrawn by the draw's own rule: ``dv/scripts/mutants_draw.sh`` with the
+table's seed on the RTL without the cell, into a scratch table, gives for the same slot (unit
+``common``, class data) ``rtl/common/axl_qos_wrr_arb.sv`` line 72, the highest-QoS set of the
+crossbar's arbiter; the configuration is Controller (the smallest that has a point in the
+file), the fault drops the eligibility term, the test is ``smoke``.
+
 The table was drawn once with ``make mutants-draw``, seed
 ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``, without coverage data (``make coverage`` had not
 been run on that tree): every row got Controller and a note,
 which holds, since Controller instantiates every unit. Rows were then moved where the note
 says: to a unit test whose Controller-parameter testbench checks the line's function directly
-(prefetcher, scrubber ageing, FIFO, and ``axl_wrr_arb``, which no configuration instantiates),
-and one row (``axl_mem_wb``'s same-line check) to the smoke point, whose ``races`` run makes
+(prefetcher, scrubber ageing, FIFO), and one row (``axl_mem_wb``'s same-line check) to the smoke point, whose ``races`` run makes
 victim re-misses (Controller's, with two write-back entries, makes none). The register block's
 unit test fails unmodified (``dv/tests/known_failures.list``), so its two rows use top-level
 tests. Where the first run showed the fault reported by another checker than the one named
