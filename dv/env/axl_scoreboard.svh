@@ -51,7 +51,9 @@
 // r_count) must be ARLEN+1, each check must examine that many beats, and at the report the R
 // handshakes counted on each port apart from the monitor (count_r_beat, from the environment)
 // must equal the beats the scoreboard examined, plus the beats of transactions a reset dropped
-// and those still in flight; a difference is a mismatch. Reset: every transaction in flight is discarded; the cache loses its dirty lines,
+// and those still in flight; a difference is a mismatch.
+//
+// Reset: every transaction in flight is discarded; the cache loses its dirty lines,
 // so each byte may then hold any value written to it: the DRAM image is checked against those
 // values, and the first read of a byte after the reset fixes which one it holds.
 class axl_scoreboard;
@@ -580,8 +582,9 @@ class axl_scoreboard;
       n   = axl_ref_amo::operand_bytes(s.atop, s.size, s.len);
       pst = ref_mem.poison_range(s.addr, s.addr + 40'(n) - 40'd1, op.t_start, op.t_done);
       if (pst == 1 || (pst == 2 && 2'(d.bresp) === 2'b10)) exp = 2'b10;
-      if (exp == 2'b00 && 2'(d.bresp) === 2'b10 &&
-          inj_explains(s.addr, s.addr + 40'(n) - 40'd1, op.t_done)) begin
+      if (exp == 2'b00 && 2'(d.bresp) === 2'b10 && inj_explains(
+              s.addr, s.addr + 40'(n) - 40'd1, op.t_done
+          )) begin
         exp = 2'b10;
         n_slverr_inj++;
       end
@@ -1278,8 +1281,8 @@ class axl_scoreboard;
       for (bit [36:0] w = lo[39:3]; w <= hi[39:3]; w++) begin
         if (w[2:0] == 3'(inj_q[k].word)) begin
           inj_q[k].tied = 1'b1;
-          inj_q[k].at = w;
-          inj_word[w] = 1'b1;
+          inj_q[k].at   = w;
+          inj_word[w]   = 1'b1;
           return 1'b1;
         end
       end
@@ -1318,8 +1321,8 @@ class axl_scoreboard;
     foreach (open_wr[i]) fl[open_wr[i].port] += r_beats_of(open_wr[i].start_txn);
     for (int p = 0; p < cfg.num_ports; p++) begin
       $display("SCOREBOARD: port %0d: R beats on the bus %0d, examined %0d, dropped by reset %0d%s",
-               p, n_r_hs[p], n_r_seen[p], n_r_reset[p],
-               fl[p] != 0 ? $sformatf(", in flight %0d", fl[p]) : "");
+               p, n_r_hs[p], n_r_seen[p], n_r_reset[p], fl[p] != 0 ? $sformatf(", in flight %0d",
+                                                                               fl[p]) : "");
       if (n_r_hs[p] != n_r_seen[p] + n_r_reset[p] + fl[p]) begin
         error($sformatf(
               "port %0d: %0d R beats on the bus, %0d accounted for (examined, dropped, in flight)",
@@ -1362,8 +1365,7 @@ class axl_scoreboard;
     end
     beats = int'(s.len) + 1;
     // The monitor sizes the burst's records from ARLEN; r_count is what came on the bus.
-    if (d.r_count != beats || d.rdata.size() != int'(beats) || d.rresp.size() != int'(beats))
-        begin
+    if (d.r_count != beats || d.rdata.size() != int'(beats) || d.rresp.size() != int'(beats)) begin
       error($sformatf(
             "port %0d: %s: %0d R beats on the bus (%0d recorded), ARLEN+1 = %0d",
             op.port,
@@ -1392,8 +1394,11 @@ class axl_scoreboard;
         exp = 2'b10;
         n_poison_beats++;
         any_err = 1'b1;
-      end else if (ref_mem.read_data_defined(exp) && 2'(d.rresp[i]) === 2'b10 &&
-                   inj_explains_beat(s, i, op.t_done)) begin
+      end else if (ref_mem.read_data_defined(
+              exp
+          ) && 2'(d.rresp[i]) === 2'b10 && inj_explains_beat(
+              s, i, op.t_done
+          )) begin
         exp = 2'b10;
         n_slverr_inj++;
       end
@@ -1458,8 +1463,7 @@ class axl_scoreboard;
     n_r_seen[op.port] += seen;
     if (seen != d.r_count) begin
       error($sformatf(
-            "port %0d: %s: %0d of its %0d R beats examined", op.port, s.sprint(), seen, d.r_count
-            ));
+            "port %0d: %s: %0d of its %0d R beats examined", op.port, s.sprint(), seen, d.r_count));
     end
     if (any_ovl) n_reads_overlap++;
     if (any_err) n_resp_err_reads++;
@@ -1530,7 +1534,9 @@ class axl_scoreboard;
     for (int p = 0; p < cfg.num_ports; p++) begin
       // A transaction whose start is still here is in no list: its beats are counted here (a
       // completion left here belongs to a transaction of the lists, counted at enter_reset).
-      while (start_mbx[p].try_get(t) != 0) begin
+      while (start_mbx[p].try_get(
+          t
+      ) != 0) begin
         n_dropped_reset++;
         n_r_reset[p] += r_beats_of(t);
       end
@@ -1595,8 +1601,8 @@ class axl_scoreboard;
     n_errors += ref_mem.take_image_errors();
     $display("SCOREBOARD: reads checked %0d (beats %0d, bytes %0d), writes checked %0d",
              n_reads_checked, n_read_beats_checked, n_bytes_checked, n_writes_checked);
-    $display("SCOREBOARD: R beats checked %0d (response), %0d (response and data)",
-             n_r_beats_resp, n_read_beats_checked);
+    $display("SCOREBOARD: R beats checked %0d (response), %0d (response and data)", n_r_beats_resp,
+             n_read_beats_checked);
     if (tally_on) begin
       check_r_tally();
       hs = 0;

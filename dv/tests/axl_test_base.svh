@@ -221,14 +221,23 @@ class axl_test_base;
     if (!perf_read_release(cfg.cfg_name, pname, rel)) return;
     if (!perf_read_known(key, listed)) return;
     if (met) begin
-      if (listed) fail($sformatf("%s is listed as a missed target in %s but met: remove the row",
-                                 key, KnownIssuesFile));
+      if (listed)
+        fail($sformatf(
+             "%s is listed as a missed target in %s but met: remove the row", key, KnownIssuesFile
+             ));
     end else if (rel != "") begin
-      fail($sformatf("%s missed its target, which it met in the last release (%s in %s)", key, rel,
-                     PerfReleaseFile));
+      fail($sformatf(
+           "%s missed its target, which it met in the last release (%s in %s)",
+           key,
+           rel,
+           PerfReleaseFile
+           ));
     end else if (!listed) begin
-      fail($sformatf("%s missed its target and %s does not list it (\"Performance targets missed\")",
-                     key, KnownIssuesFile));
+      fail($sformatf(
+           "%s missed its target and %s does not list it (\"Performance targets missed\")",
+           key,
+           KnownIssuesFile
+           ));
     end else begin
       $display("%s: %s: target missed, a known miss listed in %s", name, key, KnownIssuesFile);
     end
@@ -267,7 +276,9 @@ class axl_test_base;
       fail($sformatf("cannot read %s", PerfReleaseFile));
       return 1'b0;
     end
-    while ($fgets(l, fd) != 0) begin
+    while ($fgets(
+        l, fd
+    ) != 0) begin
       l = rtrim(l);
       if (l == "" || l[0] == "#") continue;
       if ($sscanf(l, "%s %s %s", c, n, v) != 3) begin
@@ -300,7 +311,9 @@ class axl_test_base;
     in_sec = 1'b0;
     found_sec = 1'b0;
     prev = "";
-    while ($fgets(l, fd) != 0) begin
+    while ($fgets(
+        l, fd
+    ) != 0) begin
       l = rtrim(l);
       // A section title is the line above an underline of at least four '-', '=' or '~'.
       if (l.len() >= 4 && (l[0] == "-" || l[0] == "=" || l[0] == "~") && is_rule(l)) begin

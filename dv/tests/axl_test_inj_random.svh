@@ -70,8 +70,9 @@ class axl_test_inj_random extends axl_test_ras_base;
     ctrl.wait_cycles(700);
     sweep_pool();
     err_drain();
-    note($sformatf("%0d injections armed (%0d double-bit), %0d error records read", n_inj, n_dbl,
-                   recs.size()));
+    note($sformatf(
+         "%0d injections armed (%0d double-bit), %0d error records read", n_inj, n_dbl, recs.size()
+         ));
   endtask
 
   virtual function void check();

@@ -7,13 +7,15 @@
 // writes that overlapped each other; every byte lane of every beat of a line read corrupted in
 // turn, every wrong response code on every beat of a read expected OKAY, DECERR (outside the
 // scratchpad) and SLVERR (a poisoned word), a burst one beat short or long on the bus, every
-// wrong BRESP of a plain and of a DECERR write, every wrong response of an atomic; an atomic's old value, its result seen by a later read,
+// wrong BRESP of a plain and of a DECERR write, every wrong response of an atomic; an atomic's
+// old value, its result seen by a later read,
 // a wrong old value, an AtomicStore (alone, and among overlapping writes, where its result is
 // bounded byte by byte), a refused atomic answered OKAY; an exclusive read and
 // write that must pass, a second exclusive write on a used reservation, an exclusive read
 // answered OKAY. The design is idle for all of these. Last, the storage error injector of the
 // testbench: a double-bit error flipped into word 0 of a written line must make its read answer
-// SLVERR on the beat that overlaps word 0 and OKAY on the others. And the APB driver: an access started in the cycle of init() keeps its
+// SLVERR on the beat that overlaps word 0 and OKAY on the others. And the APB driver: an access
+// started in the cycle of init() keeps its
 // PSEL (the APB checker would flag it), reading the ID register's value of the specification.
 class axl_test_selftest extends axl_test_base;
 
@@ -356,7 +358,7 @@ class axl_test_selftest extends axl_test_base;
       t.rdata[0][8*lane+:8] = v[8*i+:8];
     end
     t.rresp[0] = resp;
-    t.r_count = 1;
+    t.r_count  = 1;
     return t;
   endfunction
 
@@ -569,19 +571,33 @@ class axl_test_selftest extends axl_test_base;
         r = mk(AXL_TXN_READ, 44, pa, beats);
         fill_read(r, 0, 1'b0);
         r.rresp[i] = codes[c];
-        one_op($sformatf("poisoned word in beat %0d answered %0d, expected SLVERR", i, codes[c]),
-               r, codes[c] != axl_pkg::AXL_RESP_SLVERR);
+        one_op($sformatf("poisoned word in beat %0d answered %0d, expected SLVERR", i, codes[c]), r,
+               codes[c] != axl_pkg::AXL_RESP_SLVERR);
       end
     end
     // Write responses: each on a line of its own (a write answered wrongly is still recorded).
     foreach (codes[c]) begin
-      w = gen.make(AXL_TXN_WRITE, 0, a + 40'h1000 + 40'h40 * 40'(c), 0, cfg.port_size(),
-                   axl_pkg::AXL_BURST_INCR, 6'd45);
+      w = gen.make(
+          AXL_TXN_WRITE,
+          0,
+          a + 40'h1000 + 40'h40 * 40'(c),
+          0,
+          cfg.port_size(),
+          axl_pkg::AXL_BURST_INCR,
+          6'd45
+      );
       w.bresp = codes[c];
       one_op($sformatf("plain write answered %0d, expected OKAY", codes[c]), w,
              codes[c] != axl_pkg::AXL_RESP_OKAY);
-      w = gen.make(AXL_TXN_WRITE, 0, win + 40'h40 * 40'(c), 0, cfg.port_size(),
-                   axl_pkg::AXL_BURST_INCR, 6'd46);
+      w = gen.make(
+          AXL_TXN_WRITE,
+          0,
+          win + 40'h40 * 40'(c),
+          0,
+          cfg.port_size(),
+          axl_pkg::AXL_BURST_INCR,
+          6'd46
+      );
       w.bresp = codes[c];
       one_op($sformatf("window write answered %0d, expected DECERR", codes[c]), w,
              codes[c] != axl_pkg::AXL_RESP_DECERR);
