@@ -137,3 +137,12 @@ What was not run or not measured
 - The race gate (step 5) came after those figures and has not run on a full ``make test`` of
   both configurations; the known misses of ``known_issues.rst``, "Races below target", are
   taken from the figures above.
+- The race gate was run on the Controller list alone (``dv/scripts/coverage.sh`` with gated
+  configuration ``controller`` on the 53 runs of ``tests_controller.list``): race 1 624 hits
+  (``victim_remiss`` 43, ``victim_remiss_wb`` 581), ``merge_fill`` 391, ``clean_wr_hit`` 157,
+  ``spm_drain_dirty`` 20 and ``wb_uncorr`` 43, the last two reported as the known misses of
+  ``known_issues.rst``. On a copy of ``known_issues.rst`` without the ``spm_drain_dirty
+  controller`` row the same run failed with "race spm_drain_dirty on controller: 20 hits, below
+  100". Both runs failed on other lines as a Controller-only run must (the Gateway rows of
+  "Coverage below target" unused, a 16-byte WRAP bin that 64-bit ports cannot hit, one run of
+  that list that failed); the gate has not run with Gateway.

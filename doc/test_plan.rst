@@ -1169,3 +1169,25 @@ and a subset of the top-level lists were run again after the last change of the 
 array (landed-word forwarding): every run passed. The performance figures of that run are in
 ``known_issues.rst`` ("Performance targets"). Race counts over the lists are in the race table
 above.
+
+Runs of the stronger checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the scoreboard's beat accounting, the self-test's corruption of every beat, lane and
+code, ``inj_random``'s bounded SLVERR, the performance verdict and the scoped assertion control
+of ``wlast_chk`` (Controller, Verilator 5.052, coverage build, shared machine):
+
+- the full Controller list (``make BUILD=... JOBS=3`` on the 53 result files of
+  ``dv/tests/tests_controller.list``), on a copy of the tree taken before the last fix of the
+  self-test: 52 runs passed; ``selftest`` failed, on ten of its new cases only (a read and a
+  write of the scratchpad window at the Gateway address, which is no DECERR address on
+  Controller). With that fixed (the window taken from the model's ``SPM_BASE``), ``selftest``,
+  ``smoke`` and ``inj_random`` passed again on a build of the final tree (``selftest``:
+  corruption cases all flagged; ``inj_random``: 9 double-bit injections of 32, 8 SLVERR
+  answers explained by 3 words). No run fails because of a stronger check, so
+  ``known_failures.list`` gains no entry.
+- ``wlast_chk`` without ``$assertoff`` (the run of the list above): no assertion fired, the
+  test passed. Not run on the smoke point or Gateway.
+
+Not run: the smoke point and Gateway lists, the unit tests, and any Gateway performance test
+with the verdict (the release table's rule has acted on no Gateway run yet).

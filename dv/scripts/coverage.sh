@@ -435,7 +435,7 @@ print "target $race_min per race in each of: " . join(' ', sort keys %gated) . "
 }
 my %race_bins;
 for my $b (keys %allbins) {
-  next unless $b =~ /^axl_bank_race_mon::cg_race\s+cp_ev\.(\w+)$/;
+  next unless $b =~ /^axl_bank_race_mon::cg_race\s+(?:cg_race\.)?cp_ev\.(\w+)$/;
   $race_bins{$1} = $b;
 }
 for my $r (@races) {
