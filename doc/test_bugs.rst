@@ -211,3 +211,10 @@ seed 1), and every bug was caught ("6 deliberate test bugs, 6 caught"):
 
 Not run: the Gateway and Controller configurations (each row names the smoke point, whose
 testbench builds in a few minutes and has every line changed); other seeds.
+
+The five rows from ``sb_last_beat`` on (the checks added with them) have not been run to the
+end: ``dv/scripts/test_bugs.sh`` on ``sb_last_beat``, ``sb_rresp_beat0``, ``sb_last_lane`` and
+``poison_line_wide`` was stopped while building its unmodified smoke-point copy on the
+overloaded machine, and ``pf_forced_off`` (two Gateway builds) was not started. Until they run,
+the new checks are shown failing only where the test plan says ("Runs of the stronger checks":
+the self-test's corruption cases, the race gate on a copy of the known-issues list).
