@@ -407,7 +407,9 @@ proofs, and the row redrawn by the draw's own rule: ``dv/scripts/mutants_draw.sh
 table's seed on the RTL without the cell, into a scratch table, gives for the same slot (unit
 ``common``, class data) ``rtl/common/axl_qos_wrr_arb.sv`` line 72, the highest-QoS set of the
 crossbar's arbiter; the configuration is Controller (the smallest that has a point in the
-file), the fault drops the eligibility term, the test is ``smoke``.
+file), the fault drops the eligibility term, the test is ``smoke``. The redrawn row has not
+been run yet (``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m16`` was stopped while its
+unmodified copy was still building), so whether the named checker kills it is not known.
 
 The table was drawn once with ``make mutants-draw``, seed
 ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``, without coverage data (``make coverage`` had not
