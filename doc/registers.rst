@@ -198,8 +198,8 @@ the configuration, the rule. Offsets by function:
      - ``PMU_CTRL``, ``PMU_OVF``; ``PMUn_EVTSEL``, ``PMUn_CNT_LO``, ``PMUn_CNT_HI`` at
        0x280 + 0x10 n (n = 0..7); ``PMU_OCCn`` at 0x300 + 4 n (n = 0..7)
 
-``VERSION`` reads major version 2, minor 0; software checks the major version before it uses
-the map below.
+``VERSION`` reads major version 1, minor 0 (release 1.0: 0x0001_0000); software checks the major
+version before it uses the map below.
 
 .. include:: registers_map.inc
 
@@ -327,7 +327,7 @@ holds, with a time-out chosen by software. ``sw/axl_l2c.c`` implements these seq
 Initialization
 ~~~~~~~~~~~~~~
 
-1. Read ``ID``; it must be 0x4158_4C32. Read ``VERSION``; the major version must be 2.
+1. Read ``ID``; it must be 0x4158_4C32. Read ``VERSION``; the major version must be 1.
 2. Read ``CONFIG0`` and ``CONFIG1`` for the geometry (banks, ways, sets per bank, partitions).
 3. Optionally program ``HASH_MASK0/1`` (only now, while the cache is empty after reset),
    ``PORT_WEIGHT``, ``PART_WAYSn``, ``CTRL``, ``SCRUB_INTERVAL``, ``PF_CTRL``, ``PF_DEPTH``,

@@ -79,7 +79,7 @@ class axl_test_reg_map extends axl_test_feat_base;
     end
     spm_base = 40'(64'(1) << 40) - 40'(cfg.cache_bytes);
     add(12'h000, 32'h4158_4C32, 0, 1, "ID");
-    add(12'h004, 32'h0002_0000, 0, 1, "VERSION");
+    add(12'h004, 32'h0001_0000, 0, 1, "VERSION");
     add(12'h008, (32'(log2(cfg.cache_bytes / 1024)) << 24) | (32'(log2(sets
         )) << 20) | (32'(cfg.num_parts) << 16) | (32'(cfg.num_ways) << 8) |
             (32'(cfg.num_banks) << 4) | 32'(np),

@@ -35,7 +35,7 @@ addrmap axl_l2c_regs {
   reg {
     name = "Register map version";
     field { sw = r; hw = na; desc = "Register map minor version."; } MINOR[15:0] = 0;
-    field { sw = r; hw = na; desc = "Register map major version."; } MAJOR[31:16] = 2;
+    field { sw = r; hw = na; desc = "Register map major version."; } MAJOR[31:16] = 1;
   } VERSION @ 0x004;
 
   reg {

@@ -9,7 +9,7 @@ package axl_regs_pkg;
   localparam int unsigned WordW = axl_pkg::ApbAddrW - 2;  // word index within the window
 
   localparam logic [RegW-1:0] IdValue = 32'h4158_4C32;  // ASCII "AXL2"
-  localparam logic [15:0] VersionMajor = 16'd2;
+  localparam logic [15:0] VersionMajor = 16'd1;
   localparam logic [15:0] VersionMinor = 16'd0;
 
   // Reset values of configuration-independent fields.

@@ -10,11 +10,12 @@ REGS_REQ := rtl/regs/requirements.txt
 REGS_VENV := $(BUILD)/regs/venv
 REGS_PY := $(REGS_VENV)/bin/python
 REGS_PEAKRDL := $(REGS_VENV)/bin/peakrdl
-# Committed outputs and their generated copies.
+# Committed outputs and their generated copies. The C header is generated under its own name, so
+# that its include guard is AXL_L2C_REGS_H.
 REGS_OUTS := sw/axl_l2c_regs.h rtl/regs/axl_l2c_regs.xml doc/registers_map.inc \
     rtl/regs/axl_regs_map_pkg.sv
 REGS_GEN_DIR := $(BUILD)/regs/gen
-REGS_IPXACT_ARGS := --vendor axial-l2c --library l2c --name axl_l2c_regs --version 2.0
+REGS_IPXACT_ARGS := --vendor axial-l2c --library l2c --name axl_l2c_regs --version 1.0
 
 .PHONY: regs-gen lint-regs
 
@@ -30,10 +31,10 @@ $(REGS_VENV)/.ok: $(REGS_REQ)
 # All four outputs of one RDL compile, written into directory $(1).
 define regs_generate
 	@mkdir -p $(1)
-	@$(REGS_PEAKRDL) c-header $(REGS_RDL) -o $(1)/axl_l2c_regs.h.tmp
+	@mkdir -p $(1)/cheader
+	@$(REGS_PEAKRDL) c-header $(REGS_RDL) -o $(1)/cheader/axl_l2c_regs.h
 	@{ echo "/* Generated from $(REGS_RDL) by PeakRDL-cheader (make regs-gen); do not edit. */"; \
-	   cat $(1)/axl_l2c_regs.h.tmp; } > $(1)/axl_l2c_regs.h
-	@rm -f $(1)/axl_l2c_regs.h.tmp
+	   cat $(1)/cheader/axl_l2c_regs.h; } > $(1)/axl_l2c_regs.h
 	@$(REGS_PEAKRDL) ip-xact $(REGS_RDL) $(REGS_IPXACT_ARGS) -o $(1)/axl_l2c_regs.xml.tmp
 	@sed '1a <!-- Generated from $(REGS_RDL) (make regs-gen); do not edit. -->' \
 	    $(1)/axl_l2c_regs.xml.tmp > $(1)/axl_l2c_regs.xml
