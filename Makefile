@@ -135,8 +135,19 @@ lint: design lint-format lint-units lint-top lint-sw
 SW_SRCS := $(wildcard sw/*.c)
 SW_HDRS := $(wildcard sw/*.h)
 SW_CFLAGS := -std=c11 -Wall -Wextra -Werror -pedantic
-lint-sw: $(patsubst sw/%.c,$(BUILD)/sw/%.o,$(SW_SRCS)) $(patsubst sw/%.h,$(BUILD)/sw/%.h.ok,$(SW_HDRS))
+lint-sw: $(patsubst sw/%.c,$(BUILD)/sw/%.o,$(SW_SRCS)) $(patsubst sw/%.h,$(BUILD)/sw/%.h.ok,$(SW_HDRS)) \
+    $(BUILD)/sw/access.ok
 	@test -n "$(SW_SRCS)" || { echo "ERROR: no C source in sw/" >&2; exit 1; }
+
+# Every register access of sw/ is one aligned 32-bit load or store on RV32 and Cortex-M0
+# (clang-14 IR and assembly; lint/sw_access.sh).
+$(BUILD)/sw/access.ok: $(SW_SRCS) $(SW_HDRS) lint/sw_access.sh
+	@mkdir -p $(@D)
+	@lint/sw_access.sh $(BUILD)/sw/access $(SW_SRCS) > $(BUILD)/sw/access.log 2>&1 \
+	    || { cat $(BUILD)/sw/access.log; echo "ERROR: register access width check failed" >&2; \
+	         exit 1; }
+	@grep -c 'volatile accesses' $(BUILD)/sw/access.log | sed 's/^/sw access: files x targets checked: /'
+	@touch $@
 
 $(BUILD)/sw/%.o: sw/%.c $(SW_HDRS)
 	@mkdir -p $(@D)

@@ -1,13 +1,88 @@
 /*
  * Axial-L2C small driver. See axl_l2c.h for the interface and doc/registers.rst for the
- * register map and the sequences implemented here.
+ * register map and the sequences implemented here. Every register access goes through
+ * axl_l2c_reg_read and axl_l2c_reg_write: one 32-bit access each.
  */
 #include "axl_l2c.h"
 
+#include <assert.h>
 #include <stddef.h>
 
-#define RD(dev, reg) ((dev)->regs->reg)
-#define WR(dev, reg, val) ((dev)->regs->reg = (uint32_t)(val))
+/* Every register access: one volatile load or store of `type` at `addr`. A platform, or the
+ * testbench bridge that runs this driver in simulation, may define both macros with the same
+ * meaning before it compiles this file; the access width is always the type's. */
+#ifndef AXL_L2C_IO_READ
+#define AXL_L2C_IO_READ(type, addr) (*(volatile type *)(addr))
+#define AXL_L2C_IO_WRITE(type, addr, val) (*(volatile type *)(addr) = (type)(val))
+#endif
+
+/* The offsets of axl_l2c.h against the layout of the generated header. */
+#define CHECK_OFS(ofs, member) \
+    static_assert((ofs) == offsetof(axl_l2c_regs_t, member), "offset of " #member)
+CHECK_OFS(AXL_L2C_REG_ID, ID);
+CHECK_OFS(AXL_L2C_REG_VERSION, VERSION);
+CHECK_OFS(AXL_L2C_REG_CONFIG0, CONFIG0);
+CHECK_OFS(AXL_L2C_REG_CONFIG1, CONFIG1);
+CHECK_OFS(AXL_L2C_REG_CTRL, CTRL);
+CHECK_OFS(AXL_L2C_REG_SCRUB_INTERVAL, SCRUB_INTERVAL);
+CHECK_OFS(AXL_L2C_REG_HASH_MASK0, HASH_MASK0);
+CHECK_OFS(AXL_L2C_REG_HASH_MASK1, HASH_MASK1);
+CHECK_OFS(AXL_L2C_REG_PORT_WEIGHT, PORT_WEIGHT);
+CHECK_OFS(AXL_L2C_REG_SPM_WAYS, SPM_WAYS);
+CHECK_OFS(AXL_L2C_REG_SPM_BASE_LO, SPM_BASE_LO);
+CHECK_OFS(AXL_L2C_REG_SPM_BASE_HI, SPM_BASE_HI);
+CHECK_OFS(AXL_L2C_REG_PF_CTRL, PF_CTRL);
+CHECK_OFS(AXL_L2C_REG_PF_DEPTH, PF_DEPTH);
+CHECK_OFS(AXL_L2C_REG_WB_ATTR, WB_ATTR);
+CHECK_OFS(AXL_L2C_REG_PART_WAYS(0), PART_WAYS[0]);
+CHECK_OFS(AXL_L2C_REG_PART_WAYS(7), PART_WAYS[7]);
+CHECK_OFS(AXL_L2C_REG_MNT_CMD, MNT_CMD);
+CHECK_OFS(AXL_L2C_REG_MNT_ADDR_LO, MNT_ADDR_LO);
+CHECK_OFS(AXL_L2C_REG_MNT_ADDR_HI, MNT_ADDR_HI);
+CHECK_OFS(AXL_L2C_REG_MNT_ADDR_END_LO, MNT_ADDR_END_LO);
+CHECK_OFS(AXL_L2C_REG_MNT_ADDR_END_HI, MNT_ADDR_END_HI);
+CHECK_OFS(AXL_L2C_REG_MNT_SETWAY, MNT_SETWAY);
+CHECK_OFS(AXL_L2C_REG_MNT_PART, MNT_PART);
+CHECK_OFS(AXL_L2C_REG_MNT_STATUS, MNT_STATUS);
+CHECK_OFS(AXL_L2C_REG_MNT_WAYS, MNT_WAYS);
+CHECK_OFS(AXL_L2C_REG_MNT_RESULT, MNT_RESULT);
+CHECK_OFS(AXL_L2C_REG_ERR_STATUS, ERR_STATUS);
+CHECK_OFS(AXL_L2C_REG_ERR_ADDR_LO, ERR_ADDR_LO);
+CHECK_OFS(AXL_L2C_REG_ERR_ADDR_HI, ERR_ADDR_HI);
+CHECK_OFS(AXL_L2C_REG_ERR_MISC, ERR_MISC);
+CHECK_OFS(AXL_L2C_REG_ERR_LOST, ERR_LOST);
+CHECK_OFS(AXL_L2C_REG_ERR_CE_THRESH, ERR_CE_THRESH);
+CHECK_OFS(AXL_L2C_REG_ERR_CE_COUNT(0), ERR_CE_COUNT[0]);
+CHECK_OFS(AXL_L2C_REG_ERR_CE_COUNT(3), ERR_CE_COUNT[3]);
+CHECK_OFS(AXL_L2C_REG_IRQ_STATUS, IRQ_STATUS);
+CHECK_OFS(AXL_L2C_REG_IRQ_ENABLE, IRQ_ENABLE);
+CHECK_OFS(AXL_L2C_REG_INJ_CTRL, INJ_CTRL);
+CHECK_OFS(AXL_L2C_REG_INJ_SETWAY, INJ_SETWAY);
+CHECK_OFS(AXL_L2C_REG_INJ_STATUS, INJ_STATUS);
+CHECK_OFS(AXL_L2C_REG_PMU_CTRL, PMU_CTRL);
+CHECK_OFS(AXL_L2C_REG_PMU_OVF, PMU_OVF);
+CHECK_OFS(AXL_L2C_REG_PMU_EVTSEL(0), PMU[0].EVTSEL);
+CHECK_OFS(AXL_L2C_REG_PMU_CNT_LO(0), PMU[0].CNT_LO);
+CHECK_OFS(AXL_L2C_REG_PMU_CNT_HI(0), PMU[0].CNT_HI);
+CHECK_OFS(AXL_L2C_REG_PMU_EVTSEL(7), PMU[7].EVTSEL);
+CHECK_OFS(AXL_L2C_REG_PMU_OCC(0), PMU_OCC[0]);
+CHECK_OFS(AXL_L2C_REG_PMU_OCC(7), PMU_OCC[7]);
+static_assert(sizeof(axl_l2c_regs_t) <= AXL_L2C_WINDOW_BYTES, "register map within the window");
+
+uint32_t axl_l2c_reg_read(const struct axl_l2c *dev, uint32_t ofs)
+{
+    return AXL_L2C_IO_READ(uint32_t, dev->base + ofs);
+}
+
+void axl_l2c_reg_write(const struct axl_l2c *dev, uint32_t ofs, uint32_t val)
+{
+    AXL_L2C_IO_WRITE(uint32_t, dev->base + ofs, val);
+}
+
+#define RD(dev, reg) axl_l2c_reg_read((dev), AXL_L2C_REG_##reg)
+#define WR(dev, reg, val) axl_l2c_reg_write((dev), AXL_L2C_REG_##reg, (uint32_t)(val))
+#define RDN(dev, reg, n) axl_l2c_reg_read((dev), AXL_L2C_REG_##reg(n))
+#define WRN(dev, reg, n, val) axl_l2c_reg_write((dev), AXL_L2C_REG_##reg(n), (uint32_t)(val))
 
 static uint32_t ways_mask(const struct axl_l2c *dev)
 {
@@ -35,7 +110,7 @@ int axl_l2c_init(struct axl_l2c *dev, uintptr_t base, uint32_t poll_limit, uint3
     uint32_t cfg0;
     uint32_t cfg1;
 
-    dev->regs = (volatile axl_l2c_regs_t *)base;
+    dev->base = base;
     dev->poll_limit = poll_limit;
     if (RD(dev, ID) != AXL_L2C_ID_VALUE ||
         AXL_L2C_GET(RD(dev, VERSION), VERSION__MAJOR) != AXL_L2C_VERSION_MAJOR) {
@@ -56,7 +131,7 @@ int axl_l2c_init(struct axl_l2c *dev, uintptr_t base, uint32_t poll_limit, uint3
     WR(dev, IRQ_STATUS, AXL_L2C_IRQ_ALL);
     WR(dev, ERR_LOST, 0u);
     for (uint32_t b = 0; b < AXL_L2C_MAX_BANKS; b++) {
-        WR(dev, ERR_CE_COUNT[b], 0u);
+        WRN(dev, ERR_CE_COUNT, b, 0u);
     }
     WR(dev, IRQ_ENABLE, irq_enable & AXL_L2C_IRQ_ALL);
     return AXL_L2C_OK;
@@ -71,7 +146,7 @@ int axl_l2c_set_part_ways(struct axl_l2c *dev, uint32_t part, uint32_t ways)
     if (part >= dev->num_parts || ways == 0u || (ways & spm) != 0u) {
         return AXL_L2C_EINVAL;
     }
-    WR(dev, PART_WAYS[part], ways);
+    WRN(dev, PART_WAYS, part, ways);
     return AXL_L2C_OK;
 }
 
@@ -211,7 +286,7 @@ int axl_l2c_spm_set_ways(struct axl_l2c *dev, uint32_t spm_ways)
     enter = spm_ways & ~old_spm;
     leave = old_spm & ~spm_ways;
     for (uint32_t p = 0; p < dev->num_parts; p++) {
-        part_ways[p] = RD(dev, PART_WAYS[p]);
+        part_ways[p] = RDN(dev, PART_WAYS, p);
         if ((part_ways[p] & ~enter) == 0u) {
             return AXL_L2C_EINVAL; /* the partition would lose its last way */
         }
@@ -225,7 +300,7 @@ int axl_l2c_spm_set_ways(struct axl_l2c *dev, uint32_t spm_ways)
          * in them under the old masks have completed before the hardware walks them. */
         for (uint32_t p = 0; p < dev->num_parts; p++) {
             if ((part_ways[p] & enter) != 0u) {
-                WR(dev, PART_WAYS[p], part_ways[p] & ~enter);
+                WRN(dev, PART_WAYS, p, part_ways[p] & ~enter);
             }
         }
         rc = wait_drain(dev);
@@ -250,7 +325,7 @@ int axl_l2c_spm_set_ways(struct axl_l2c *dev, uint32_t spm_ways)
     failed = axl_l2c_maint_error(dev, NULL, NULL);
     if (leave != 0u) {
         /* Ways returned to the cache join partition 0; their tags are invalid. */
-        WR(dev, PART_WAYS[0], RD(dev, PART_WAYS[0]) | leave);
+        WRN(dev, PART_WAYS, 0, RDN(dev, PART_WAYS, 0) | leave);
     }
     return failed ? AXL_L2C_EIO : AXL_L2C_OK;
 }
@@ -310,8 +385,8 @@ uint32_t axl_l2c_ce_count_clear(struct axl_l2c *dev, uint32_t bank)
         return 0u;
     }
     /* Records counted between the read and the clear are not reported. */
-    n = RD(dev, ERR_CE_COUNT[bank]);
-    WR(dev, ERR_CE_COUNT[bank], 0u);
+    n = RDN(dev, ERR_CE_COUNT, bank);
+    WRN(dev, ERR_CE_COUNT, bank, 0u);
     return n;
 }
 
@@ -355,7 +430,7 @@ int axl_l2c_pmu_select(struct axl_l2c *dev, uint32_t counter, uint32_t event, ui
     if (counter >= AXL_L2C_PMU_COUNTERS || event > AXL_L2C_PMU_EV_PF_ISSUED) {
         return AXL_L2C_EINVAL;
     }
-    WR(dev, PMU[counter].EVTSEL,
+    WRN(dev, PMU_EVTSEL, counter,
        AXL_L2C_PUT(event, PMU_COUNTER_RF__EVTSEL__EVENT) |
            AXL_L2C_PUT(src_mask, PMU_COUNTER_RF__EVTSEL__SRC_MASK) |
            AXL_L2C_PUT(part_mask, PMU_COUNTER_RF__EVTSEL__PART_MASK));
@@ -382,8 +457,8 @@ uint64_t axl_l2c_pmu_read(struct axl_l2c *dev, uint32_t counter, int *overflow)
         return 0u;
     }
     /* The LO read latches the high bits of the same value for the HI read that follows. */
-    lo = RD(dev, PMU[counter].CNT_LO);
-    hi = RD(dev, PMU[counter].CNT_HI) & AXL_L2C_BIT(PMU_COUNTER_RF__CNT_HI__COUNT);
+    lo = RDN(dev, PMU_CNT_LO, counter);
+    hi = RDN(dev, PMU_CNT_HI, counter) & AXL_L2C_BIT(PMU_COUNTER_RF__CNT_HI__COUNT);
     if (overflow != NULL) {
         *overflow = (RD(dev, PMU_OVF) & (1u << counter)) != 0u;
     }
@@ -395,5 +470,5 @@ uint32_t axl_l2c_occupancy(struct axl_l2c *dev, uint32_t part)
     if (part >= dev->num_parts) {
         return 0u;
     }
-    return AXL_L2C_GET(RD(dev, PMU_OCC[part]), PMU_OCC_R__LINES);
+    return AXL_L2C_GET(RDN(dev, PMU_OCC, part), PMU_OCC_R__LINES);
 }

@@ -4,12 +4,16 @@
  * completion status, the error record queue and its counters, error injection and the
  * performance monitor. The sequences are those of doc/registers.rst, "Software sequences".
  *
- * The register layout comes from the generated header axl_l2c_regs.h (PeakRDL, from
- * rtl/regs/axl_l2c_regs.rdl). The driver accesses the block through a volatile pointer to that
- * layout with 32-bit loads and stores. It checks every precondition the hardware would answer
- * with PSLVERR before the access, so that a correct call never produces a bus error. Waits poll
- * with an iteration limit given at init and return AXL_L2C_ETIMEOUT when it runs out. Not
- * reentrant: callers serialize (the error service is meant for the error interrupt handler).
+ * The field masks and positions come from the generated header axl_l2c_regs.h (PeakRDL, from
+ * rtl/regs/axl_l2c_regs.rdl). The register offsets are the AXL_L2C_REG_* constants below; the
+ * driver checks each against the generated layout with a static assertion. Every register
+ * access is one 32-bit volatile load or store at base + offset (the block answers PSLVERR to an
+ * access with PADDR[1:0] != 0, and a byte write would leave the other bytes of a command
+ * register as they were); the generated layout struct, which is packed, is never used for an
+ * access. The driver checks every precondition the hardware would answer with PSLVERR before
+ * the access, so that a correct call never produces a bus error. Waits poll with an iteration
+ * limit given at init and return AXL_L2C_ETIMEOUT when it runs out. Not reentrant: callers
+ * serialize (the error service is meant for the error interrupt handler).
  */
 #ifndef AXL_L2C_H
 #define AXL_L2C_H
@@ -33,7 +37,7 @@
 #define AXL_L2C_BIT(field) ((uint32_t)AXL_L2C_REGS__##field##_bm)
 
 #define AXL_L2C_ID_VALUE         0x41584C32u /* "AXL2" */
-#define AXL_L2C_VERSION_MAJOR    2u
+#define AXL_L2C_VERSION_MAJOR    1u /* release 1.0 */
 #define AXL_L2C_LINE_BYTES       64u
 #define AXL_L2C_MAX_PARTS        8u
 #define AXL_L2C_MAX_BANKS        4u
@@ -103,8 +107,55 @@
     (AXL_L2C_IRQ_MNT_DONE | AXL_L2C_IRQ_DRAIN_DONE | AXL_L2C_IRQ_MNT_ERR)
 #define AXL_L2C_IRQ_ALL (AXL_L2C_IRQ_ERR_ALL | AXL_L2C_IRQ_MAINT_ALL)
 
+/* Register offsets within the 4 KiB window (registers document, "Register map"). */
+#define AXL_L2C_REG_ID              0x000u
+#define AXL_L2C_REG_VERSION         0x004u
+#define AXL_L2C_REG_CONFIG0         0x008u
+#define AXL_L2C_REG_CONFIG1         0x00Cu
+#define AXL_L2C_REG_CTRL            0x010u
+#define AXL_L2C_REG_SCRUB_INTERVAL  0x014u
+#define AXL_L2C_REG_HASH_MASK0      0x018u
+#define AXL_L2C_REG_HASH_MASK1      0x01Cu
+#define AXL_L2C_REG_PORT_WEIGHT     0x020u
+#define AXL_L2C_REG_SPM_WAYS        0x024u
+#define AXL_L2C_REG_SPM_BASE_LO     0x028u
+#define AXL_L2C_REG_SPM_BASE_HI     0x02Cu
+#define AXL_L2C_REG_PF_CTRL         0x030u
+#define AXL_L2C_REG_PF_DEPTH        0x034u
+#define AXL_L2C_REG_WB_ATTR         0x038u
+#define AXL_L2C_REG_PART_WAYS(n)    (0x040u + 4u * (uint32_t)(n))
+#define AXL_L2C_REG_MNT_CMD         0x080u
+#define AXL_L2C_REG_MNT_ADDR_LO     0x084u
+#define AXL_L2C_REG_MNT_ADDR_HI     0x088u
+#define AXL_L2C_REG_MNT_ADDR_END_LO 0x08Cu
+#define AXL_L2C_REG_MNT_ADDR_END_HI 0x090u
+#define AXL_L2C_REG_MNT_SETWAY      0x094u
+#define AXL_L2C_REG_MNT_PART        0x098u
+#define AXL_L2C_REG_MNT_STATUS      0x09Cu
+#define AXL_L2C_REG_MNT_WAYS        0x0A0u
+#define AXL_L2C_REG_MNT_RESULT      0x0A4u
+#define AXL_L2C_REG_ERR_STATUS      0x0C0u
+#define AXL_L2C_REG_ERR_ADDR_LO     0x0C4u
+#define AXL_L2C_REG_ERR_ADDR_HI     0x0C8u
+#define AXL_L2C_REG_ERR_MISC        0x0CCu
+#define AXL_L2C_REG_ERR_LOST        0x0D0u
+#define AXL_L2C_REG_ERR_CE_THRESH   0x0D4u
+#define AXL_L2C_REG_ERR_CE_COUNT(n) (0x0E0u + 4u * (uint32_t)(n))
+#define AXL_L2C_REG_IRQ_STATUS      0x100u
+#define AXL_L2C_REG_IRQ_ENABLE      0x104u
+#define AXL_L2C_REG_INJ_CTRL        0x140u
+#define AXL_L2C_REG_INJ_SETWAY      0x144u
+#define AXL_L2C_REG_INJ_STATUS      0x148u
+#define AXL_L2C_REG_PMU_CTRL        0x200u
+#define AXL_L2C_REG_PMU_OVF         0x204u
+#define AXL_L2C_REG_PMU_EVTSEL(n)   (0x280u + 0x10u * (uint32_t)(n))
+#define AXL_L2C_REG_PMU_CNT_LO(n)   (0x284u + 0x10u * (uint32_t)(n))
+#define AXL_L2C_REG_PMU_CNT_HI(n)   (0x288u + 0x10u * (uint32_t)(n))
+#define AXL_L2C_REG_PMU_OCC(n)      (0x300u + 4u * (uint32_t)(n))
+#define AXL_L2C_WINDOW_BYTES        0x1000u
+
 struct axl_l2c {
-    volatile axl_l2c_regs_t *regs; /* register block (4 KiB window) */
+    uintptr_t base;                /* register block (4 KiB window) */
     uint32_t poll_limit;           /* register reads per wait before AXL_L2C_ETIMEOUT */
     /* Geometry read from CONFIG0 and CONFIG1 */
     uint32_t num_ports;
@@ -215,6 +266,10 @@ uint32_t axl_l2c_ce_count_clear(struct axl_l2c *dev, uint32_t bank);
 
 /* Arms one error injection and, with wait set, polls INJ_STATUS.DONE and clears it. */
 int axl_l2c_inject(struct axl_l2c *dev, const struct axl_l2c_inj *inj, int wait);
+
+/* One 32-bit load or store of the register at offset ofs (AXL_L2C_REG_*). */
+uint32_t axl_l2c_reg_read(const struct axl_l2c *dev, uint32_t ofs);
+void axl_l2c_reg_write(const struct axl_l2c *dev, uint32_t ofs, uint32_t val);
 
 /* Performance monitor. */
 int axl_l2c_pmu_select(struct axl_l2c *dev, uint32_t counter, uint32_t event, uint32_t src_mask,

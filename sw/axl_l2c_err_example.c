@@ -8,28 +8,14 @@
  * and invalidate them, and reports banks whose corrected count reached the threshold. The
  * platform provides the base address and the reporting hooks; nothing here is tied to an OS.
  */
-#include "axl_l2c.h"
+#include "axl_l2c_err_example.h"
 
 #include <stddef.h>
 
-#define EXAMPLE_POISON_SLOTS 16u
 #define EXAMPLE_CE_THRESHOLD 32u
 
-struct example_state {
-    uint64_t poisoned[EXAMPLE_POISON_SLOTS]; /* line addresses with uncorrected data */
-    uint32_t num_poisoned;
-    uint32_t corrected;
-    uint32_t uncorrected;
-    uint32_t lost;
-    uint32_t ce_reports; /* banks that reached the threshold */
-};
-
 static struct axl_l2c example_dev;
-static struct example_state example;
-
-/* Platform hooks: a real system logs these and retires the memory pages behind them. */
-void axl_l2c_example_report_poison(uint64_t line_addr);
-void axl_l2c_example_report_bank(uint32_t bank, uint32_t corrected);
+static struct axl_l2c_example_state example;
 
 void axl_l2c_example_report_poison(uint64_t line_addr)
 {
@@ -44,7 +30,7 @@ void axl_l2c_example_report_bank(uint32_t bank, uint32_t corrected)
 
 static void on_record(void *ctx, const struct axl_l2c_err *rec)
 {
-    struct example_state *st = ctx;
+    struct axl_l2c_example_state *st = (struct axl_l2c_example_state *)ctx;
 
     if (rec->corrected) {
         st->corrected++; /* corrected in place; counted per bank by the hardware */
@@ -56,7 +42,7 @@ static void on_record(void *ctx, const struct axl_l2c_err *rec)
      * the line. Each is reported with the line address of the record. */
     if (rec->kind == AXL_L2C_ERR_KIND_DATA_UNCORR || rec->kind == AXL_L2C_ERR_KIND_WB_UNCORR ||
         rec->kind == AXL_L2C_ERR_KIND_MEM_READ || rec->kind == AXL_L2C_ERR_KIND_MEM_WRITE) {
-        if (st->num_poisoned < EXAMPLE_POISON_SLOTS) {
+        if (st->num_poisoned < AXL_L2C_EXAMPLE_POISON_SLOTS) {
             st->poisoned[st->num_poisoned++] = rec->line_addr;
         }
         axl_l2c_example_report_poison(rec->line_addr);
@@ -77,7 +63,7 @@ int axl_l2c_example_setup(uintptr_t base)
 
 void axl_l2c_example_irq_err(void)
 {
-    uint32_t status = example_dev.regs->IRQ_STATUS;
+    uint32_t status = axl_l2c_reg_read(&example_dev, AXL_L2C_REG_IRQ_STATUS);
     uint32_t lost = 0u;
 
     if (axl_l2c_err_service(&example_dev, on_record, &example, &lost) < 0) {
@@ -95,4 +81,9 @@ void axl_l2c_example_irq_err(void)
             }
         }
     }
+}
+
+const struct axl_l2c_example_state *axl_l2c_example_state(void)
+{
+    return &example;
 }
