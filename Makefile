@@ -104,6 +104,8 @@ help:
 	@echo "         hierarchy kept for a per-unit table (syn/top/, outside CI; SYNTH_TOPS, NUM_CORES)"
 	@echo "  synth-units  ASAP7 synthesis and OpenSTA of each Gateway unit (syn/, outside CI;"
 	@echo "         SYNTH_UNITS, SYNTH_JOBS, NUM_CORES)"
+	@echo "  macros ASAP7 SRAM macros of each configuration, counted in its elaborated design"
+	@echo "  tools  check the tools and their versions, say what is missing and where to get it"
 	@echo "  clean  remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) (seconds per run)"
 	@echo "Top-level tests: dv/tests/tests_<cfg>.list; unit tests: $(UNIT_LIST);"
@@ -112,9 +114,12 @@ help:
 clean:
 	rm -rf $(BUILD)
 
+# Every tool with its version (lint/tools.sh); prints what is missing or of another version and
+# where to get it, and fails on a required one.
 tools:
-	@$(call need,$(VERILATOR)); $(call need,$(SLANG)); $(call need,$(YOSYS))
-	@$(call need,$(VFORMAT)); $(call need,$(VSYNTAX)); $(call need,$(VLINT))
+	@mkdir -p $(BUILD)
+	@lint/tools.sh > $(BUILD)/tools.log 2>&1 || { cat $(BUILD)/tools.log; exit 1; }
+	@grep -v '^ok' $(BUILD)/tools.log || true
 
 # The top level and the testbench top must exist: every check of the design needs them, and a
 # target that ran without them would pass on nothing.
@@ -296,13 +301,16 @@ tb_bin = $(BUILD)/test/$(1)/obj/V$(TB_TOP)
 # The shipped configurations and the test-only ones (cfg.mk) each get a testbench build.
 TB_CONFIGS := $(CONFIGS) $(TEST_CONFIGS)
 
+# The driver of sw/ runs in the testbench through the DPI-C bridge of dv/sw (test sw_driver).
+TB_SW_SRCS := $(wildcard dv/sw/*.cpp)
+TB_SW_ARGS := $(TB_SW_SRCS) -CFLAGS -I$(CURDIR)/sw -CFLAGS -I$(CURDIR)/dv/sw
 define tb_rules
 TB_RUNS_$(1) := $(call read_list,dv/tests/tests_$(1).list)
-$(call tb_bin,$(1)): $(ALL_SRCS) cfg.mk
+$(call tb_bin,$(1)): $(ALL_SRCS) cfg.mk $(wildcard sw/* dv/sw/*)
 	@mkdir -p $$(@D)
 	@echo "build $(TB_TOP) configuration $(1)"
 	@$(VL_SIM) $(VL_COV) $(VL_EXTRA) -j $(JOBS) -Mdir $$(@D) -f $(DESIGN_F) $(TB_FILES) --top-module $(TB_TOP) \
-	    $(call vl_params,$(1)) > $$(@D)/build.log 2>&1 \
+	    $(TB_SW_ARGS) $(call vl_params,$(1)) > $$(@D)/build.log 2>&1 \
 	    || { rm -f $$@; echo "build of $(TB_TOP) $(1) failed: $$(@D)/build.log"; }
 endef
 $(foreach c,$(TB_CONFIGS),$(eval $(call tb_rules,$(c))))
@@ -417,3 +425,15 @@ synth:
 # ------------------------------------------------------------------------------------------
 include rtl/regs/regs.mk
 lint: lint-regs
+
+# SRAM macro list per configuration (syn/macros.mk).
+include syn/macros.mk
+
+# The signal table of doc/integration.rst against the top level's ports (lint/signal_table.py).
+.PHONY: lint-integ
+lint: lint-integ
+lint-integ: $(BUILD)/lint/signal_table.ok
+$(BUILD)/lint/signal_table.ok: $(TOP_SRC) doc/integration.rst lint/signal_table.py
+	@mkdir -p $(@D)
+	@python3 lint/signal_table.py $(TOP_SRC) doc/integration.rst
+	@touch $@

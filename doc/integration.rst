@@ -1,12 +1,58 @@
 Integration guide
 =================
 
-This guide is for the SoC integrator: how to instantiate ``axl_l2c``, clock and reset it,
-configure it, and connect its ports. The file list of the whole design is ``rtl/axl.f``; all
-paths in it are relative to the repository root, with ``+incdir+rtl/include``.
+This guide is for the SoC integrator of Axial-L2C release 1.0: what the block does and where it
+sits, its parameters, the attributes of its interfaces, every signal, clocks and resets, the
+constraints, the SRAM macros, test, the programmers' sequences, error handling and what has been
+verified. The register map is in the register document; the architecture specification and the
+unit documents define the behaviour this guide summarizes.
+
+.. contents::
+   :local:
+
+Features and system placement
+-----------------------------
+
+Axial-L2C is a non-blocking, banked, write-back shared L2 system cache of 16 KiB to 1 MiB with
+one to four AXI4 subordinate ports (AMBA 5 atomics, exclusive accesses), one or two AXI4 manager
+ports, an APB4 register port in its own clock domain and two level interrupts. It is the point
+of coherence below the L1 caches; L1 coherence is kept by software. Every access through it is
+cacheable: device and other non-memory address ranges must be routed around it by the
+interconnect, since the cache would allocate, merge and write back their accesses.
+
+::
+
+    core 0..3 L1   DMA   accelerator          APB requester (system bus bridge)
+        |           |        |                        | pclk_i
+    +---------------------------------+               |
+    |  interconnect: memory ranges    |---- device ranges (never through the cache)
+    +---------------------------------+               |
+      | s_axi port 0 .. NumPorts-1  (clk_i)           |
+    +---------------------------------------------------+
+    |                    axl_l2c                        |--- irq_err_o, irq_maint_o
+    +---------------------------------------------------+
+      | m_axi port 0 .. NumMemPorts-1  (clk_i)
+    +---------------------------------+
+    |   DRAM controller (accepts WRAP)|
+    +---------------------------------+
+
+The design is ``rtl/axl.f`` (paths relative to the repository root, ``+incdir+rtl/include``);
+the top level is ``axl_l2c``. For the ASAP7 layout flow, read ``rtl/common/asap7/asap7.f``
+first and define ``AXL_ASAP7``: the RAM wrappers then map every array over their flop limit onto
+the platform's SRAM macros, and the clock-gate wrapper instantiates the flow's
+``OPENROAD_CLKGATE`` cell (the flow maps it onto the platform's integrated clock gate; its
+settings are in ``syn/flow.mk``). Without ``AXL_ASAP7`` the RAMs are flops behind the same
+wrappers and the clock gate is a behavioural latch gate (simulation) or a black box (plain
+elaboration): a port to another library replaces the wrappers in ``rtl/common``, nothing else.
 
 Parameters
 ----------
+
+Every parameter is checked at elaboration: an illegal set stops elaboration with a message
+``Axial-L2C parameter check <name> failed: <rule>`` from the top level, where ``<name>`` is the
+check of the table below (``make test`` runs every case of ``dv/tests/cases/cfg_checks.list``
+and requires that message). The unit-level checks of the same rules can print further lines
+after it (``doc/known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -14,130 +60,351 @@ Parameters
    * - Parameter
      - Gateway
      - Controller
-     - Legal values
+     - Legal values and cross rules
+     - Check
    * - ``NumPorts``
      - 4
      - 2
      - 1 to 4
+     - ``gen_chk_num_ports``
    * - ``PortDataW``
      - 128
      - 64
-     - 64, 128
+     - 64, 128 (one width for all subordinate ports)
+     - ``gen_chk_port_data_w``
    * - ``NumMemPorts``
      - 2
      - 1
-     - 1, 2 (not more than ``NumBanks``)
+     - 1, 2; not more than ``NumBanks``
+     - ``gen_chk_num_mem_ports``, ``gen_chk_mem_vs_banks``
    * - ``MemDataW``
      - 128
      - 64
      - 64, 128
+     - ``gen_chk_mem_data_w``
    * - ``CacheBytes``
      - 1048576
      - 16384
-     - power of two, 16 KiB to 1 MiB, at least 16 sets per bank
+     - power of two, 16 KiB to 1 MiB; ``CacheBytes / (64 * NumBanks * NumWays)`` at least 16
+       sets per bank (and a power of two)
+     - ``gen_chk_cache_bytes``, ``gen_chk_sets``
    * - ``NumBanks``
      - 4
      - 1
      - 1, 2, 4
+     - ``gen_chk_num_banks``
    * - ``NumWays``
      - 16
      - 4
      - 4, 8, 16
+     - ``gen_chk_num_ways``
    * - ``NumMshr``
      - 16
      - 4
-     - 2 to 16
+     - 2 to 16 per bank
+     - ``gen_chk_num_mshr``
    * - ``NumWb``
      - 8
      - 2
-     - 2 to 8
+     - 2 to 8 per bank
+     - ``gen_chk_num_wb``
    * - ``NumStreams``
      - 16
      - 2
      - 1 to 16
+     - ``gen_chk_num_streams``
    * - ``PfBudget``
      - 64
      - 8
-     - 1 to 64
+     - 1 to 64; at least ``NumStreams`` (one line per stream)
+     - ``gen_chk_pf_budget``, ``gen_chk_pf_budget_streams``
    * - ``NumParts``
      - 8
      - 2
-     - 1 to 8, not more than ``NumWays``
+     - 1 to 8; not more than ``NumWays``
+     - ``gen_chk_num_parts``
 
-The test suite also runs a third point (smoke): 3 ports of 64 bits, one 128-bit manager port,
-64 KiB, 2 banks of 8 ways, 8 MSHRs, 4 write-back entries, 4 streams, a 16-line budget,
-4 partitions. An illegal combination stops elaboration with a message that names the parameter.
+The line is 64 bytes, addresses are 40 bits, IDs 6 bits on every port (package ``axl_pkg``:
+``AddrW``, ``IdW``, ``MemIdW``, ``UserW`` = 5, ``AtopW`` = 6, ``ApbAddrW`` = 12). The test
+suite also runs a third point (smoke: 3 ports of 64 bits, one 128-bit manager port, 64 KiB, 2
+banks of 8 ways, 8 MSHRs, 4 write-back entries, 4 streams, a 16-line budget, 4 partitions) and
+two test-only points of ``cfg.mk``.
+
+Interface attributes
+--------------------
+
+Subordinate ports (``s_axi_*``, AXI4 with AMBA 5 atomics)
+  - Acceptance capability: with responses held off (R and B ready low), a port accepts 34
+    single-beat reads (32 reads outstanding, of any length, plus two whose beats wait in the R
+    output FIFO) and 21 writes (16 write entries, the burst being assembled and four AWs in the
+    AW queue) before ``arready``/``awready`` fall (front-end document, "Queues and depths"). With
+    responses taken, 32 reads and 16 writes are outstanding per port, as specified.
+  - IDs: 6 bits; responses stay in order within an ID and reorder across IDs, separately for
+    reads and writes.
+  - Bursts: INCR of 1 to 256 beats and WRAP of 2, 4, 8 or 16 beats, narrow and unaligned
+    transfers, any ``AxSIZE`` up to the port width. A FIXED or reserved burst, a WRAP burst of
+    another length or unaligned to its size, ``AxSIZE`` wider than the port and an INCR burst that
+    crosses a 4 KiB boundary are answered SLVERR (front-end document, "Read path", "Checks
+    and decode", and "Errors").
+  - Exclusive accesses: eight reservations per port; EXOKAY or OKAY as AXI specifies.
+  - Atomics: AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare on ``AWATOP``, executed in the
+    banks (bank document, "Atomics").
+  - ``AxCACHE``: ``AWCACHE[3]`` (write-allocate) selects whether a write miss allocates; the
+    other bits are carried but change nothing: every access is cacheable.
+  - ``AxPROT``: carried to the refill of a miss (``m_axi_arprot_o``); no protection check.
+  - ``AxQOS``: the requester's share at each bank, ``max(1, PORT_WEIGHT) << AxQOS[3:2]`` credits
+    per round, and the order within a round (crossbar document, "QoS and bandwidth share").
+  - ``AxUSER`` (5 bits): ``[2:0]`` partition ID (at or above ``NumParts`` counts as partition 0);
+    ``[4:3]`` prefetch hint ``axl_pf_hint_e``: ``00`` normal (train the stream detector,
+    prefetch at the adaptive depth), ``01`` none (neither train nor prefetch), ``10`` aggressive
+    (a new stream starts at the maximum depth), ``11`` reserved (treated as normal). A requester
+    that cannot drive ``AxUSER`` ties it to 0: partition 0, normal hint.
+  - Responses: SLVERR on uncorrectable data (the beats that overlap a poisoned 64-bit word) and
+    on the request checks above; DECERR on a scratchpad slot outside the scratchpad ways.
+
+Manager ports (``m_axi_*``, AXI4)
+  - Issuing capability: reads, one per MSHR of the served banks (Gateway 32 per manager port,
+    Controller 4); writes, ``max(NumMshr, NumWb)`` per served bank up to 32 per manager port
+    (Gateway 32, Controller 4) (memory-side manager document, "Files and parameters").
+  - IDs: 6 bits, each unique while outstanding (bank and MSHR index on AR, bank and write-back
+    record on AW); the memory may reorder freely across IDs.
+  - Bursts emitted: refills are WRAP bursts of one line (4 beats of 128 bits or 8 of 64),
+    starting at the beat of the critical word, ``ARCACHE`` = 0011 (normal non-cacheable
+    bufferable), ``ARPROT``/``ARQOS`` of the request that missed; write-backs are INCR bursts of
+    one whole line, ``AWCACHE`` = 0011, ``AWPROT``/``AWQOS`` from the register ``WB_ATTR``; the
+    strobes are those of the line's written bytes (all set for an evicted line, the write's own
+    strobes for a write miss that does not allocate). No FIXED burst, no exclusive access (``AxLOCK`` = 0), no atomic. The
+    memory must accept WRAP bursts.
+  - Poison: ``m_axi_wuser_o``/``m_axi_ruser_i`` carry one poison bit per 64-bit word of a beat
+    (below).
+  - Manager ``m`` serves the banks ``k`` with ``k mod NumMemPorts = m``.
+
+APB4 register port
+  ``PADDR[11:0]``: a 4 KiB window of 32-bit registers; an access with ``PADDR[1:0]`` not zero,
+  to an offset outside the map or against a field rule answers PSLVERR (register document,
+  "Access rules and errors"). ``PSTRB`` selects the bytes written. ``PPROT`` is not checked. One
+  access is in flight at a time; it completes only while ``clk_i`` runs (below).
+
+Interrupts
+  ``irq_err_o`` and ``irq_maint_o``: active-high levels in the ``clk_i`` domain, from
+  ``IRQ_STATUS & IRQ_ENABLE``; they fall when software clears the status bits.
+
+Signal table
+------------
+
+Every port of ``axl_l2c`` in declaration order: direction, packed dimensions as declared
+(``NumPorts`` and ``NumMemPorts`` outermost; constants of ``axl_pkg`` above), clock domain
+(``async``: asynchronous reset input) and the tie-off of an input a requester or system does not
+drive (``connect``: must be connected; ``open``: an output that may stay unconnected). ``make
+lint`` checks this table against the top level's port list (``lint/signal_table.py``): names,
+order, directions and dimensions.
+
+.. signal-table-start
+
+.. csv-table::
+   :header: Signal; Dir; Width; Domain; Tie-off; Function
+   :delim: ;
+   :widths: 22 5 30 8 12 23
+
+   ``clk_i``; in; ``1``; clock; connect; cache clock
+   ``rst_ni``; in; ``1``; async; connect; async, active low
+   ``s_axi_awvalid_i``; in; ``[NumPorts-1:0]``; clk_i; 0; AW valid
+   ``s_axi_awready_o``; out; ``[NumPorts-1:0]``; clk_i; open; AW ready
+   ``s_axi_awid_i``; in; ``[NumPorts-1:0][IdW-1:0]``; clk_i; 0; AW ID
+   ``s_axi_awaddr_i``; in; ``[NumPorts-1:0][AddrW-1:0]``; clk_i; 0; AW address
+   ``s_axi_awlen_i``; in; ``[NumPorts-1:0][7:0]``; clk_i; 0; AW burst length - 1
+   ``s_axi_awsize_i``; in; ``[NumPorts-1:0][2:0]``; clk_i; 0; AW log2 bytes/beat
+   ``s_axi_awburst_i``; in; ``[NumPorts-1:0][1:0]``; clk_i; 1 (INCR); AW burst type
+   ``s_axi_awlock_i``; in; ``[NumPorts-1:0]``; clk_i; 0; AW exclusive
+   ``s_axi_awcache_i``; in; ``[NumPorts-1:0][3:0]``; clk_i; 0; AW cache attributes, bit 3 write-allocate
+   ``s_axi_awprot_i``; in; ``[NumPorts-1:0][2:0]``; clk_i; 0; AW protection
+   ``s_axi_awqos_i``; in; ``[NumPorts-1:0][3:0]``; clk_i; 0; AW QoS
+   ``s_axi_awuser_i``; in; ``[NumPorts-1:0][UserW-1:0]``; clk_i; 0; partition ID [2:0], prefetch hint [4:3]
+   ``s_axi_awatop_i``; in; ``[NumPorts-1:0][AtopW-1:0]``; clk_i; 0; AW atomic type
+   ``s_axi_wvalid_i``; in; ``[NumPorts-1:0]``; clk_i; 0; W valid
+   ``s_axi_wready_o``; out; ``[NumPorts-1:0]``; clk_i; open; W ready
+   ``s_axi_wdata_i``; in; ``[NumPorts-1:0][PortDataW-1:0]``; clk_i; 0; W data
+   ``s_axi_wstrb_i``; in; ``[NumPorts-1:0][PortStrbW-1:0]``; clk_i; 0; W byte strobes
+   ``s_axi_wlast_i``; in; ``[NumPorts-1:0]``; clk_i; 1; W last beat
+   ``s_axi_bvalid_o``; out; ``[NumPorts-1:0]``; clk_i; open; B valid
+   ``s_axi_bready_i``; in; ``[NumPorts-1:0]``; clk_i; 1; B ready
+   ``s_axi_bid_o``; out; ``[NumPorts-1:0][IdW-1:0]``; clk_i; open; B ID
+   ``s_axi_bresp_o``; out; ``[NumPorts-1:0][1:0]``; clk_i; open; B response
+   ``s_axi_arvalid_i``; in; ``[NumPorts-1:0]``; clk_i; 0; AR valid
+   ``s_axi_arready_o``; out; ``[NumPorts-1:0]``; clk_i; open; AR ready
+   ``s_axi_arid_i``; in; ``[NumPorts-1:0][IdW-1:0]``; clk_i; 0; AR ID
+   ``s_axi_araddr_i``; in; ``[NumPorts-1:0][AddrW-1:0]``; clk_i; 0; AR address
+   ``s_axi_arlen_i``; in; ``[NumPorts-1:0][7:0]``; clk_i; 0; AR burst length - 1
+   ``s_axi_arsize_i``; in; ``[NumPorts-1:0][2:0]``; clk_i; 0; AR log2 bytes/beat
+   ``s_axi_arburst_i``; in; ``[NumPorts-1:0][1:0]``; clk_i; 1 (INCR); AR burst type
+   ``s_axi_arlock_i``; in; ``[NumPorts-1:0]``; clk_i; 0; AR exclusive
+   ``s_axi_arcache_i``; in; ``[NumPorts-1:0][3:0]``; clk_i; 0; AR cache attributes
+   ``s_axi_arprot_i``; in; ``[NumPorts-1:0][2:0]``; clk_i; 0; AR protection
+   ``s_axi_arqos_i``; in; ``[NumPorts-1:0][3:0]``; clk_i; 0; AR QoS
+   ``s_axi_aruser_i``; in; ``[NumPorts-1:0][UserW-1:0]``; clk_i; 0; partition ID [2:0], prefetch hint [4:3]
+   ``s_axi_rvalid_o``; out; ``[NumPorts-1:0]``; clk_i; open; R valid
+   ``s_axi_rready_i``; in; ``[NumPorts-1:0]``; clk_i; 1; R ready
+   ``s_axi_rid_o``; out; ``[NumPorts-1:0][IdW-1:0]``; clk_i; open; R ID
+   ``s_axi_rdata_o``; out; ``[NumPorts-1:0][PortDataW-1:0]``; clk_i; open; R data
+   ``s_axi_rresp_o``; out; ``[NumPorts-1:0][1:0]``; clk_i; open; R response
+   ``s_axi_rlast_o``; out; ``[NumPorts-1:0]``; clk_i; open; R last beat
+   ``m_axi_awvalid_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; AW valid
+   ``m_axi_awready_i``; in; ``[NumMemPorts-1:0]``; clk_i; connect; AW ready
+   ``m_axi_awid_o``; out; ``[NumMemPorts-1:0][MemIdW-1:0]``; clk_i; open; AW ID
+   ``m_axi_awaddr_o``; out; ``[NumMemPorts-1:0][AddrW-1:0]``; clk_i; open; AW address
+   ``m_axi_awlen_o``; out; ``[NumMemPorts-1:0][7:0]``; clk_i; open; AW burst length - 1
+   ``m_axi_awsize_o``; out; ``[NumMemPorts-1:0][2:0]``; clk_i; open; AW log2 bytes/beat
+   ``m_axi_awburst_o``; out; ``[NumMemPorts-1:0][1:0]``; clk_i; open; INCR on every write-back
+   ``m_axi_awlock_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; AW exclusive (0)
+   ``m_axi_awcache_o``; out; ``[NumMemPorts-1:0][3:0]``; clk_i; open; 0011 on every write-back
+   ``m_axi_awprot_o``; out; ``[NumMemPorts-1:0][2:0]``; clk_i; open; AW protection
+   ``m_axi_awqos_o``; out; ``[NumMemPorts-1:0][3:0]``; clk_i; open; AW QoS
+   ``m_axi_wvalid_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; W valid
+   ``m_axi_wready_i``; in; ``[NumMemPorts-1:0]``; clk_i; connect; W ready
+   ``m_axi_wdata_o``; out; ``[NumMemPorts-1:0][MemDataW-1:0]``; clk_i; open; W data
+   ``m_axi_wstrb_o``; out; ``[NumMemPorts-1:0][MemStrbW-1:0]``; clk_i; open; W byte strobes
+   ``m_axi_wlast_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; W last beat
+   ``m_axi_wuser_o``; out; ``[NumMemPorts-1:0][MemPoisonW-1:0]``; clk_i; open; poison per 64-bit word of the beat
+   ``m_axi_bvalid_i``; in; ``[NumMemPorts-1:0]``; clk_i; connect; B valid
+   ``m_axi_bready_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; B ready
+   ``m_axi_bid_i``; in; ``[NumMemPorts-1:0][MemIdW-1:0]``; clk_i; connect; B ID
+   ``m_axi_bresp_i``; in; ``[NumMemPorts-1:0][1:0]``; clk_i; connect; B response
+   ``m_axi_arvalid_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; AR valid
+   ``m_axi_arready_i``; in; ``[NumMemPorts-1:0]``; clk_i; connect; AR ready
+   ``m_axi_arid_o``; out; ``[NumMemPorts-1:0][MemIdW-1:0]``; clk_i; open; AR ID
+   ``m_axi_araddr_o``; out; ``[NumMemPorts-1:0][AddrW-1:0]``; clk_i; open; AR address
+   ``m_axi_arlen_o``; out; ``[NumMemPorts-1:0][7:0]``; clk_i; open; AR burst length - 1
+   ``m_axi_arsize_o``; out; ``[NumMemPorts-1:0][2:0]``; clk_i; open; AR log2 bytes/beat
+   ``m_axi_arburst_o``; out; ``[NumMemPorts-1:0][1:0]``; clk_i; open; WRAP on every refill
+   ``m_axi_arlock_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; AR exclusive (0)
+   ``m_axi_arcache_o``; out; ``[NumMemPorts-1:0][3:0]``; clk_i; open; 0011 on every refill
+   ``m_axi_arprot_o``; out; ``[NumMemPorts-1:0][2:0]``; clk_i; open; AR protection
+   ``m_axi_arqos_o``; out; ``[NumMemPorts-1:0][3:0]``; clk_i; open; AR QoS
+   ``m_axi_rvalid_i``; in; ``[NumMemPorts-1:0]``; clk_i; connect; R valid
+   ``m_axi_rready_o``; out; ``[NumMemPorts-1:0]``; clk_i; open; R ready
+   ``m_axi_rid_i``; in; ``[NumMemPorts-1:0][MemIdW-1:0]``; clk_i; connect; R ID
+   ``m_axi_rdata_i``; in; ``[NumMemPorts-1:0][MemDataW-1:0]``; clk_i; connect; R data
+   ``m_axi_rresp_i``; in; ``[NumMemPorts-1:0][1:0]``; clk_i; connect; R response
+   ``m_axi_rlast_i``; in; ``[NumMemPorts-1:0]``; clk_i; connect; R last beat
+   ``m_axi_ruser_i``; in; ``[NumMemPorts-1:0][MemPoisonW-1:0]``; clk_i; 0 without poison storage; poison per 64-bit word of the beat
+   ``pclk_i``; in; ``1``; clock; connect; APB clock
+   ``presetn_i``; in; ``1``; async; connect; APB reset, active low
+   ``psel_i``; in; ``1``; pclk_i; 0; select
+   ``penable_i``; in; ``1``; pclk_i; 0; access phase
+   ``pwrite_i``; in; ``1``; pclk_i; 0; write
+   ``paddr_i``; in; ``[ApbAddrW-1:0]``; pclk_i; 0; byte address
+   ``pwdata_i``; in; ``[31:0]``; pclk_i; 0; write data
+   ``pstrb_i``; in; ``[3:0]``; pclk_i; 0; write strobes
+   ``pprot_i``; in; ``[2:0]``; pclk_i; 0; protection
+   ``prdata_o``; out; ``[31:0]``; pclk_i; open; read data
+   ``pready_o``; out; ``1``; pclk_i; open; ready
+   ``pslverr_o``; out; ``1``; pclk_i; open; error
+   ``irq_err_o``; out; ``1``; clk_i; open; error log
+   ``irq_maint_o``; out; ``1``; clk_i; open; maintenance done
+
+.. signal-table-end
+
+A subordinate port that has no requester is tied off as the table says (valids 0, readies 1);
+it then never issues a request.
 
 Clocks and resets
 -----------------
 
 ``clk_i``
-  Cache clock; the reference flow targets 500 MHz on ASAP7.
+  Cache clock: every port but the APB port, the interrupts and the register file itself. The
+  reference flow closes timing at 500 MHz on ASAP7.
 ``pclk_i``
-  APB clock; the reference flow targets 100 MHz. It may be unrelated to ``clk_i``; the register
-  block crosses with a four-phase handshake, so any ratio works, with the access latency given in
-  the register document, section "Access latency".
+  APB clock, 100 MHz in the reference flow, any ratio to ``clk_i`` and any phase. An APB access
+  crosses into ``clk_i`` and back (two ``axl_cdc_handshake`` cells), so **``clk_i`` must run for
+  an APB access to complete**: with ``clk_i`` stopped, or ``rst_ni`` asserted, ``PREADY`` stays
+  low (register document, "Clocks, resets and access timing"). The access takes about 4
+  ``pclk_i`` plus 5 ``clk_i`` cycles.
 ``rst_ni``, ``presetn_i``
-  Active-low asynchronous resets. Each is synchronized inside the block for deassertion. Assert
-  both together at power-up; ``rst_ni`` may be asserted alone, which empties the cache (dirty
+  Active low, asserted asynchronously, deasserted synchronously inside the block: ``rst_ni`` by
+  one ``axl_rst_sync`` on ``clk_i`` (two flops) at the top level, ``presetn_i`` by one on
+  ``pclk_i`` in the register block. Width: assertion takes effect without a clock; a reset
+  asserted alone must last longer than three cycles of the other domain's clock, with that
+  clock running, so that the crossings' synchronizers see the request and acknowledge levels
+  fall (register document, "Resets"). Order: assert both together at power-up and release them in either order; the
+  first APB access completes after both are released. ``rst_ni`` alone empties the cache (dirty
   lines are lost) and aborts every transaction in flight, so the requesters and the memory
-  controller must be reset with it.
+  controller are reset with it. After ``rst_ni`` is released each bank clears its arrays, one
+  (set, way) per cycle: ``Sets * Ways`` cycles (4,096 on Gateway, 256 on Controller); requests
+  wait at the banks meanwhile.
+Domains
+  Two clock domains; the only crossing is the register access, through the two handshake cells
+  of ``axl_regs``, whose request and acknowledge levels pass ``axl_sync`` (two flops). Every
+  other port is synchronous to ``clk_i``. The clock gates inside (``axl_clk_gate``) gate
+  ``clk_i`` only.
 
-After ``rst_ni`` deasserts, each bank clears its tag and data arrays, one (set, way) per cycle,
-all banks in parallel: ``Sets * Ways`` cycles, 4,096 in Gateway, 256 in Controller, 512 at the
-smoke point (bank document, section "Arrays"). Requests wait at the banks' inputs until then.
+Constraints
+-----------
 
-Ports
------
+``syn/integration.sdc`` is the template for the SoC's constraints of this block: the two
+clocks, input and output delays per interface as budgets the SoC sets (``L2C_AXI_IN_SHARE`` and
+``L2C_AXI_OUT_SHARE`` of the ``clk_i`` period spent outside the block on the AXI ports, the
+same for APB), and the crossing exceptions bound to the crossing cells of this instance (not to
+the clock pair, so that other crossings between the same clocks in the SoC keep their own
+constraints): a data-path maximum delay of one ``clk_i`` period from each handshake's held
+payload register to the destination's capture register and from each request and acknowledge
+register to its synchronizer's first flop, and no hold check on those paths. It stops with an
+error when a collection it binds is empty. The block's own sign-off constraints are
+``syn/constraints.sdc`` (20% of each period outside each port, exceptions per clock pair); they
+are not meant for reuse in an SoC. The template has not been run on a netlist in this release
+(``doc/known_issues.rst``).
 
-Subordinate port ``p`` uses AMBA signal names with the prefix ``s_axi_`` and the suffix ``_i`` or
-``_o``, each packed over ports as ``[NumPorts-1:0][width-1:0]``: ``s_axi_awvalid_i[p]``,
-``s_axi_awid_i[p]`` (6 bits), ``s_axi_awaddr_i[p]`` (40 bits), ``awlen``, ``awsize``,
-``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``, ``awuser`` (5 bits: partition ID in
-[2:0], prefetch hint in [4:3]), ``awatop`` (6 bits); ``wdata``, ``wstrb``, ``wlast``; ``bid``,
-``bresp``; the AR channel as AW without ``atop``; ``rid``, ``rdata``, ``rresp``, ``rlast``.
+SRAM macros
+-----------
 
-Manager port ``m`` uses the prefix ``m_axi_`` with the same names, packed over
-``[NumMemPorts-1:0]``, without ``awuser``, ``aruser`` and ``atop``, and with the poison signals
-``m_axi_wuser_o[m]`` and ``m_axi_ruser_i[m]`` (``MemDataW / 64`` bits, one per 64-bit word of
-the beat: 2 bits on Gateway, 1 on Controller; see "Poison on the manager ports"). Manager ``m``
-serves the banks ``k`` with ``k mod NumMemPorts = m``. Manager IDs are 6 bits; the cache issues at
-most one outstanding read per (bank, MSHR) and one outstanding write per (bank, write-back entry)
-and needs no ordering between IDs from the memory controller.
+``make macros`` elaborates each shipped configuration as the layout flow reads it (``SYNTHESIS``,
+``AXL_ASAP7``) and counts the platform macros its wrappers instantiate
+(``$(BUILD)/macros/<cfg>.txt``). On this release's RTL:
 
-The APB4 port (``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[11:0]``, ``pwdata_i``,
-``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o``, ``pslverr_o``) is in the ``pclk_i``
-domain. ``irq_err_o`` and ``irq_maint_o`` are active-high levels in the ``clk_i`` domain.
+.. list-table::
+   :header-rows: 1
 
-Poison on the manager ports
----------------------------
+   * - Macro (ASAP7 platform)
+     - Ports
+     - Gateway
+     - Controller
+   * - ``fakeram7_2048x39``
+     - one read/write
+     - 120
+     - 0
+   * - ``fakeram7_256x256``
+     - one read/write
+     - 12
+     - 3
+   * - ``fakeram7_64x256``
+     - one read/write
+     - 0
+     - 1
+   * - ``fakeregfile_128x64``
+     - one read, one write
+     - 8
+     - 0
+   * - ``fakeregfile_32x46``
+     - one read, one write
+     - 238
+     - 67
+   * - Total
+     -
+     - 378
+     - 71
 
-The cache keeps poison per 64-bit word (architecture specification, "Poison and error
-containment"). A dirty line with poisoned words is written back with ``m_axi_wuser_o`` bit ``j``
-set on each W beat whose 64-bit word ``j`` is poisoned, and a refill takes ``m_axi_ruser_i`` bit
-``j`` of each R beat as the poison of that word, as AMBA 5 poison signalling does. The cache
-carries poison on these signals and never creates it there (memory-side manager document,
-"Errors").
+The macros have no simulation models in the platform; ``rtl/common/asap7`` holds behavioural
+models with the same ports for simulation of an ``AXL_ASAP7`` netlist. The Liberty and LEF views
+come from the platform (``syn/flow.mk``: ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``).
 
-- A memory or interconnect that stores poison (for example by writing a poisoned word with a
-  check-bit pattern of its own ECC that it later returns as poisoned) connects both signals; a
-  poisoned word then stays poisoned across an eviction and a later refill.
-- A memory that does not store poison ties ``m_axi_ruser_i`` low and leaves ``m_axi_wuser_o``
-  unconnected. The indication is then lost at the write-back: a later refill returns the
-  written bits as good data, and only the error record of the original uncorrectable error
-  (``irq_err_o``, ``ERR_STATUS``) tells software that the line is corrupt. Software that must
-  contain such data acts on the record before the line can be evicted, or treats the record as
-  fatal.
-- An uncorrectable error that the memory detects itself is answered with RRESP SLVERR; the
-  reads waiting for that refill are then answered SLVERR, independent of the poison signals.
+Test and DFT
+------------
 
-Requester expectations
-----------------------
+Release 1.0 has no test-mode input: the clock gates' test enable is tied low inside
+``axl_cg_reg`` and the two-port RAM wrapper, and the reset synchronizers have no bypass, so a
+scan flow must connect the integrated clock gates' test enable and bypass ``u_rst_sync_core``
+and the register block's APB reset synchronizer itself (``doc/known_issues.rst``). The SRAM
+macros have no built-in self-test.
 
-- Up to 32 reads and 16 writes outstanding per port; more are held off with AR/AW ready low.
-- Responses reorder across IDs; within an ID they are in order.
-- B means the write is ordered at the cache: a later read from any port sees it.
-- The cache is not coherent with L1 caches; software maintains L1 coherence.
 
 Software sequences
 ------------------
@@ -150,7 +417,7 @@ integrator has to provide; the register document's steps, field names and bit po
 the reference.
 
 Initialization
-  After both resets: check ``ID`` and ``VERSION`` (major version 2), read the geometry from
+  After both resets: check ``ID`` and ``VERSION`` (major version 1: release 1.0), read the geometry from
   ``CONFIG0`` and ``CONFIG1``, program the hash, the partition masks, the scrub interval and the
   prefetch and write-back attributes while the cache is still empty, clear the status registers
   and enable the interrupts the system handles (register document, "Initialization").
@@ -196,3 +463,57 @@ Performance monitor
   selections, clears and starts them through ``PMU_CTRL``, runs the workload, stops them, and
   reads ``PMUn_CNT_LO`` before ``PMUn_CNT_HI`` and then ``PMU_OVF`` (register document,
   "Performance monitor", which also lists the events).
+
+Error handling
+--------------
+
+``sw/axl_l2c_err_example.c`` is the reference handler of ``irq_err_o``: it clears the error
+bits of ``IRQ_STATUS`` first, then reads and releases every record of the queue, then reads and
+clears ``ERR_LOST``; it keeps the line addresses of uncorrected data and memory errors for the
+system software, which must stop using those lines or rewrite them whole and invalidate them,
+and reports banks whose corrected-error count reached the threshold (register document, "Error
+handling"). A poisoned line answers SLVERR on the beats of its poisoned words until it is
+invalidated.
+
+
+Poison on the manager ports
+---------------------------
+
+The cache keeps poison per 64-bit word (architecture specification, "Poison and error
+containment"). A dirty line with poisoned words is written back with ``m_axi_wuser_o`` bit ``j``
+set on each W beat whose 64-bit word ``j`` is poisoned, and a refill takes ``m_axi_ruser_i`` bit
+``j`` of each R beat as the poison of that word, as AMBA 5 poison signalling does. The cache
+carries poison on these signals and never creates it there (memory-side manager document,
+"Errors").
+
+- A memory or interconnect that stores poison (for example by writing a poisoned word with a
+  check-bit pattern of its own ECC that it later returns as poisoned) connects both signals; a
+  poisoned word then stays poisoned across an eviction and a later refill.
+- A memory that does not store poison ties ``m_axi_ruser_i`` low and leaves ``m_axi_wuser_o``
+  unconnected. The indication is then lost at the write-back: a later refill returns the
+  written bits as good data, and only the error record of the original uncorrectable error
+  (``irq_err_o``, ``ERR_STATUS``) tells software that the line is corrupt. Software that must
+  contain such data acts on the record before the line can be evicted, or treats the record as
+  fatal.
+- An uncorrectable error that the memory detects itself is answered with RRESP SLVERR; the
+  reads waiting for that refill are then answered SLVERR, independent of the poison signals.
+
+Verification summary
+--------------------
+
+What was run for this release, by target (figures in ``doc/test_plan.rst``,
+``doc/coverage.rst`` and ``doc/known_issues.rst``):
+
+- ``make test``: parameter checks (``dv/tests/cases/cfg_checks.list``), unit tests and the
+  top-level tests of each configuration against the reference model (``dv/model``) and the
+  scoreboard, with AXI and APB protocol checkers on every port.
+- The driver and the error-handling example of ``sw/`` run as shipped inside the top-level
+  testbench through a DPI-C bridge (test ``sw_driver``, ``dv/sw/axl_sw_bridge.cpp``): bring-up,
+  partition and scratchpad moves, each maintenance scope, an injected uncorrectable error handled
+  by the example's interrupt handler, the performance counters. Every register access the
+  driver makes must be one 32-bit access at a word-aligned offset and complete without PSLVERR.
+- ``make lint`` compiles ``sw/`` for RV32 and Cortex-M0 with clang-14 and fails on any register
+  access that is not one aligned 32-bit load or store (``lint/sw_access.sh``), checks this
+  guide's signal table against the top level, and regenerates the register files from the
+  SystemRDL source.
+- ``make macros`` gives the macro list above.

@@ -1,0 +1,102 @@
+# Integration constraints template of one axl_l2c instance in an SoC (times in ns; scale for a
+# library in ps). Copy it into the SoC's constraints, set the variables of the first block, and
+# source it once per instance. doc/integration.rst, "Constraints", explains it.
+#
+# Clocks: the SoC defines its own clocks; this file only names the ones that reach clk_i and
+# pclk_i of the instance (L2C_CORE_CLOCK, L2C_APB_CLOCK). Both must be defined before it.
+#
+# I/O budgets: the AXI ports and the interrupts are synchronous to clk_i, the APB port to
+# pclk_i. Each input delay is the part of the period the SoC spends before the port (launching
+# flop and wires), each output delay the part it spends after it (wires and capturing logic);
+# the block's own ports are registered or one gate from a flop on most paths, and its sign-off
+# (syn/constraints.sdc) assumed 20% of each period outside each port. Set the shares to the
+# SoC's own split; the block needs the rest of the period.
+#
+# Clock-domain crossing: the only paths between the two clocks inside the block are the two
+# axl_cdc_handshake cells of the register block (u_regs/i_cdc_req: APB request into clk_i;
+# u_regs/i_cdc_rsp: response back to pclk_i). Each holds its payload register (src_data_q)
+# stable from before its request level rises until after the acknowledge; the destination copies
+# it (dst_data_q) only after the request has passed the two-flop synchronizer u_sync_req. The
+# constraints bind those cells only, not the clock pair, so that other crossings between the
+# same clocks elsewhere in the SoC keep their own constraints:
+# - a data-path maximum delay (clock latency ignored: the clocks have no phase relation) of one
+#   clk_i period from each payload register to the capture register, and from each request
+#   (src_req_q) and acknowledge (dst_ack_q) register to its synchronizer's first flop;
+# - no hold check on those paths: there is no edge pair to check hold against, the payload is
+#   held by the protocol and the synchronizer resolves a level that changes at its edge.
+# The synchronizer flops themselves (u_sync_*/sync_q) are candidates for the library's
+# synchronizer cells or a don't-touch attribute in the SoC flow.
+# Every collection below must be non-empty: the file stops with an error if the instance path
+# or the netlist's names do not match, instead of constraining nothing.
+
+# ---- Set for the SoC ----------------------------------------------------------------------
+set L2C_INST u_l2c                   ;# hierarchical path of the axl_l2c instance
+set L2C_CORE_CLOCK l2c_clk           ;# SoC clock on clk_i
+set L2C_APB_CLOCK apb_clk            ;# SoC clock on pclk_i
+set L2C_AXI_IN_SHARE 0.4             ;# share of the clk_i period before an AXI input
+set L2C_AXI_OUT_SHARE 0.4            ;# share of the clk_i period after an AXI or irq output
+set L2C_APB_IN_SHARE 0.4             ;# share of the pclk_i period before an APB input
+set L2C_APB_OUT_SHARE 0.4            ;# share of the pclk_i period after an APB output
+# Ports of the instance as the SoC netlist sees them: pins of the instance when the block is
+# kept as a hierarchy level; with a flat netlist, replace these by the SoC nets' drivers.
+set L2C_PIN_SEP /
+# -------------------------------------------------------------------------------------------
+
+proc l2c_need {what coll} {
+  if {[llength $coll] == 0} {
+    error "integration.sdc: no $what found for instance $::L2C_INST"
+  }
+  return $coll
+}
+
+# Cells under the instance that match the pattern: with the block's hierarchy kept (levels
+# separated by /), else with the block flattened into the instance (levels joined by '.' in the
+# cell name).
+proc l2c_cells {what pattern} {
+  set c [get_cells -quiet "$::L2C_INST/$pattern"]
+  if {[llength $c] == 0} {
+    set c [get_cells -quiet "$::L2C_INST/[string map {/ .} $pattern]"]
+  }
+  return [l2c_need $what $c]
+}
+
+proc l2c_pins {pattern} {
+  return [get_pins -quiet "$::L2C_INST$::L2C_PIN_SEP$pattern"]
+}
+
+set core_clk [l2c_need "clock $L2C_CORE_CLOCK" [get_clocks -quiet $L2C_CORE_CLOCK]]
+set apb_clk [l2c_need "clock $L2C_APB_CLOCK" [get_clocks -quiet $L2C_APB_CLOCK]]
+set core_period [get_property $core_clk period]
+set apb_period [get_property $apb_clk period]
+
+# ---- I/O budgets --------------------------------------------------------------------------
+set apb_in {}
+foreach p {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*} {
+  set apb_in [concat $apb_in [l2c_pins $p]]
+}
+set apb_in [l2c_need "APB inputs" $apb_in]
+set apb_out [l2c_need "APB outputs" [concat [l2c_pins {prdata_o*}] [l2c_pins pready_o] \
+    [l2c_pins pslverr_o]]]
+set axi_in [l2c_need "AXI inputs" [concat [l2c_pins {s_axi_*_i*}] [l2c_pins {m_axi_*_i*}]]]
+set axi_out [l2c_need "AXI outputs" [concat [l2c_pins {s_axi_*_o*}] [l2c_pins {m_axi_*_o*}] \
+    [l2c_pins {irq_*_o}]]]
+set_input_delay -clock $core_clk [expr {$L2C_AXI_IN_SHARE * $core_period}] $axi_in
+set_output_delay -clock $core_clk [expr {$L2C_AXI_OUT_SHARE * $core_period}] $axi_out
+set_input_delay -clock $apb_clk [expr {$L2C_APB_IN_SHARE * $apb_period}] $apb_in
+set_output_delay -clock $apb_clk [expr {$L2C_APB_OUT_SHARE * $apb_period}] $apb_out
+# The resets are asynchronous at the ports; the block synchronizes their deassertion.
+set_false_path -from [l2c_need "reset inputs" [concat [l2c_pins rst_ni] [l2c_pins presetn_i]]]
+
+# ---- Clock-domain crossing of the register block --------------------------------------------
+foreach x {i_cdc_req i_cdc_rsp} {
+  set src_data [l2c_cells "$x payload register" "u_regs/$x/src_data_q*"]
+  set dst_data [l2c_cells "$x capture register" "u_regs/$x/dst_data_q*"]
+  set src_req [l2c_cells "$x request register" "u_regs/$x/src_req_q*"]
+  set dst_ack [l2c_cells "$x acknowledge register" "u_regs/$x/dst_ack_q*"]
+  set sync_req [l2c_cells "$x request synchronizer" "u_regs/$x/u_sync_req/sync_q*0*"]
+  set sync_ack [l2c_cells "$x acknowledge synchronizer" "u_regs/$x/u_sync_ack/sync_q*0*"]
+  foreach {from to} [list $src_data $dst_data $src_req $sync_req $dst_ack $sync_ack] {
+    set_max_delay -ignore_clock_latency $core_period -from $from -to $to
+    set_false_path -hold -from $from -to $to
+  }
+}
