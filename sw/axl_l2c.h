@@ -22,6 +22,10 @@
 
 #include "axl_l2c_regs.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define AXL_L2C_OK        0
 #define AXL_L2C_ENODEV    (-1) /* ID or major version mismatch */
 #define AXL_L2C_EINVAL    (-2) /* argument outside the configuration or the rules */
@@ -278,5 +282,9 @@ void axl_l2c_pmu_start(struct axl_l2c *dev, int clear);
 void axl_l2c_pmu_stop(struct axl_l2c *dev);
 uint64_t axl_l2c_pmu_read(struct axl_l2c *dev, uint32_t counter, int *overflow);
 uint32_t axl_l2c_occupancy(struct axl_l2c *dev, uint32_t part);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif /* AXL_L2C_H */

@@ -9,6 +9,10 @@
 
 #include "axl_l2c.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define AXL_L2C_EXAMPLE_POISON_SLOTS 16u
 
 struct axl_l2c_example_state {
@@ -33,5 +37,9 @@ const struct axl_l2c_example_state *axl_l2c_example_state(void);
 /* Platform hooks: a real system logs these and retires the memory pages behind them. */
 void axl_l2c_example_report_poison(uint64_t line_addr);
 void axl_l2c_example_report_bank(uint32_t bank, uint32_t corrected);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif /* AXL_L2C_ERR_EXAMPLE_H */

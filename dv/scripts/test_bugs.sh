@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs the deliberate test bugs of dv/mutants/test_bugs.tsv: for each row, copies rtl/, dv/,
-# lint/, the Makefile and cfg.mk to OUT/<id>/, replaces the row's old line (which must occur
+# sw/, syn/, lint/, the Makefile and cfg.mk to OUT/<id>/, replaces the row's old line (which must occur
 # exactly once as a whole line) by its new line in that copy only, builds the testbench of the
 # row's configuration there and runs the row's test. The same test first runs on an unmodified
 # copy (OUT/base/), which must pass. A bug is CAUGHT when its test fails by a checker or
@@ -20,7 +20,7 @@ bin_of() { echo "$1/build/test/$2/obj/Vaxl_tb_top"; }
 
 # Copies the sources to $1; builds configuration $2 in such a copy.
 build_copy() {
-  rm -rf "$1" && mkdir -p "$1" && cp -r rtl dv lint Makefile cfg.mk "$1"/ || return 1
+  rm -rf "$1" && mkdir -p "$1" && cp -r rtl dv lint sw syn Makefile cfg.mk "$1"/ || return 1
 }
 mkdir -p "$out"
 # The builds have no coverage, compile their C++ at -O0 and share one compiler cache.

@@ -22,7 +22,8 @@ package axl_tb_pkg;
   `include "axl_conflict_pool.svh"
   `include "axl_txn_gen.svh"
 
-  // Tests
+  // Tests (and the DPI-C bridge of the driver test)
+  `include "axl_sw_dpi.svh"
   `include "axl_test_base.svh"
   `include "axl_test_smoke.svh"
   `include "axl_test_random.svh"
@@ -45,6 +46,7 @@ package axl_tb_pkg;
   `include "axl_test_race_spm.svh"
   `include "axl_test_race_uncorr.svh"
   `include "axl_test_perf_hit_under_miss.svh"
+  `include "axl_test_sw_driver.svh"
   `include "axl_test_list_feat.svh"
   `include "axl_test_list.svh"
 

@@ -19,6 +19,7 @@ function automatic axl_test_base axl_test_create(string name, axl_env_cfg cfg);
   axl_test_race_spm race_spm;
   axl_test_race_uncorr race_uncorr;
   axl_test_perf_hit_under_miss perf_hit_under_miss;
+  axl_test_sw_driver sw_driver;
   case (name)
     "smoke": begin
       smoke = new(cfg);
@@ -91,6 +92,10 @@ function automatic axl_test_base axl_test_create(string name, axl_env_cfg cfg);
     "perf_hit_under_miss": begin
       perf_hit_under_miss = new(cfg);
       return perf_hit_under_miss;
+    end
+    "sw_driver": begin
+      sw_driver = new(cfg);
+      return sw_driver;
     end
     default: return axl_test_create_feat(name, cfg);
   endcase
