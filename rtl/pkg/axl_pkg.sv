@@ -236,6 +236,7 @@ package axl_pkg;
     ok = ok && (c.NumWb >= 2) && (c.NumWb <= MaxWb);
     ok = ok && (c.NumStreams >= 1) && (c.NumStreams <= 16);
     ok = ok && (c.PfBudget >= 1) && (c.PfBudget <= 64);
+    ok = ok && (c.PfBudget >= c.NumStreams);
     ok = ok && (c.NumParts >= 1) && (c.NumParts <= MaxParts) && (c.NumParts <= c.NumWays);
     return ok;
   endfunction

@@ -185,6 +185,8 @@ module axl_l2c #(
   `AXL_ELAB_CHECK(gen_chk_num_streams, NumStreams >= 1 && NumStreams <= 16,
                   "NumStreams must be 1 to 16")
   `AXL_ELAB_CHECK(gen_chk_pf_budget, PfBudget >= 1 && PfBudget <= 64, "PfBudget must be 1 to 64")
+  `AXL_ELAB_CHECK(gen_chk_pf_budget_streams, PfBudget >= NumStreams,
+                  "PfBudget must be at least NumStreams (one line per stream)")
   `AXL_ELAB_CHECK(gen_chk_num_parts, NumParts >= 1 && NumParts <= MaxParts && NumParts <= NumWays,
                   "NumParts must be 1 to 8 and not exceed NumWays")
   `AXL_ELAB_CHECK(gen_chk_legal, cfg_legal(Cfg), "configuration rejected by axl_pkg::cfg_legal")
