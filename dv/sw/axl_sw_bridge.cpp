@@ -283,18 +283,6 @@ extern "C" void axl_sw_io_write(uintptr_t addr, size_t bytes, uint32_t val)
     suspend();
 }
 
-// Platform hooks of the example: nothing to log here.
-extern "C" void axl_l2c_example_report_poison(uint64_t line_addr)
-{
-    (void)line_addr;
-}
-
-extern "C" void axl_l2c_example_report_bank(uint32_t bank, uint32_t corrected)
-{
-    (void)bank;
-    (void)corrected;
-}
-
 // ------------------------------------------------------------------------------------------
 // DPI imports of the test (dv/tests/axl_sw_dpi.svh)
 // ------------------------------------------------------------------------------------------
