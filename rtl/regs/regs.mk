@@ -1,6 +1,7 @@
 # Register map generation, included from the Makefile.
 #   make regs-gen    regenerate the committed outputs from rtl/regs/axl_l2c_regs.rdl
 #   make lint-regs   regenerate into $(BUILD)/regs/gen and fail when a committed output differs
+#                    (the IP-XACT component of the top level, rtl/top/axl_l2c.xml, among them)
 # PeakRDL and systemrdl-compiler come from PyPI at the versions of rtl/regs/requirements.txt,
 # installed into a venv under the build folder (needs python3 with venv and a reachable PyPI).
 
@@ -13,7 +14,12 @@ REGS_PEAKRDL := $(REGS_VENV)/bin/peakrdl
 # Committed outputs and their generated copies. The C header is generated under its own name, so
 # that its include guard is AXL_L2C_REGS_H.
 REGS_OUTS := sw/axl_l2c_regs.h rtl/regs/axl_l2c_regs.xml doc/registers_map.inc \
-    rtl/regs/axl_regs_map_pkg.sv
+    rtl/regs/axl_regs_map_pkg.sv rtl/top/axl_l2c.xml
+# The IP-XACT component of the top level: its ports, parameters and file sets from the top level
+# and the file lists, its register map from the PeakRDL export above.
+REGS_COMP_PY := rtl/top/axl_l2c_ipxact.py
+REGS_COMP_SRCS := $(REGS_COMP_PY) rtl/top/axl_l2c.sv lint/signal_table.py \
+    $(shell find rtl -name '*.f') $(wildcard sw/*)
 REGS_GEN_DIR := $(BUILD)/regs/gen
 REGS_IPXACT_ARGS := --vendor axial-l2c --library l2c --name axl_l2c_regs --version 1.0
 
@@ -43,9 +49,12 @@ define regs_generate
 	    --sv $(1)/axl_regs_map_pkg.sv
 	@$(VFORMAT) --column_limit=100 --indentation_spaces=2 --wrap_spaces=4 --inplace \
 	    $(1)/axl_regs_map_pkg.sv
+	@$(REGS_PY) $(REGS_COMP_PY) $(1)/axl_l2c.xml $(1)/axl_l2c_regs.xml > /dev/null
+	@$(REGS_PY) -c 'import sys, xml.dom.minidom as m; [m.parse(f) for f in sys.argv[1:]]' \
+	    $(1)/axl_l2c.xml $(1)/axl_l2c_regs.xml
 endef
 
-$(REGS_GEN_DIR)/.ok: $(REGS_RDL) $(REGS_GEN_PY) rtl/regs/regs.mk $(REGS_VENV)/.ok
+$(REGS_GEN_DIR)/.ok: $(REGS_RDL) $(REGS_GEN_PY) rtl/regs/regs.mk $(REGS_VENV)/.ok $(REGS_COMP_SRCS)
 	$(call regs_generate,$(REGS_GEN_DIR))
 	@touch $@
 
