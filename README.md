@@ -84,7 +84,13 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   (`rtl/regs/axl_l2c_regs.rdl`); the C header in `sw/`, the register tables of
   `doc/registers.rst` and an IP-XACT export are generated from it with PeakRDL; eight 48-bit
   performance counters with event, port and partition filters and per-partition occupancy; a
-  small driver and an error-handling example in `sw/`.
+  small driver (32-bit register accesses only) and an error-handling example in `sw/`, both run
+  inside the top-level testbench by the test `sw_driver`; register map release 1.0.
+- Integration kit (`doc/integration.rst`): parameters and cross rules, interface attributes, a
+  signal table checked against the top level, clocks and resets, an SDC template
+  (`syn/integration.sdc`), the SRAM macro list per configuration (`make macros`) and an IP-XACT
+  component of the top level (`rtl/top/axl_l2c.xml`, bus interfaces, ports, file sets and the
+  register map).
 
 What is not built, what misses its target and which weaknesses are known is listed in
 `doc/known_issues.rst`.
@@ -137,9 +143,12 @@ and `doc/test_plan.rst`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible, GNU make, a
-C/C++ compiler, ccache and Python 3 with venv (the register-map check installs the pinned PeakRDL
-packages of `rtl/regs/requirements.txt` from PyPI into a venv under the build folder). From the repository root, either
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible, GNU make,
+gcc, clang-14 (the register-access check of `sw/`), ccache and Python 3 with venv (the
+register-map check installs the pinned PeakRDL packages of `rtl/regs/requirements.txt` from PyPI
+into a venv under the build folder, so PyPI or a mirror must be reachable). `make tools` checks
+each tool and its version and says what is missing and where to get it. From the repository
+root, either
 
     bash .ci/run
 
@@ -148,9 +157,22 @@ targets below in turn, or
 
     make lint test elab coverage formal mutants test-bugs
 
+One configuration, one test: the testbench of a configuration is built once and each test is a
+result file named `<cfg>/<test>.<seed>` after a line of `dv/tests/tests_<cfg>.list`, e.g. the
+driver test on Controller (its log is `build/test/controller/sw_driver.1.log`):
+
+    make JOBS=4 build/test/controller/sw_driver.1.res
+
+and every test of one configuration:
+
+    make JOBS=4 $(sed -e 's/#.*//' dv/tests/tests_controller.list | awk 'NF >= 2 {print "build/test/controller/" $1 "." $2 ".res"}')
+
 - `make lint`: Verilator `-Wall` and slang `-Weverything` on each configuration of the top level
-  and on every unit as its own top, Verible format and syntax check, the C sources in `sw/`, and
-  the check that the generated register files match `rtl/regs/axl_l2c_regs.rdl`.
+  and on every unit as its own top, Verible format and syntax check, the C sources in `sw/`
+  (gcc, and clang-14 for RV32 and Cortex-M0: every register access one aligned 32-bit load or
+  store), the signal table of `doc/integration.rst` against the top level's ports, and the check
+  that the generated register files and the IP-XACT component `rtl/top/axl_l2c.xml` match
+  their sources.
 - `make test`: the parameter checks (legal configurations elaborate, illegal ones fail with the
   parameter's message), the unit tests (`dv/unit/unit_tests.list`) and the top-level tests of
   each configuration (`dv/tests/tests_<cfg>.list`, also for the test-only configurations
@@ -161,6 +183,8 @@ targets below in turn, or
 - `make coverage`: the coverage data of `make test`'s own runs (the test builds carry coverage)
   per unit and configuration, failing below 90% of lines or branches on Gateway or Controller
   and on a cover point never hit that `doc/known_issues.rst` does not list (`doc/coverage.rst`).
+- `make macros`: the ASAP7 SRAM macros of each configuration, counted in its elaborated design
+  (`doc/integration.rst`, "SRAM macros").
 - `make formal`, `make mutants` (the table `dv/mutants/mutants.tsv`, drawn by
   `make mutants-draw`; `doc/test_plan.rst`), `make test-bugs`: proofs, mutants and deliberate
   test bugs, in `.ci/run`; `make synth` (whole top level, Controller then Gateway) and
