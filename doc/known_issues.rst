@@ -93,6 +93,35 @@ Features not built
        so there its starvation and credit bounds are checked in simulation only.
        ``axl_wrr_arb`` is instantiated by no unit (only ``rtl/common/common.f``, its
        unit test and its proofs name it); removing it is open.
+   * - Test mode for scan (``test_mode_i``)
+     - Not built. The clock-gate wrapper has a test enable (``axl_clk_gate.test_en_i``), but its
+       two users, ``axl_cg_reg`` (50 instance sites across the units) and the two-port RAM
+       wrapper, tie it low, and no unit has a port to carry a test-mode input from the top level;
+       the reset synchronizers (``u_rst_sync_core`` and the register block's APB one) have no
+       bypass. A scan flow must connect the gates' test enable and bypass the synchronizers
+       itself (``integration.rst``, "Test and DFT").
+   * - Per-port default partition and prefetch hint
+     - Not built: a requester that cannot drive ``AxUSER`` ties it to 0 and lands in partition 0
+       with the normal hint; there is no register with a per-port default and enable.
+   * - A named top-level parameter check alone
+     - Built in part. The top level names each rule (``gen_chk_*`` of ``axl_l2c``; the cross rule
+       ``PfBudget >= NumStreams``, which failed only deep in the prefetcher before, is now
+       ``gen_chk_pf_budget_streams`` and in ``cfg_legal``), and ``make test`` requires the named
+       message for every illegal case of ``cfg_checks.list`` (``elab/cfg_checks``: 27 cases
+       passed). The unit-level checks are not guarded: slang and Verilator still print them
+       beside the named one, and first (an illegal set with ``NumBanks=1 NumMemPorts=2``, slang
+       with ``--error-limit=0``: 62 errors, the first a unit check, the named
+       ``gen_chk_mem_vs_banks`` among them).
+   * - Integration SDC template
+     - ``syn/integration.sdc`` was written from the cell and register names of the RTL and has
+       not been run in OpenSTA on a netlist of this release: whether its patterns match the
+       names a given synthesis flow produces is not checked (it stops with an error when a
+       collection is empty).
+   * - IP-XACT component
+     - ``rtl/top/axl_l2c.xml`` is checked for being well formed and up to date with its sources
+       (``make lint-regs``); it is not validated against the IEEE 1685-2014 schema (no schema on
+       the build machine). ``AWATOP`` and the manager ports' poison signals have no logical
+       signal in the AXI4 bus definition and are ports only.
 
 Performance targets
 -------------------
