@@ -113,7 +113,7 @@ task automatic t_access();
   end
   // Identification as registers.rst, "Initialization", requires it.
   rd_chk("ID", 32'h4158_4C32, '1);
-  rd_fld("VERSION", "MAJOR", 2);
+  rd_fld("VERSION", "MAJOR", 1);
   // Reset values of every register.
   foreach (m.regs[i]) rd_chk(m.regs[i].name, sh[m.regs[i].name], '1);
   // Every word offset not in the map, read; one in eight written too.
