@@ -132,7 +132,9 @@ AxUSER
   ``AxUSER[2:0]`` is the partition ID; ``AxUSER[4:3]`` the prefetch hint (``axl_pf_hint_e``):
   normal, none (neither trains nor prefetches), aggressive (a new stream starts at maximum
   depth), reserved (treated as normal). A partition ID at or above ``NumParts`` is treated as
-  partition 0.
+  partition 0. A port whose requester cannot drive ``AxUSER`` takes both fields from its register
+  ``PORT_USERn`` when that register's ``EN`` is set (register document, "Per-port default
+  partition and prefetch hint"); the top level selects them before the port's front end.
 
 AxQOS
   Sets a requester's bandwidth share at each bank of the crossbar: a weighted round gives it

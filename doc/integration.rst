@@ -158,7 +158,9 @@ Subordinate ports (``s_axi_*``, AXI4 with AMBA 5 atomics)
     ``[4:3]`` prefetch hint ``axl_pf_hint_e``: ``00`` normal (train the stream detector,
     prefetch at the adaptive depth), ``01`` none (neither train nor prefetch), ``10`` aggressive
     (a new stream starts at the maximum depth), ``11`` reserved (treated as normal). A requester
-    that cannot drive ``AxUSER`` ties it to 0: partition 0, normal hint.
+    that cannot drive ``AxUSER`` ties it to 0 (partition 0, normal hint), or software sets its
+    port's default partition and hint in ``PORT_USERn`` with ``EN`` = 1, which then replaces
+    ``AxUSER`` for every request of that port.
   - Responses: SLVERR on uncorrectable data (the beats that overlap a poisoned 64-bit word) and
     on the request checks above; DECERR on a scratchpad slot outside the scratchpad ways.
 

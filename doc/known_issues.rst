@@ -100,9 +100,6 @@ Features not built
        the reset synchronizers (``u_rst_sync_core`` and the register block's APB one) have no
        bypass. A scan flow must connect the gates' test enable and bypass the synchronizers
        itself (``integration.rst``, "Test and DFT").
-   * - Per-port default partition and prefetch hint
-     - Not built: a requester that cannot drive ``AxUSER`` ties it to 0 and lands in partition 0
-       with the normal hint; there is no register with a per-port default and enable.
    * - A named top-level parameter check alone
      - Built in part. The top level names each rule (``gen_chk_*`` of ``axl_l2c``; the cross rule
        ``PfBudget >= NumStreams``, which failed only deep in the prefetcher before, is now

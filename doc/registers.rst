@@ -111,8 +111,8 @@ Access rules and errors
 - Reserved bits (not listed in the tables) read as zero and ignore writes. Software writes them
   as zero. Offsets not in the map answer ``PSLVERR``.
 - Fields of a width the configuration does not have read as zero and ignore writes: way bits at or
-  above ``NumWays``, ``PORT_WEIGHT`` fields of absent ports, ``PART_WAYSn`` and ``PMU_OCCn`` of
-  partitions at or above ``NumParts``, ``PF_CTRL.PART_ENABLE`` bits at or above ``NumParts``,
+  above ``NumWays``, ``PORT_WEIGHT`` fields and ``PORT_USERn`` of absent ports, ``PART_WAYSn``
+  and ``PMU_OCCn`` of partitions at or above ``NumParts``, ``PF_CTRL.PART_ENABLE`` bits at or above ``NumParts``,
   ``ERR_CE_COUNTk`` of banks at or above ``NumBanks``, ``HASH_MASK1`` with fewer than four banks
   and both hash masks with one bank.
 - ``PPROT`` is not checked. ``PSTRB`` is zero on reads (APB4 rule).
@@ -184,6 +184,8 @@ the configuration, the rule. Offsets by function:
        ``SPM_BASE_LO/HI``, ``PF_CTRL`` (0x030), ``PF_DEPTH`` (0x034), ``WB_ATTR`` (0x038)
    * - 0x040 - 0x05C
      - ``PART_WAYS0`` to ``PART_WAYS7``
+   * - 0x060 - 0x06C
+     - ``PORT_USER0`` to ``PORT_USER3``: per-port default partition and prefetch hint
    * - 0x080 - 0x0A4
      - ``MNT_CMD``, ``MNT_ADDR_LO/HI``, ``MNT_ADDR_END_LO/HI``, ``MNT_SETWAY``, ``MNT_PART``,
        ``MNT_STATUS`` (0x09C), ``MNT_WAYS`` (0x0A0), ``MNT_RESULT`` (0x0A4)
@@ -335,6 +337,18 @@ Initialization
 4. Write ``IRQ_STATUS`` = 0xFF, ``ERR_LOST`` and every ``ERR_CE_COUNTk`` (any value) to start from
    clean status; write ``IRQ_ENABLE`` (for example 0x76: uncorrectable errors, maintenance
    completion and errors, threshold and overflow).
+
+Per-port default partition and prefetch hint
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A requester that cannot drive ``AxUSER`` (a DMA engine whose port ties it off) gets its
+partition and prefetch hint from ``PORT_USERn`` of its port ``n``: with ``EN`` = 1 every AR and
+AW accepted on that port uses ``PART`` as its partition ID and ``HINT`` as its prefetch hint
+(the encodings of ``AxUSER[2:0]`` and ``AxUSER[4:3]``, architecture, "AxUSER"), whatever its
+``AxUSER``; with ``EN`` = 0 (reset) ``AxUSER`` is used. A ``PART`` at or above ``NumParts``
+counts as partition 0, as in ``AxUSER``. The new value applies to requests accepted from the
+second ``clk_i`` cycle after the cycle that executes the write; software changes it while the
+port is idle, since a burst being split may otherwise see both values.
 
 Partition change
 ~~~~~~~~~~~~~~~~

@@ -36,6 +36,8 @@ CHECK_OFS(AXL_L2C_REG_PF_DEPTH, PF_DEPTH);
 CHECK_OFS(AXL_L2C_REG_WB_ATTR, WB_ATTR);
 CHECK_OFS(AXL_L2C_REG_PART_WAYS(0), PART_WAYS[0]);
 CHECK_OFS(AXL_L2C_REG_PART_WAYS(7), PART_WAYS[7]);
+CHECK_OFS(AXL_L2C_REG_PORT_USER(0), PORT_USER[0]);
+CHECK_OFS(AXL_L2C_REG_PORT_USER(3), PORT_USER[3]);
 CHECK_OFS(AXL_L2C_REG_MNT_CMD, MNT_CMD);
 CHECK_OFS(AXL_L2C_REG_MNT_ADDR_LO, MNT_ADDR_LO);
 CHECK_OFS(AXL_L2C_REG_MNT_ADDR_HI, MNT_ADDR_HI);
@@ -147,6 +149,18 @@ int axl_l2c_set_part_ways(struct axl_l2c *dev, uint32_t part, uint32_t ways)
         return AXL_L2C_EINVAL;
     }
     WRN(dev, PART_WAYS, part, ways);
+    return AXL_L2C_OK;
+}
+
+int axl_l2c_set_port_user(struct axl_l2c *dev, uint32_t port, int enable, uint32_t part,
+                          uint32_t hint)
+{
+    if (port >= dev->num_ports || part >= dev->num_parts || hint > AXL_L2C_PF_HINT_AGGRESSIVE) {
+        return AXL_L2C_EINVAL;
+    }
+    WRN(dev, PORT_USER, port,
+        AXL_L2C_PUT(part, PORT_USER_R__PART) | AXL_L2C_PUT(hint, PORT_USER_R__HINT) |
+            (enable ? AXL_L2C_BIT(PORT_USER_R__EN) : 0u));
     return AXL_L2C_OK;
 }
 

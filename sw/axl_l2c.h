@@ -73,6 +73,11 @@ extern "C" {
 #define AXL_L2C_ERR_SRC_EVICT         3u
 #define AXL_L2C_ERR_SRC_MEM           4u
 
+/* Prefetch hints (AxUSER[4:3], PORT_USERn.HINT; axl_pf_hint_e) */
+#define AXL_L2C_PF_HINT_NORMAL      0u
+#define AXL_L2C_PF_HINT_NONE        1u
+#define AXL_L2C_PF_HINT_AGGRESSIVE  2u
+
 /* PMUn_EVTSEL.EVENT */
 #define AXL_L2C_PMU_EV_NONE        0u
 #define AXL_L2C_PMU_EV_CYCLES      1u
@@ -128,6 +133,7 @@ extern "C" {
 #define AXL_L2C_REG_PF_DEPTH        0x034u
 #define AXL_L2C_REG_WB_ATTR         0x038u
 #define AXL_L2C_REG_PART_WAYS(n)    (0x040u + 4u * (uint32_t)(n))
+#define AXL_L2C_REG_PORT_USER(n)    (0x060u + 4u * (uint32_t)(n))
 #define AXL_L2C_REG_MNT_CMD         0x080u
 #define AXL_L2C_REG_MNT_ADDR_LO     0x084u
 #define AXL_L2C_REG_MNT_ADDR_HI     0x088u
@@ -231,6 +237,12 @@ int axl_l2c_init(struct axl_l2c *dev, uintptr_t base, uint32_t poll_limit, uint3
 /* Writes PART_WAYSn = ways. The mask must be non-zero within the configuration's ways and hold
  * no scratchpad way. Does not wait for the drain. */
 int axl_l2c_set_part_ways(struct axl_l2c *dev, uint32_t part, uint32_t ways);
+
+/* Default partition and prefetch hint of subordinate port `port` (PORT_USERn): with enable
+ * set, part and hint (AXL_L2C_PF_HINT_*) replace the port's AxUSER on every request; with
+ * enable clear the port's AxUSER is used. Change it while the port is idle. */
+int axl_l2c_set_port_user(struct axl_l2c *dev, uint32_t port, int enable, uint32_t part,
+                          uint32_t hint);
 
 /* Prefetch control and write-back attributes. */
 int axl_l2c_set_pf(struct axl_l2c *dev, const struct axl_l2c_pf_cfg *cfg);

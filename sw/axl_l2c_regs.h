@@ -187,6 +187,20 @@ extern "C" {
 #define AXL_L2C_REGS__PART_WAYS_R__WAYS_bw 16
 #define AXL_L2C_REGS__PART_WAYS_R__WAYS_reset 0xffff
 
+// reg - axl_l2c_regs::port_user_r
+#define AXL_L2C_REGS__PORT_USER_R__PART_bm 0x7
+#define AXL_L2C_REGS__PORT_USER_R__PART_bp 0
+#define AXL_L2C_REGS__PORT_USER_R__PART_bw 3
+#define AXL_L2C_REGS__PORT_USER_R__PART_reset 0x0
+#define AXL_L2C_REGS__PORT_USER_R__HINT_bm 0x18
+#define AXL_L2C_REGS__PORT_USER_R__HINT_bp 3
+#define AXL_L2C_REGS__PORT_USER_R__HINT_bw 2
+#define AXL_L2C_REGS__PORT_USER_R__HINT_reset 0x0
+#define AXL_L2C_REGS__PORT_USER_R__EN_bm 0x80000000
+#define AXL_L2C_REGS__PORT_USER_R__EN_bp 31
+#define AXL_L2C_REGS__PORT_USER_R__EN_bw 1
+#define AXL_L2C_REGS__PORT_USER_R__EN_reset 0x0
+
 // reg - axl_l2c_regs::MNT_CMD
 #define AXL_L2C_REGS__MNT_CMD__OP_bm 0x3
 #define AXL_L2C_REGS__MNT_CMD__OP_bp 0
@@ -566,7 +580,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t WB_ATTR;
     uint8_t RESERVED_3c_3f[0x4];
     uint32_t PART_WAYS[8];
-    uint8_t RESERVED_60_7f[0x20];
+    uint32_t PORT_USER[4];
+    uint8_t RESERVED_70_7f[0x10];
     uint32_t MNT_CMD;
     uint32_t MNT_ADDR_LO;
     uint32_t MNT_ADDR_HI;

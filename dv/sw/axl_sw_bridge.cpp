@@ -235,6 +235,12 @@ int st_pmu_read(const int64_t *, int64_t *r)
     return AXL_L2C_OK;
 }
 
+// arg: port, enable, partition, hint
+int st_port_user(const int64_t *a, int64_t *)
+{
+    return axl_l2c_set_port_user(&dev, (uint32_t)a[0], a[1] != 0, (uint32_t)a[2], (uint32_t)a[3]);
+}
+
 // arg: offset; one register read through the driver's access function
 int st_reg_read(const int64_t *a, int64_t *r)
 {
@@ -263,6 +269,7 @@ const Step steps[] = {
     {"pmu_start", st_pmu_start},
     {"pmu_read", st_pmu_read},
     {"reg_read", st_reg_read},
+    {"port_user", st_port_user},
 };
 
 }  // namespace

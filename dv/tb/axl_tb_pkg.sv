@@ -47,6 +47,7 @@ package axl_tb_pkg;
   `include "axl_test_race_uncorr.svh"
   `include "axl_test_perf_hit_under_miss.svh"
   `include "axl_test_sw_driver.svh"
+  `include "axl_test_port_user.svh"
   `include "axl_test_list_feat.svh"
   `include "axl_test_list.svh"
 

@@ -20,6 +20,7 @@ function automatic axl_test_base axl_test_create(string name, axl_env_cfg cfg);
   axl_test_race_uncorr race_uncorr;
   axl_test_perf_hit_under_miss perf_hit_under_miss;
   axl_test_sw_driver sw_driver;
+  axl_test_port_user port_user;
   case (name)
     "smoke": begin
       smoke = new(cfg);
@@ -96,6 +97,10 @@ function automatic axl_test_base axl_test_create(string name, axl_env_cfg cfg);
     "sw_driver": begin
       sw_driver = new(cfg);
       return sw_driver;
+    end
+    "port_user": begin
+      port_user = new(cfg);
+      return port_user;
     end
     default: return axl_test_create_feat(name, cfg);
   endcase

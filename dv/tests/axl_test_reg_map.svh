@@ -110,6 +110,11 @@ class axl_test_reg_map extends axl_test_feat_base;
       add(12'h040 + 12'(4 * n), (n < int'(cfg.num_parts)) ? ways : 0, 0, 0, $sformatf(
           "PART_WAYS%0d", n));
     end
+    // PORT_USERn: PART [2:0], HINT [4:3], EN [31]; zero for ports at or above NumPorts.
+    for (int n = 0; n < 4; n++) begin
+      add(12'h060 + 12'(4 * n), 0, (n < int'(np)) ? 32'h8000_001F : 32'h0, 0, $sformatf(
+          "PORT_USER%0d", n));
+    end
     add(12'h080, 0, 0, 0, "MNT_CMD");  // OP = 3 and SCOPE 6, 7 fail: step 4 and 5
     add(12'h084, 0, 32'hFFFF_FFC0, 0, "MNT_ADDR_LO");
     add(12'h088, 0, 32'hFF, 0, "MNT_ADDR_HI");

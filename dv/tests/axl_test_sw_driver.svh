@@ -9,7 +9,8 @@
 // driver's documented return codes, and from the reference model through the scoreboard and
 // the DRAM checks of the feature-test base; none from the design.
 // Steps: bring-up (ID, VERSION, geometry, interrupt enable); partition moves (ways of
-// partitions 0 and 1 split, refused arguments, traffic in both, a partition clean); each
+// partitions 0 and 1 split, refused arguments, traffic in both, a partition clean, a port's
+// default partition and hint set and cleared); each
 // maintenance scope (range clean and invalidate, set and way clean-and-invalidate of a whole
 // set through the command queue, way-mask clean-and-invalidate, whole-cache clean, SYNC);
 // scratchpad moves (ways with dirty lines enter the scratchpad through the driver's drain
@@ -29,7 +30,7 @@ class axl_test_sw_driver extends axl_test_ras_base;
   localparam bit [11:0] RegId = 12'h000;
   localparam bit [11:0] RegVersion = 12'h004;
   localparam bit [11:0] RegCfg0 = 12'h008;
-  localparam bit [11:0] RegPmuEvtsel0 = 12'h280;
+  localparam bit [11:0] RegPortUser0 = 12'h060;
   localparam bit [31:0] IdValue = 32'h4158_4C32;
   localparam bit [31:0] VersionValue = 32'h0001_0000;  // release 1.0
   // IRQ_ENABLE bits the example sets: ERR_UNCORR, CE_THRESH, ERR_OVF
@@ -283,6 +284,12 @@ class axl_test_sw_driver extends axl_test_ras_base;
     void'(check_dram_lines(region(1), region(1) + 34'(N - 1), "driver partition clean"));
     sw_expect("part_ways", RcOk, 0, longint'(all_ways()));
     sw_expect("part_ways", RcOk, 1, longint'(all_ways()));
+    // Port default: partition 1, hint none, enabled, on the last port; then off again.
+    sw_expect("port_user", RcOk, longint'(cfg.num_ports - 1), 1, 1, 1);
+    expect_reg(RegPortUser0 + 12'(4 * (cfg.num_ports - 1)), 32'h8000_0009, "PORT_USER after set");
+    sw_expect("port_user", RcEinval, longint'(cfg.num_ports), 1, 0, 0);
+    sw_expect("port_user", RcOk, longint'(cfg.num_ports - 1), 0, 0, 0);
+    expect_reg(RegPortUser0 + 12'(4 * (cfg.num_ports - 1)), 32'd0, "PORT_USER after clear");
   endtask
 
   task maintenance();

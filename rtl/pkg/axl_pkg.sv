@@ -532,6 +532,14 @@ package axl_pkg;
     logic [PartW-1:0] occ_dec_part;
   } axl_pmu_evt_t;
 
+  // Per-port AxUSER default (register PORT_USERn): with en set, {hint, part} replaces the port's
+  // AxUSER on every AR and AW.
+  typedef struct packed {
+    logic             en;    // replace AxUSER
+    axl_pf_hint_e     hint;  // prefetch hint
+    logic [PartW-1:0] part;  // partition ID
+  } axl_port_user_t;
+
   // Register values driven from the register block into the core clock domain.
   typedef struct packed {
     logic [1:0][31:0]                 hash_mask;        // bank-select bit i ^= ^(line[b+31:b] & m)
@@ -550,6 +558,7 @@ package axl_pkg;
     logic [4:0]                       pf_mshr_reserve;  // MSHRs per bank a prefetch leaves free
     logic [QosW-1:0]                  wb_qos;           // AWQOS of write-backs
     logic [2:0]                       wb_prot;          // AWPROT of write-backs
+    axl_port_user_t [MaxPorts-1:0]    port_user;        // per-port AxUSER default
   } axl_csr_t;
 
 

@@ -188,6 +188,21 @@ addrmap axl_l2c_regs {
   };
   part_ways_r PART_WAYS[8] @ 0x040 += 0x4;
 
+  reg port_user_r {
+    name = "Port default partition and prefetch hint";
+    field {
+      desc = "Partition ID of the port's requests when EN is set (AxUSER[2:0] encoding).";
+      axl_reset = "0; the register reads 0 for ports at or above NumPorts";
+    } PART[2:0] = 0;
+    field {
+      desc = "Prefetch hint of the port's requests when EN is set (AxUSER[4:3] encoding).";
+    } HINT[4:3] = 0;
+    field {
+      desc = "1: PART and HINT replace the port's AxUSER on every AR and AW; 0: AxUSER is used.";
+    } EN[31:31] = 0;
+  };
+  port_user_r PORT_USER[4] @ 0x060 += 0x4;
+
   // ---------------------------------------------------------------------------------------------
   // Maintenance
   // ---------------------------------------------------------------------------------------------

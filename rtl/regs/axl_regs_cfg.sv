@@ -1,6 +1,7 @@
 // Configuration registers of the register file: ID, VERSION, CONFIG0/1, CTRL, SCRUB_INTERVAL,
-// HASH_MASK0/1, PORT_WEIGHT, SPM_BASE_LO/HI, PF_CTRL, PF_DEPTH, WB_ATTR and PART_WAYS0..7, and
-// the fields of csr_o they drive (every field but spm_ways, which the maintenance module drives).
+// HASH_MASK0/1, PORT_WEIGHT, SPM_BASE_LO/HI, PF_CTRL, PF_DEPTH, WB_ATTR, PART_WAYS0..7 and
+// PORT_USER0..3, and the fields of csr_o they drive (every field but spm_ways, which the
+// maintenance module drives).
 //
 // Access: acc_i is the access executing this cycle; ans_o answers whether the word is one of
 // these registers, its read value and whether a write is refused (doc/registers.rst, "Access
@@ -41,6 +42,7 @@ module axl_regs_cfg #(
   localparam int unsigned MaxPorts = axl_pkg::MaxPorts;
   localparam int unsigned AddrW = axl_pkg::AddrW;
   localparam int unsigned PartIdxW = $clog2(RegPartWaysNum);
+  localparam int unsigned PortIdxW = $clog2(RegPortUserNum);
   localparam int unsigned SpmAlignW = $clog2(Cfg.CacheBytes);  // SPM_BASE alignment
   localparam int unsigned SetsLog2 = $clog2(axl_pkg::cfg_sets(Cfg));
   localparam int unsigned CacheKibLog2 = $clog2(Cfg.CacheBytes / 1024);
@@ -87,12 +89,19 @@ module axl_regs_cfg #(
   // Field widths of the generated map that must equal the axl_csr_t fields they drive.
   localparam bit PfFieldsMatch = (PfCtrlPartEnableW == MaxParts) && (PfDepthBudgetW == 7) &&
       (PfDepthMaxDepthW == 7) && (PfCtrlStreamsW == 5) && (PfCtrlMshrReserveW == 5);
+  localparam bit UserFieldsMatch = (RegPortUserNum == MaxPorts) && (RegPortUserStride == 1) &&
+      (PortUserPartW == axl_pkg::PartW) &&
+      (PortUserHintW == unsigned'($bits(
+      axl_pkg::axl_pf_hint_e
+  )));
 
   // ---------------------------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------------------------
   logic part_sel;  // the word is one of PART_WAYS0..7
   logic [PartIdxW-1:0] part_idx;
+  logic user_sel;  // the word is one of PORT_USER0..3
+  logic [PortIdxW-1:0] user_idx;
   logic [RegW-1:0] rd_value;
   logic [RegW-1:0] wr_value;  // register value after the write
   logic [MaxWays-1:0] wr_ways;  // written way mask, configuration ways only
@@ -114,6 +123,7 @@ module axl_regs_cfg #(
   logic we_pf_depth;
   logic we_wb_attr;
   logic [MaxParts-1:0] we_part;
+  logic [NumPorts-1:0] we_user;
 
   logic pf_enable_q;
   logic scrub_enable_q;
@@ -129,12 +139,16 @@ module axl_regs_cfg #(
   logic [WbAttrQosW-1:0] wb_qos_q;
   logic [WbAttrProtW-1:0] wb_prot_q;
   logic [MaxParts-1:0][MaxWays-1:0] part_ways_q;
+  axl_pkg::axl_port_user_t [MaxPorts-1:0] port_user_q;
+  axl_pkg::axl_port_user_t wr_user;  // written PORT_USER fields
 
   // ---------------------------------------------------------------------------------------------
   // Decode and read values
   // ---------------------------------------------------------------------------------------------
   assign part_sel = (acc_i.word[WordW-1:PartIdxW] == RegPartWays[WordW-1:PartIdxW]);
   assign part_idx = acc_i.word[PartIdxW-1:0];
+  assign user_sel = (acc_i.word[WordW-1:PortIdxW] == RegPortUser[WordW-1:PortIdxW]);
+  assign user_idx = acc_i.word[PortIdxW-1:0];
 
   always_comb begin : p_read
     rd_value = '0;
@@ -189,6 +203,10 @@ module axl_regs_cfg #(
       default: begin
         if (part_sel) begin
           rd_value[MaxWays-1:0] = part_ways_q[part_idx];
+        end else if (user_sel) begin
+          rd_value[PortUserPartLsb+:PortUserPartW] = port_user_q[user_idx].part;
+          rd_value[PortUserHintLsb+:PortUserHintW] = port_user_q[user_idx].hint;
+          rd_value[PortUserEnLsb]                  = port_user_q[user_idx].en;
         end else begin
           sel = 1'b0;
         end
@@ -196,12 +214,17 @@ module axl_regs_cfg #(
     endcase
   end
 
-  assign wr_value   = merge(rd_value, acc_i.wdata, acc_i.bmask);
-  assign wr_ways    = wr_value[MaxWays-1:0] & WayMask;
+  assign wr_value = merge(rd_value, acc_i.wdata, acc_i.bmask);
+  assign wr_ways = wr_value[MaxWays-1:0] & WayMask;
   assign wr_streams = wr_value[PfCtrlStreamsLsb+:PfCtrlStreamsW];
   assign wr_reserve = wr_value[PfCtrlMshrReserveLsb+:PfCtrlMshrReserveW];
-  assign wr_depth   = wr_value[PfDepthMaxDepthLsb+:PfDepthMaxDepthW];
-  assign wr_budget  = wr_value[PfDepthBudgetLsb+:PfDepthBudgetW];
+  assign wr_depth = wr_value[PfDepthMaxDepthLsb+:PfDepthMaxDepthW];
+  assign wr_budget = wr_value[PfDepthBudgetLsb+:PfDepthBudgetW];
+  assign wr_user = '{
+          en: wr_value[PortUserEnLsb],
+          hint: axl_pkg::axl_pf_hint_e'(wr_value[PortUserHintLsb+:PortUserHintW]),
+          part: wr_value[PortUserPartLsb+:PortUserPartW]
+      };
 
   // Reserved values and state checks (doc/registers.rst, "Access rules and errors").
   always_comb begin : p_reserved
@@ -243,6 +266,9 @@ module axl_regs_cfg #(
     we_wb_attr  = wr_ok_i && (acc_i.word == RegWbAttr);
     for (int unsigned p = 0; p < MaxParts; p++) begin
       we_part[p] = wr_ok_i && part_sel && (32'(part_idx) == p) && (p < NumParts);
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      we_user[p] = wr_ok_i && user_sel && (32'(user_idx) == p);
     end
   end
 
@@ -345,6 +371,20 @@ module axl_regs_cfg #(
     end
   end
 
+  for (genvar p = 0; p < MaxPorts; p++) begin : gen_user
+    if (p < NumPorts) begin : gen_used
+      always_ff @(posedge clk_i or negedge rst_ni) begin : p_user_ff
+        if (!rst_ni) begin
+          port_user_q[p] <= '0;
+        end else if (we_user[p]) begin
+          port_user_q[p] <= wr_user;
+        end
+      end
+    end else begin : gen_unused
+      assign port_user_q[p] = '0;
+    end
+  end
+
   always_comb begin : p_part_union
     part_union_o = '0;
     for (int unsigned p = 0; p < MaxParts; p++) begin
@@ -368,6 +408,7 @@ module axl_regs_cfg #(
     csr_o.pf_mshr_reserve = pf_reserve_q;
     csr_o.wb_qos          = wb_qos_q;
     csr_o.wb_prot         = wb_prot_q;
+    csr_o.port_user       = port_user_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -383,6 +424,10 @@ module axl_regs_cfg #(
   `AXL_ELAB_CHECK(gen_chk_part_align, RegPartWays[PartIdxW-1:0] == '0,
                   "PART_WAYS0 not aligned to the array size")
   `AXL_ELAB_CHECK(gen_chk_pf_w, PfFieldsMatch, "prefetch fields of the map do not match axl_csr_t")
+  `AXL_ELAB_CHECK(gen_chk_user_map, UserFieldsMatch,
+                  "PORT_USER array of the map does not match MaxPorts and axl_port_user_t")
+  `AXL_ELAB_CHECK(gen_chk_user_align, RegPortUser[PortIdxW-1:0] == '0,
+                  "PORT_USER0 not aligned to the array size")
 
   // Way-mask invariants: every partition keeps a cache way, none allocates a scratchpad way.
   for (genvar p = 0; p < NumParts; p++) begin : gen_part_chk

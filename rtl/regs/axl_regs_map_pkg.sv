@@ -131,6 +131,17 @@ package axl_regs_map_pkg;
   localparam int unsigned PartWaysWaysLsb = 0;
   localparam int unsigned PartWaysWaysW = 16;
 
+  // Port default partition and prefetch hint (0x060 + 0x4 n)
+  localparam logic [MapWordW-1:0] RegPortUser = 10'h018;
+  localparam int unsigned RegPortUserNum = 4;
+  localparam int unsigned RegPortUserStride = 1;  // words
+  localparam int unsigned PortUserPartLsb = 0;
+  localparam int unsigned PortUserPartW = 3;
+  localparam int unsigned PortUserHintLsb = 3;
+  localparam int unsigned PortUserHintW = 2;
+  localparam int unsigned PortUserEnLsb = 31;
+  localparam int unsigned PortUserEnW = 1;
+
   // Maintenance command (0x080)
   localparam logic [MapWordW-1:0] RegMntCmd = 10'h020;
   localparam int unsigned MntCmdOpLsb = 0;

@@ -416,6 +416,10 @@ module tb_axl_regs_env #(
       n  = r.substr(9, 9).atoi();
       mk = (n < NP) ? 32'(WayMask) : 32'h0;
     end
+    if (r.len() == 10 && r.substr(0, 8) == "PORT_USER") begin
+      n  = r.substr(9, 9).atoi();
+      mk = (n < NPorts) ? '1 : 32'h0;
+    end
     if (r.len() == 8 && r.substr(0, 6) == "PMU_OCC") begin
       n  = r.substr(7, 7).atoi();
       mk = (n < NP) ? '1 : 32'h0;
