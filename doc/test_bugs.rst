@@ -2,8 +2,8 @@ Axial-L2C deliberate test bugs
 ==============================
 
 The verification environment has to show that it fails when the design is wrong. The
-deliberate test bugs below are one-line faults in the RTL, each with the test that must fail
-on it. They are deliberate test bugs applied only to a copy of the RTL under the build folder,
+deliberate test bugs below are one-line faults in the RTL (one in the driver of ``sw/``), each
+with the test that must fail on it. They are deliberate test bugs applied only to a copy of the RTL under the build folder,
 never a switch, define or parameter in the product: the product sources are never edited.
 
 .. contents::
@@ -19,9 +19,9 @@ on what the fault breaks. ``dv/scripts/test_bugs.sh [OUT [ID...]]`` (``OUT`` def
 
 1. runs the row's test on an unmodified copy (``OUT/base/``, one build per configuration); the
    row is not run when that test fails there;
-2. copies ``rtl/``, ``dv/``, ``lint/``, ``Makefile`` and ``cfg.mk`` to ``OUT/<id>/`` and
-   replaces the old line by the new line in the copy; the old text must occur exactly once as a
-   whole line, otherwise the row is reported as not run;
+2. copies ``rtl/``, ``dv/``, ``sw/``, ``syn/``, ``lint/``, ``Makefile`` and ``cfg.mk`` to
+   ``OUT/<id>/`` and replaces the old line by the new line in the copy; the old text must occur
+   exactly once as a whole line, otherwise the row is reported as not run;
 3. builds the testbench of the row's configuration in the copy (the Makefile's own rule) and
    runs the test with ``dv/scripts/run_test.sh``;
 4. reports ``CAUGHT`` only when the test failed through a checker or assertion (an ``%Error``
@@ -107,6 +107,12 @@ Bugs
        ``cmd_i.line_hi <= cmd_i.line_lo``
      - a one-line maintenance range is treated as empty and issues no line request
      - maint_line, smoke point, seed 1
+   * - ``driver_byte_write``
+     - ``sw/axl_l2c.c``, the driver's register write: the one 32-bit store becomes four byte
+       stores, low byte first (what a packed register struct made the compiler emit)
+     - byte writes reach the APB: PSLVERR on every byte with ``PADDR[1:0]`` not zero, and a
+       command register keeps its other bytes
+     - sw_driver, Controller, seed 1
 
 What was run
 ------------
