@@ -352,7 +352,8 @@ payload register to the destination's capture register and from each request and
 register to its synchronizer's first flop, and no hold check on those paths. It stops with an
 error when a collection it binds is empty. The block's own sign-off constraints are
 ``syn/constraints.sdc`` (20% of each period outside each port, exceptions per clock pair); they
-are not meant for reuse in an SoC. The template has not been run on a netlist in this release
+are not meant for reuse in an SoC. The template was run in OpenSTA on a small hand-written
+netlist with the block's crossing cell names, not on a synthesized netlist of this release
 (``doc/known_issues.rst``).
 
 SRAM macros

@@ -110,10 +110,13 @@ Features not built
        with ``--error-limit=0``: 62 errors, the first a unit check, the named
        ``gen_chk_mem_vs_banks`` among them).
    * - Integration SDC template
-     - ``syn/integration.sdc`` was written from the cell and register names of the RTL and has
-       not been run in OpenSTA on a netlist of this release: whether its patterns match the
-       names a given synthesis flow produces is not checked (it stops with an error when a
-       collection is empty).
+     - ``syn/integration.sdc`` was written from the cell and register names of the RTL. It was
+       run once in OpenSTA (``sta``) on a hand-written hierarchical netlist with those instance
+       names and ASAP7 flops (not committed): every collection matched, the crossing paths got
+       the one-period data-path bound and no hold check, and a wrong instance path stopped it
+       with an error. It has not been run on a synthesized netlist of this release, so whether
+       its patterns match the names a given synthesis flow produces is not checked; a netlist
+       flattened by the flow needs the instance pins replaced by the SoC's nets.
    * - IP-XACT component
      - ``rtl/top/axl_l2c.xml`` is checked for being well formed and up to date with its sources
        (``make lint-regs``); it is not validated against the IEEE 1685-2014 schema (no schema on

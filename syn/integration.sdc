@@ -1,5 +1,5 @@
-# Integration constraints template of one axl_l2c instance in an SoC (times in ns; scale for a
-# library in ps). Copy it into the SoC's constraints, set the variables of the first block, and
+# Integration constraints template of one axl_l2c instance in an SoC (times in the library's unit:
+# the delays are shares of the clock periods, so none is written here). Copy it into the SoC's constraints, set the variables of the first block, and
 # source it once per instance. doc/integration.rst, "Constraints", explains it.
 #
 # Clocks: the SoC defines its own clocks; this file only names the ones that reach clk_i and
@@ -85,7 +85,7 @@ set_output_delay -clock $core_clk [expr {$L2C_AXI_OUT_SHARE * $core_period}] $ax
 set_input_delay -clock $apb_clk [expr {$L2C_APB_IN_SHARE * $apb_period}] $apb_in
 set_output_delay -clock $apb_clk [expr {$L2C_APB_OUT_SHARE * $apb_period}] $apb_out
 # The resets are asynchronous at the ports; the block synchronizes their deassertion.
-set_false_path -from [l2c_need "reset inputs" [concat [l2c_pins rst_ni] [l2c_pins presetn_i]]]
+set_false_path -through [l2c_need "reset inputs" [concat [l2c_pins rst_ni] [l2c_pins presetn_i]]]
 
 # ---- Clock-domain crossing of the register block --------------------------------------------
 foreach x {i_cdc_req i_cdc_rsp} {
