@@ -260,6 +260,18 @@ Weaknesses found by review, probes or measurement
 
    * - Unit
      - Weakness
+   * - Driver in the testbench
+     - ``sw_driver`` runs the driver's C source compiled for the simulation host (as C++, with
+       the bridge's access macros): the code a RV32 or Cortex-M0 compiler emits is checked only
+       statically (``make lint``, ``lint/sw_access.sh``: every volatile access of the clang-14
+       output is one aligned 32-bit access), never executed. The bridge passes each access's
+       width and address to the APB as a simple CPU bridge would (PADDR as issued, PSTRB of its
+       bytes); a bridge that aligns PADDR is not modelled.
+   * - Signal table and IP-XACT port reader
+     - ``lint/signal_table.py`` and ``rtl/top/axl_l2c_ipxact.py`` read the top level's ports from
+       its source text (one port per line, as the house style and Verible keep it) and fail on a
+       header line they do not understand; they do not elaborate the top level, so the widths
+       are compared as written, not as evaluated per configuration.
    * - Prefetcher, many streams
      - ``gateway/pf_table`` (``PFTABLE`` lines; 64-line streams, 100-cycle memory): with 16
        streams at one line per 32 cycles per stream 0% of demand reads are resident (87.8% miss,
