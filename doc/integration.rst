@@ -514,7 +514,9 @@ What was run for this release, by target (figures in ``doc/test_plan.rst``,
   testbench through a DPI-C bridge (test ``sw_driver``, ``dv/sw/axl_sw_bridge.cpp``): bring-up,
   partition and scratchpad moves, each maintenance scope, an injected uncorrectable error handled
   by the example's interrupt handler, the performance counters. Every register access the
-  driver makes must be one 32-bit access at a word-aligned offset and complete without PSLVERR.
+  driver makes must be one 32-bit access at a word-aligned offset and complete without PSLVERR. Which
+  configurations it has run on is in ``doc/known_issues.rst``, "Verification gaps"; the test
+  ``port_user`` checks the per-port defaults.
 - ``make lint`` compiles ``sw/`` for RV32 and Cortex-M0 with clang-14 and fails on any register
   access that is not one aligned 32-bit load or store (``lint/sw_access.sh``), checks this
   guide's signal table against the top level, and regenerates the register files from the

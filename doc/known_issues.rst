@@ -208,6 +208,15 @@ Verification gaps
 
    * - Fault
      - State
+   * - The driver and port-default tests on every configuration
+     - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
+       point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the
+       ``PORT_USERn`` registers (193 register accesses by the driver, all 32-bit, 161 reads
+       checked by the scoreboard); with the deliberate test bug ``driver_byte_write`` applied to
+       a copy of ``sw/axl_l2c.c`` and only the driver's object rebuilt, the same run failed (byte
+       writes, PSLVERR). Not run: Gateway and the smoke point (their builds did not finish in
+       the time of this change on a shared machine), ``port_user`` and the row through
+       ``make test-bugs``.
    * - B responses swapped within one ID
      - ``id_order`` catches the dropped same-ID dependency of the write response tracking
        (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
