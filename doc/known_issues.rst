@@ -89,6 +89,35 @@ Features not built
        weights and 2-bit QoS, a 2-bit class only at two requesters; at the crossbar's size (six
        requesters, 4-bit weights and QoS, 2-bit class) ``abc pdr`` did not finish in 8 minutes,
        so there its starvation and credit bounds are checked in simulation only.
+   * - Test mode for scan (``test_mode_i``)
+     - Not built. The clock-gate wrapper has a test enable (``axl_clk_gate.test_en_i``), but its
+       two users, ``axl_cg_reg`` (50 instance sites across the units) and the two-port RAM
+       wrapper, tie it low, and no unit has a port to carry a test-mode input from the top level;
+       the reset synchronizers (``u_rst_sync_core`` and the register block's APB one) have no
+       bypass. A scan flow must connect the gates' test enable and bypass the synchronizers
+       itself (``integration.rst``, "Test and DFT").
+   * - A named top-level parameter check alone
+     - Built in part. The top level names each rule (``gen_chk_*`` of ``axl_l2c``; the cross rule
+       ``PfBudget >= NumStreams``, which failed only deep in the prefetcher before, is now
+       ``gen_chk_pf_budget_streams`` and in ``cfg_legal``), and ``make test`` requires the named
+       message for every illegal case of ``cfg_checks.list`` (``elab/cfg_checks``: 27 cases
+       passed). The unit-level checks are not guarded: slang and Verilator still print them
+       beside the named one, and first (an illegal set with ``NumBanks=1 NumMemPorts=2``, slang
+       with ``--error-limit=0``: 62 errors, the first a unit check, the named
+       ``gen_chk_mem_vs_banks`` among them).
+   * - Integration SDC template
+     - ``syn/integration.sdc`` was written from the cell and register names of the RTL. It was
+       run once in OpenSTA (``sta``) on a hand-written hierarchical netlist with those instance
+       names and ASAP7 flops (not committed): every collection matched, the crossing paths got
+       the one-period data-path bound and no hold check, and a wrong instance path stopped it
+       with an error. It has not been run on a synthesized netlist of this release, so whether
+       its patterns match the names a given synthesis flow produces is not checked; a netlist
+       flattened by the flow needs the instance pins replaced by the SoC's nets.
+   * - IP-XACT component
+     - ``rtl/top/axl_l2c.xml`` is checked for being well formed and up to date with its sources
+       (``make lint-regs``); it is not validated against the IEEE 1685-2014 schema (no schema on
+       the build machine). ``AWATOP`` and the manager ports' poison signals have no logical
+       signal in the AXI4 bus definition and are ports only.
 
 Performance targets
 -------------------
@@ -242,6 +271,15 @@ Verification gaps
 
    * - Fault
      - State
+   * - The driver and port-default tests on every configuration
+     - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
+       point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the
+       ``PORT_USERn`` registers (193 register accesses by the driver, all 32-bit, 161 reads
+       checked by the scoreboard); with the deliberate test bug ``driver_byte_write`` applied to
+       a copy of ``sw/axl_l2c.c`` and only the driver's object rebuilt, the same run failed (byte
+       writes, PSLVERR). Not run: Gateway and the smoke point (their builds did not finish in
+       the time of this change on a shared machine), ``port_user`` and the row through
+       ``make test-bugs``.
    * - B responses swapped within one ID
      - ``id_order`` catches the dropped same-ID dependency of the write response tracking
        (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
@@ -294,6 +332,18 @@ Weaknesses found by review, probes or measurement
 
    * - Unit
      - Weakness
+   * - Driver in the testbench
+     - ``sw_driver`` runs the driver's C source compiled for the simulation host (as C++, with
+       the bridge's access macros): the code a RV32 or Cortex-M0 compiler emits is checked only
+       statically (``make lint``, ``lint/sw_access.sh``: every volatile access of the clang-14
+       output is one aligned 32-bit access), never executed. The bridge passes each access's
+       width and address to the APB as a simple CPU bridge would (PADDR as issued, PSTRB of its
+       bytes); a bridge that aligns PADDR is not modelled.
+   * - Signal table and IP-XACT port reader
+     - ``lint/signal_table.py`` and ``rtl/top/axl_l2c_ipxact.py`` read the top level's ports from
+       its source text (one port per line, as the house style and Verible keep it) and fail on a
+       header line they do not understand; they do not elaborate the top level, so the widths
+       are compared as written, not as evaluated per configuration.
    * - Prefetcher, many streams
      - ``gateway/pf_table`` (``PFTABLE`` lines; 64-line streams, 100-cycle memory): with 16
        streams at one line per 32 cycles per stream 0% of demand reads are resident (87.8% miss,

@@ -79,7 +79,7 @@ class axl_test_reg_map extends axl_test_feat_base;
     end
     spm_base = 40'(64'(1) << 40) - 40'(cfg.cache_bytes);
     add(12'h000, 32'h4158_4C32, 0, 1, "ID");
-    add(12'h004, 32'h0002_0000, 0, 1, "VERSION");
+    add(12'h004, 32'h0001_0000, 0, 1, "VERSION");
     add(12'h008, (32'(log2(cfg.cache_bytes / 1024)) << 24) | (32'(log2(sets
         )) << 20) | (32'(cfg.num_parts) << 16) | (32'(cfg.num_ways) << 8) |
             (32'(cfg.num_banks) << 4) | 32'(np),
@@ -109,6 +109,11 @@ class axl_test_reg_map extends axl_test_feat_base;
     for (int n = 0; n < 8; n++) begin
       add(12'h040 + 12'(4 * n), (n < int'(cfg.num_parts)) ? ways : 0, 0, 0, $sformatf(
           "PART_WAYS%0d", n));
+    end
+    // PORT_USERn: PART [2:0], HINT [4:3], EN [31]; zero for ports at or above NumPorts.
+    for (int n = 0; n < 4; n++) begin
+      add(12'h060 + 12'(4 * n), 0, (n < int'(np)) ? 32'h8000_001F : 32'h0, 0, $sformatf(
+          "PORT_USER%0d", n));
     end
     add(12'h080, 0, 0, 0, "MNT_CMD");  // OP = 3 and SCOPE 6, 7 fail: step 4 and 5
     add(12'h084, 0, 32'hFFFF_FFC0, 0, "MNT_ADDR_LO");
