@@ -231,22 +231,45 @@ $(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f | tools
 # ------------------------------------------------------------------------------------------
 # Simulation builds: assertions on, X given random values, warnings kept in the build log; a
 # failed parameter check ($fatal at elaboration, USERFATAL) still stops the build.
-VL_SIM := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal \
-    -Werror-USERFATAL --x-assign unique --x-initial unique
-VL_UNIT_JOBS ?= 2
+# A build has two steps. Verilator writes the C++ (VL_GEN_JOBS threads), one file per split
+# (--output-groups 0: no concatenation into one file per job, which left one compile of a
+# group of the largest files on the critical path); then Verilator's own makefile compiles it
+# as a sub-make of this make, so that the compiles of every build share the jobs of make -j
+# with the test runs. Each build prints its time (Verilator and C++ apart).
+VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal \
+    -Werror-USERFATAL --x-assign unique --x-initial unique --output-groups 0
+VL_GEN_JOBS ?= 2
 # The test builds carry line, branch and covergroup coverage, and every run writes its data
 # beside its log (<run>.dat), so that one run of each test serves make test and make coverage
 # (doc/coverage.rst). COVERAGE=0 builds without it (the mutant copies); make coverage then fails.
 COVERAGE ?= 1
 VL_COV := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/coverage.vlt)
 COV_PLUSARG = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
-# More Verilator options for the top-level builds (the mutant builds lower the C++ optimization
-# there, since each mutant compiles once and runs one short test).
+# More Verilator options for the top-level builds.
 VL_EXTRA ?=
-# C++ optimization of the unit-test builds. The unit benches are short runs of large generated
-# C++ (the register bench holds three instances): at -Os two of its files took over 18 CPU
-# minutes each to compile, at -O0 a few; the run time of a unit test is small at any level.
-VL_UNIT_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# C++ optimization of the unit-test builds (variables of Verilator's makefile). The unit
+# benches are short runs of large generated C++ (the register bench holds three instances): at
+# -Os two of its files took over 18 CPU minutes each to compile, at -O0 a few; the run time of
+# a unit test is small at any level.
+VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# C++ optimization of the top-level builds: Verilator's defaults (-Os for the model, none for
+# the code that runs once); the mutant and test-bug copies build at -O0, since each compiles
+# once and runs one test.
+VL_TB_OPT ?=
+
+# Recipe of a build: $(1) object folder, $(2) top module, $(3) sources and options, $(4) make
+# variables of the C++ step, $(5) name in the messages. The binary is removed on a failure.
+define vl_build
+	@mkdir -p $(1)
+	@echo "build $(5)"
+	@t0=$$$$SECONDS; \
+	$(VL_SIM) $(VL_COV) -j $(VL_GEN_JOBS) -Mdir $(1) $(3) --top-module $(2) > $(1)/build.log 2>&1 \
+	    && t1=$$$$SECONDS \
+	    && $$(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(4) V$(2) >> $(1)/build.log 2>&1 \
+	    && echo "build $(5): $$$$((SECONDS - t0)) s (Verilator $$$$((t1 - t0)) s, C++" \
+	        "$$$$((SECONDS - t1)) s)" \
+	    || { rm -f $(1)/V$(2); echo "build of $(5) failed after $$$$((SECONDS - t0)) s: $(1)/build.log"; }
+endef
 
 # Lists: "name seed" per line, '#' starts a comment. Runs are named <cfg>/<name>.<seed>.
 read_list = $(shell sed -e 's/\#.*//' $(1) 2>/dev/null | awk 'NF >= 2 {print $$1 "." $$2}')
@@ -258,13 +281,9 @@ unit_bin = $(BUILD)/test/unit/obj/$(notdir $(1))/V$(notdir $(1))
 
 define unit_build_rule
 $(call unit_bin,$(1)): $(ALL_SRCS)
-	@mkdir -p $$(@D)
-	@echo "build unit test $(1)"
-	@$(VL_SIM) $(VL_COV) $(VL_UNIT_OPT) -j $(VL_UNIT_JOBS) -Mdir $$(@D) \
-	    $(call unit_files,$(if $(filter common,$(patsubst %/,%,$(dir $(1)))),\
-	        rtl/common/common.f,rtl/$(patsubst %/,%,$(dir $(1)))/$(patsubst %/,%,$(dir $(1))).f)) \
-	    dv/unit/$(1).sv --top-module $(notdir $(1)) > $$(@D)/build.log 2>&1 \
-	    || { rm -f $$@; echo "build of unit test $(1) failed: $$(@D)/build.log"; }
+$(call vl_build,$(patsubst %/,%,$(dir $(call unit_bin,$(1)))),$(notdir $(1)),$(call unit_files,$(if $(filter \
+    common,$(patsubst %/,%,$(dir $(1)))),rtl/common/common.f,rtl/$(patsubst \
+    %/,%,$(dir $(1)))/$(patsubst %/,%,$(dir $(1))).f)) dv/unit/$(1).sv,$(VL_UNIT_OPT),unit test $(1))
 endef
 $(foreach t,$(UNIT_TBS),$(eval $(call unit_build_rule,$(t))))
 
@@ -288,11 +307,8 @@ TB_CONFIGS := $(CONFIGS) $(TEST_CONFIGS)
 define tb_rules
 TB_RUNS_$(1) := $(call read_list,dv/tests/tests_$(1).list)
 $(call tb_bin,$(1)): $(ALL_SRCS) cfg.mk
-	@mkdir -p $$(@D)
-	@echo "build $(TB_TOP) configuration $(1)"
-	@$(VL_SIM) $(VL_COV) $(VL_EXTRA) -j $(JOBS) -Mdir $$(@D) -f $(DESIGN_F) $(TB_FILES) --top-module $(TB_TOP) \
-	    $(call vl_params,$(1)) > $$(@D)/build.log 2>&1 \
-	    || { rm -f $$@; echo "build of $(TB_TOP) $(1) failed: $$(@D)/build.log"; }
+$(call vl_build,$(patsubst %/,%,$(dir $(call tb_bin,$(1)))),$(TB_TOP),$(VL_EXTRA) -f $(DESIGN_F) $(TB_FILES) \
+    $(call vl_params,$(1)),$(VL_TB_OPT),$(TB_TOP) configuration $(1))
 endef
 $(foreach c,$(TB_CONFIGS),$(eval $(call tb_rules,$(c))))
 
@@ -333,8 +349,10 @@ formal: design
 # ------------------------------------------------------------------------------------------
 # test-bugs: each deliberate test bug of the table applied to a copy of the RTL, with its test
 # ------------------------------------------------------------------------------------------
+# Rows side by side: half of JOBS (each row's build compiles with two jobs).
+TEST_BUG_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 test-bugs: design
-	@JOBS=$(VL_UNIT_JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/scripts/test_bugs.sh $(BUILD)/test_bugs
+	@JOBS=$(TEST_BUG_JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/scripts/test_bugs.sh $(BUILD)/test_bugs
 
 # ------------------------------------------------------------------------------------------
 # coverage: the runs of make test are the coverage runs (the test builds carry coverage and
@@ -368,7 +386,8 @@ coverage: design tools $(if $(filter test,$(MAKECMDGOALS)),test)
 # template of dv/formal (dv/scripts/mutants.sh, doc/test_plan.rst).
 # mutants-draw draws the table's lines once (dv/scripts/mutants_draw.sh).
 # ------------------------------------------------------------------------------------------
-MUTANT_JOBS ?= 3
+# Rows side by side: half of JOBS (each row's build compiles with two jobs).
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 # Jobs of an eqy proof of a row marked eqy: in the table (dv/scripts/mutant_eqy.sh).
 EQY_JOBS ?= 2
