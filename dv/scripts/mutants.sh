@@ -15,15 +15,14 @@
 #   test        the test's own checks ("CHECK FAILED" line)
 # and the run failed. A build error, a wall-clock time-out, a crash, or a failure reported by
 # another checker only is no kill (listed, with what did report it). A survivor with a waiver
-# reason is WAIVED; more than two waivers fail. A survivor whose waiver field starts with
-# "known:" is a KNOWN SURVIVOR: it is reported and not counted when doc/known_issues.rst names
-# its id (a sign-off miss written down, as a failing test in dv/tests/known_failures.list is),
-# and fails otherwise. A survivor whose waiver field is "eqy:<template> <reason>" is proved
+# reason in its row is WAIVED; more than two waivers fail, and no other survivor passes (a
+# mention of its id elsewhere, in doc/known_issues.rst or a note, waives nothing). A survivor
+# whose waiver field is "eqy:<template> <reason>" is proved
 # equivalent: dv/scripts/mutant_eqy.sh runs the eqy template (dv/formal/) on the unmodified
 # design against the mutant's copy in the row's configuration; the row is PROVED EQUIVALENT
 # only when eqy proves it (not a waiver), and fails otherwise. Exits non-zero unless every row
-# is killed, proved equivalent, waived or a listed known survivor. Environment: JOBS (mutants
-# built and run side by side, default 3; each build runs Verilator with -j 2), TEST_TIMEOUT
+# is killed, proved equivalent or waived. Environment: JOBS (mutants
+# built and run side by side, default 3; each build compiles with two jobs), TEST_TIMEOUT
 # (seconds per run), CCACHE_DIR (default OUT_DIR/../ccache, shared by every copy), EQY_JOBS and
 # EQY_TIMEOUT (dv/scripts/mutant_eqy.sh).
 set -u -o pipefail
@@ -69,11 +68,9 @@ build_cfg() {
   local bin
   bin=$(bin_of "$1" "$2")
   [ -x "$bin" ] && return 0
-  # The OPT_ settings on the command line reach Verilator's own make of a unit test too
-  # (through MAKEFLAGS); the top-level rule also takes them through VL_EXTRA.
+  # C++ at -O0 (a unit test's build is at -O0 already, VL_UNIT_OPT), two compile jobs.
   CCACHE_BASEDIR=$1 make -C "$1" BUILD=build COVERAGE=0 JOBS=2 \
-    VL_EXTRA="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
-    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+    VL_TB_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     "${bin#"$1"/}" > "$1/make.${2//\//_}.log" 2>&1
   [ -x "$bin" ]
 }
@@ -171,8 +168,6 @@ one() {
       else
         r="SURVIVED: $cfg/$test.$seed passed; not proved equivalent: ${proof#FAIL }"
       fi
-    elif [[ $waiver == known:* ]]; then
-      r="KNOWN SURVIVOR: ${waiver#known:}"
     elif [ -n "$waiver" ]; then
       r="WAIVED: $waiver"
     fi
@@ -214,7 +209,6 @@ printf '%-6s %-36s %-8s %s\n' ID LINE CLASS RESULT
 bad=0
 waived=0
 killed=0
-known=0
 proved=0
 while IFS=$'\t' read -r id file line class rest; do
   r=$(awk -F'\t' -v i="$id" '$1 == i { sub(/^[^\t]*\t/, ""); print; exit }' "$out/results.tsv")
@@ -224,22 +218,11 @@ while IFS=$'\t' read -r id file line class rest; do
     KILLED*) killed=$((killed + 1)) ;;
     PROVED*) proved=$((proved + 1)) ;;
     WAIVED*) waived=$((waived + 1)) ;;
-    KNOWN*)
-      # A survivor that the known-issues list names by its id is reported, not counted, as a
-      # failing test of dv/tests/known_failures.list is; an unlisted one fails.
-      if grep -qw -- "$id" "$root/doc/known_issues.rst"; then
-        known=$((known + 1))
-      else
-        echo "ERROR: $id is marked a known survivor but doc/known_issues.rst does not list it" >&2
-        bad=$((bad + 1))
-      fi
-      ;;
     *) bad=$((bad + 1)) ;;
   esac
 done < "$selected"
 total=$(grep -c . "$selected")
 echo "mutants: $total rows, $killed killed, $proved proved equivalent, $waived waived," \
-  "$known known survivors" \
-  "(doc/known_issues.rst), $bad survived or not run ($(($(date +%s) - start)) s)"
+  "$bad survived or not run ($(($(date +%s) - start)) s)"
 [ "$waived" -le 2 ] || { echo "ERROR: $waived waivers, at most two allowed" >&2; exit 1; }
 [ "$bad" -eq 0 ]
