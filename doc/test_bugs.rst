@@ -30,8 +30,10 @@ on what the fault breaks. ``dv/scripts/test_bugs.sh [OUT [ID...]]`` (``OUT`` def
    crash) is not a kill and is reported as such.
 
 It prints one line per bug and exits non-zero when a bug is not caught or could not be run.
-``JOBS`` (default 2) sets the Verilator build jobs and ``TEST_TIMEOUT`` (default 900 s) the
-wall-clock limit of a run.
+The baselines and then the rows run side by side: ``JOBS`` (default 2; ``make test-bugs`` gives
+half of the Makefile's ``JOBS``, ``TEST_BUG_JOBS``) rows at a time, each build with two compile
+jobs, without coverage, with C++ at ``-O0`` and through one compiler cache; each row runs only
+its named test. ``TEST_TIMEOUT`` (default 900 s) is the wall-clock limit of a run.
 
 Bugs
 ----
