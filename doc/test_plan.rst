@@ -327,13 +327,16 @@ must report the fault, waiver reason (empty, at most two rows), note.
   repository linked, never changed); the copy's testbench of the row's configuration is built
   with the Makefile's own rule (no coverage, C++ at ``-O0``, every build through one compiler
   cache, ``ccache``) and the row's test runs once with its seed. The same test first runs on an
-  unmodified copy, which must pass, or the row is not run.
+  unmodified copy, which must pass, or the row is not run. Rows run side by side
+  (``MUTANT_JOBS``, half of the Makefile's ``JOBS``; each build compiles with two jobs).
 - A kill counts only when the named checker reports the fault in the log: ``scoreboard``
   (``SCOREBOARD MISMATCH``), ``assertion`` (an ``%Error`` of a file under ``rtl/``),
   ``protocol`` (an ``%Error`` of ``dv/checkers/``), ``watchdog`` (the test's cycle watchdog),
   ``test`` (the test's own ``CHECK FAILED``). A build error, a wall-clock time-out, a crash or
   a report by another checker is no kill. A survivor gets a new test, or is shown equivalent
-  (``eqy`` or ``mcy``), or is waived with its reason; more than two waivers fail the target.
+  (``eqy`` or ``mcy``), or is waived with its reason in its row's waiver field; more than two
+  waivers fail the target, and any other survivor fails it too (no mention elsewhere, in
+  ``known_issues.rst`` or a note, lets a survivor pass).
 - A row whose waiver field reads ``eqy:<template> <reason>`` names an equivalence proof: when the
   mutant survives its test, ``dv/scripts/mutant_eqy.sh`` checks that the copy differs from ``rtl/``
   in the mutated file only, fills the template (``dv/formal/mutant_<id>.eqy``) with flat file lists
