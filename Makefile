@@ -261,14 +261,15 @@ VL_TB_OPT ?=
 # variables of the C++ step, $(5) name in the messages. The binary is removed on a failure.
 define vl_build
 	@mkdir -p $(1)
-	@echo "build $(5)"
+	@echo "build $(strip $(5))"
 	@t0=$$$$SECONDS; \
 	$(VL_SIM) $(VL_COV) -j $(VL_GEN_JOBS) -Mdir $(1) $(3) --top-module $(2) > $(1)/build.log 2>&1 \
 	    && t1=$$$$SECONDS \
 	    && $$(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(4) V$(2) >> $(1)/build.log 2>&1 \
-	    && echo "build $(5): $$$$((SECONDS - t0)) s (Verilator $$$$((t1 - t0)) s, C++" \
+	    && echo "build $(strip $(5)): $$$$((SECONDS - t0)) s (Verilator $$$$((t1 - t0)) s, C++" \
 	        "$$$$((SECONDS - t1)) s)" \
-	    || { rm -f $(1)/V$(2); echo "build of $(5) failed after $$$$((SECONDS - t0)) s: $(1)/build.log"; }
+	    || { rm -f $(1)/V$(2); \
+	         echo "build of $(strip $(5)) failed after $$$$((SECONDS - t0)) s: $(1)/build.log"; }
 endef
 
 # Lists: "name seed" per line, '#' starts a comment. Runs are named <cfg>/<name>.<seed>.
@@ -277,13 +278,17 @@ read_list = $(shell sed -e 's/\#.*//' $(1) 2>/dev/null | awk 'NF >= 2 {print $$1
 # Unit tests: dv/unit/<unit>/<tb>.sv, named <unit>/<tb> in the list, built once per tb.
 UNIT_RUNS := $(call read_list,$(UNIT_LIST))
 UNIT_TBS := $(sort $(foreach r,$(UNIT_RUNS),$(basename $(r))))
-unit_bin = $(BUILD)/test/unit/obj/$(notdir $(1))/V$(notdir $(1))
+unit_obj = $(BUILD)/test/unit/obj/$(notdir $(1))
+unit_bin = $(call unit_obj,$(1))/V$(notdir $(1))
+# Unit folder of <unit>/<tb>, and the sources of its bench.
+unit_of = $(patsubst %/,%,$(dir $(1)))
+unit_srcs = $(call unit_files,$(if $(filter common,$(call unit_of,$(1))),rtl/common/common.f,\
+    rtl/$(call unit_of,$(1))/$(call unit_of,$(1)).f)) dv/unit/$(1).sv
 
 define unit_build_rule
 $(call unit_bin,$(1)): $(ALL_SRCS)
-$(call vl_build,$(patsubst %/,%,$(dir $(call unit_bin,$(1)))),$(notdir $(1)),$(call unit_files,$(if $(filter \
-    common,$(patsubst %/,%,$(dir $(1)))),rtl/common/common.f,rtl/$(patsubst \
-    %/,%,$(dir $(1)))/$(patsubst %/,%,$(dir $(1))).f)) dv/unit/$(1).sv,$(VL_UNIT_OPT),unit test $(1))
+$(call vl_build,$(call unit_obj,$(1)),$(notdir $(1)),$(call unit_srcs,$(1)),$(VL_UNIT_OPT),\
+    unit test $(1))
 endef
 $(foreach t,$(UNIT_TBS),$(eval $(call unit_build_rule,$(t))))
 
@@ -300,14 +305,15 @@ UNIT_IDS := $(foreach r,$(UNIT_RUNS),unit/$(notdir $(r)))
 # Top-level tests: one build of $(TB_TOP) per configuration, shared by its tests; the test is
 # chosen at run time with +test=NAME.
 TB_FILES := $(if $(wildcard $(TB_F)),-f $(TB_F),$(TB_SRC))
-tb_bin = $(BUILD)/test/$(1)/obj/V$(TB_TOP)
+tb_obj = $(BUILD)/test/$(1)/obj
+tb_bin = $(call tb_obj,$(1))/V$(TB_TOP)
 # The shipped configurations and the test-only ones (cfg.mk) each get a testbench build.
 TB_CONFIGS := $(CONFIGS) $(TEST_CONFIGS)
 
 define tb_rules
 TB_RUNS_$(1) := $(call read_list,dv/tests/tests_$(1).list)
 $(call tb_bin,$(1)): $(ALL_SRCS) cfg.mk
-$(call vl_build,$(patsubst %/,%,$(dir $(call tb_bin,$(1)))),$(TB_TOP),$(VL_EXTRA) -f $(DESIGN_F) $(TB_FILES) \
+$(call vl_build,$(call tb_obj,$(1)),$(TB_TOP),$(VL_EXTRA) -f $(DESIGN_F) $(TB_FILES) \
     $(call vl_params,$(1)),$(VL_TB_OPT),$(TB_TOP) configuration $(1))
 endef
 $(foreach c,$(TB_CONFIGS),$(eval $(call tb_rules,$(c))))

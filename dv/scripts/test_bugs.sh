@@ -106,8 +106,8 @@ awk -F'\t' -v only="$only" '!/^#/ && NF > 0 && (only == "  " || index(only, " " 
 # once; then the rows.
 copy_to "$out/base" || { echo "ERROR: copy to $out/base failed" >&2; exit 1; }
 awk -F'\t' 'NF >= 8 {print $6}' "$selected" | sort -u | xargs -r -P "$jobs" -I{} bash -c \
-  'build_cfg "$out/base" "$1" || echo "ERROR: baseline build of $1 failed: $out/base/make.$1.log" >&2' \
-  _ {}
+  'build_cfg "$out/base" "$1" || echo "ERROR: baseline build of $1 failed: $out/base/make.$1.log" \
+    >&2' _ {}
 awk -F'\t' 'NF >= 8 {print $6 " " $5 " " $7}' "$selected" | sort -u \
   | xargs -r -P "$jobs" -L 1 bash -c 'run "$out/base" "$1" "$2" "$3" > /dev/null' _
 tr '\n' '\0' < "$selected" | xargs -0 -r -n 1 -P "$jobs" bash -c 'one "$1"' _ > "$out/results.tsv"
