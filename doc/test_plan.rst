@@ -27,11 +27,14 @@ Method
   (``+verilator+rand+reset+2``, random RAM content). Both resets fall before the first clock
   edge, so that every asynchronously reset flop sees a reset edge.
 - CI (``.ci/run``) runs ``make lint``, ``test``, ``elab``, ``coverage``, ``formal``,
-  ``mutants`` and ``test-bugs`` in that order and prints each step's time. The test builds
-  carry coverage, so ``make coverage`` reruns nothing after ``make test`` (its step is the
-  merge and report); the mutant and test-bug copies build without coverage, at ``-O0``, and
-  every Verilator build compiles through ``ccache`` (installed by ``.ci/run``), so that the
-  unchanged C++ of a copy (the testbench classes above all) is not compiled again.
+  ``mutants`` and ``test-bugs`` in that order and prints each step's time, its CPU seconds and
+  the load average, and the total ("CI time" below). The test builds carry coverage, so ``make
+  coverage`` reruns nothing after ``make test`` (its step is the merge and report); the mutant
+  and test-bug copies build without coverage, at ``-O0``, rows side by side, each row running
+  only its named test, and every Verilator build compiles through ``ccache`` (installed by
+  ``.ci/run``), so that the unchanged C++ of a copy is not compiled again. Every Verilator build
+  writes one C++ file per split (``--output-groups 0``) and compiles them in a sub-make that
+  shares the jobs of ``make -j`` with every other build and run; each build prints its time.
 - Random tests draw every port's addresses from one shared pool: a few hot set indices with 1.5
   times as many lines as the cache has ways over all banks (evictions, dirty victims, refetches)
   and cold lines over twice the capacity (capacity misses).
@@ -1142,3 +1145,46 @@ and a subset of the top-level lists were run again after the last change of the 
 array (landed-word forwarding): every run passed. The performance figures of that run are in
 ``known_issues.rst`` ("Performance targets"). Race counts over the lists are in the race table
 above.
+
+CI time
+-------
+
+Target (specification): ``.ci/run`` from a clean clone with an empty HOME in at most 30 minutes
+on 8 cores and at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or
+test-bug tables removed and no test shortened below what its check needs. ``.ci/run`` prints,
+for each step, its time, its CPU seconds (user and system, from the shell's ``times``) and the
+load average at its start, and at the end the step times, the total time and the total CPU
+seconds; a 2-core time is estimated from the CPU seconds only where it was not measured.
+
+How the steps share their work:
+
+- ``make test`` builds one testbench per configuration (five) and every unit bench, with
+  coverage, and runs every list; ``make coverage`` merges the data of those runs and reruns
+  only a run older than its binary.
+- A Verilator build writes its C++ in two steps (``Makefile``, ``vl_build``): Verilator
+  (``VL_GEN_JOBS`` threads, default 2) writes one C++ file per split, without concatenating
+  them into one file per job (``--output-groups 0``), and Verilator's makefile then compiles
+  them as a sub-make of the Makefile, so that the compiles of every build and the test runs share
+  the jobs of ``make -j``; each build prints its time (Verilator and C++ apart). Before, with
+  ``--binary -j N``, Verilator concatenated the C++ of a build into N files for the model and N
+  for its one-time code (two and two with ``-j 2``, seen in the generated makefile), and in the
+  previous release's clean-clone run one of them (``Vaxl_tb_top_vm_classes_5.cpp`` of Gateway,
+  ``-j 8``) held one compiler process for over 36 CPU minutes at ``-Os``; now each file of the
+  split is compiled on its own.
+- ``make mutants`` and ``make test-bugs`` build a copy per row, in the row's configuration, with
+  no coverage, C++ at ``-O0`` and through one compiler cache, rows side by side (half of
+  ``JOBS`` each, ``MUTANT_JOBS`` and ``TEST_BUG_JOBS``), each row running its named test only
+  after one baseline build and run per configuration and test.
+- ``make elab`` elaborates the units and the three configurations as independent targets of one
+  ``make -j``, so they run side by side.
+
+Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
+model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
+``OPT_SLOW``, no optimization): Gateway 113 MB and 116 MB, smoke point 45 MB and 48 MB,
+Controller 23 MB and 22 MB. Verilator itself took 144 CPU seconds on Gateway, 51 on the smoke
+point and 25 on Controller. One Gateway model file of 3.0 MB (``Vaxl_tb_top___024root__3.cpp``)
+took 130 CPU seconds at ``-Os``, 52 at ``-O1`` and 12 at ``-O0`` (gcc 12, one process each, on
+the shared machine); the largest Gateway model file is 4.8 MB, the largest one-time file 9.8 MB.
+So the testbench builds at ``-Os`` are most of the CPU time of ``.ci/run``, and the model's
+optimization level is its largest single lever; ``VL_TB_OPT`` sets it (for example
+``make VL_TB_OPT="OPT_FAST=-O1" test``).
