@@ -209,14 +209,19 @@ Verification gaps
        invisible) and on a scrub step by ``scrub`` (record checked); no directed test checks the
        error record of each of the first three sources on its own.
    * - CI time
-     - ``.ci/run`` on a clean clone of this release's RTL, 8-core machine shared with two
-       synthesis runs, cold compiler cache: lint 73 s, test 1,811 s, elab 210 s, coverage 7 s,
-       formal 26 s, mutants 609 s, test-bugs 1,050 s, 63 minutes in all, against the half hour
-       the specification aims at; 11,275 s of user and 432 s of system CPU time
-       (``/usr/bin/time``), against 6,565 s before this release (the clock gates make each gated
-       register group a clock of its own in Verilator, and ``wr_park`` was added). Its time on a
-       2-core machine (limit two hours) has not been measured; the CPU time alone gives at
-       least 98 minutes there, close to the limit.
+     - Targets: at most 30 minutes on 8 cores and 100 minutes on 2 cores for ``.ci/run`` from a
+       clean clone with an empty HOME. Not shown met: the clean-clone run of this release
+       (``test_plan.rst``, "CI time", with its command) started beside seven other builds and
+       test runs on the 8-core machine (load average 33 to 57, free memory near zero) and passed
+       ``make lint`` in 247 s, but had not finished ``make test`` in the time; no 2-core run was
+       made. The previous release's clean-clone run took 63 minutes on 8 cores beside two
+       synthesis runs (lint 73 s, test 1,811 s, elab 210 s, coverage 7 s, formal 26 s, mutants
+       609 s, test-bugs 1,050 s) and 11,275 s of user and 432 s of system CPU time, which gives
+       at least 98 minutes on 2 cores (estimate). This release splits the builds into one
+       compile per file sharing the jobs of ``make -j`` (no compile of a group of files on the
+       critical path) and runs the mutant and test-bug rows side by side, to shorten the 8-core
+       time (not measured to the end); neither lowers the CPU time, and the models' optimization
+       level (``-Os``) is left as it was ("Build, optimization level of the models" below).
    * - Coverage
      - Figures in ``coverage.rst`` (``make coverage``).
    * - Mutants
@@ -616,6 +621,25 @@ Weaknesses found by review, probes or measurement
        says the front end's check consumes the slot; the documents do not settle which the AXI
        rules require, and the stimulus does not reach the case (a failed exclusive write
        followed by a second exclusive write of the same slot without a new exclusive read).
+   * - Build, optimization level of the models
+     - The testbench models compile at Verilator's default ``-Os`` (``VL_TB_OPT`` empty); one
+       3.0 MB Gateway model file took 130 CPU seconds there against 52 at ``-O1`` and 12 at
+       ``-O0`` (``test_plan.rst``, "CI time"). The run time of the top-level tests at a lower
+       level was not measured, so the default was not lowered; it is the largest lever on the
+       CI time left.
+   * - Build, one file per split
+     - With ``--output-groups 0`` every split file is its own compile (559 files for Gateway),
+       each loading the precompiled header: the CPU cost of that against the earlier groups was
+       not measured. Many large compiles side by side need memory: on the shared 23 GB machine
+       free memory reached zero during the clean-clone run of this release (other helpers' builds
+       beside it).
+   * - Build recipe and ``make -n``
+     - The testbench and unit-bench build recipes call Verilator's makefile through ``$(MAKE)``
+       (so that it shares the job slots), and make runs such a recipe line even under ``-n``:
+       ``make -n test`` runs Verilator and the C++ compiles of every stale build.
+   * - Wall-clock limit of a run
+     - ``TEST_TIMEOUT`` (900 s) is wall-clock time: on a heavily shared machine (load average 50
+       on 8 cores seen here) a long run can reach it without any fault, and the run fails.
 
 Coverage below target
 ---------------------

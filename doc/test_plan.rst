@@ -1188,3 +1188,25 @@ the shared machine); the largest Gateway model file is 4.8 MB, the largest one-t
 So the testbench builds at ``-Os`` are most of the CPU time of ``.ci/run``, and the model's
 optimization level is its largest single lever; ``VL_TB_OPT`` sets it (for example
 ``make VL_TB_OPT="OPT_FAST=-O1" test``).
+
+Clean-clone run of this release (commit ``24a9efb``; its per-step CPU print read a subshell's
+times and showed 0, fixed after it), started 23:11 UTC on the 8-core machine while seven other
+builds and test runs shared it (load average 33 at the start, 45 to 57 during ``make test``,
+free memory near zero), with the compiler cache cold in the clone's build folder::
+
+    git clone <branch> /tmp/ci-clone && cd /tmp/ci-clone && \
+        HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run > /tmp/ci-run.log 2>&1
+
+``make lint`` passed in 247 s. ``make test`` had not finished when this section was written
+(STATE_AT_WRITING); under that load the whole run, and a 2-core run (``taskset -c 0,1``), did
+not fit in the time, so neither target is shown met and no time of this release is given.
+Estimate only: the previous release's clean-clone run used 11,275 s of user and 432 s of
+system CPU time (``known_issues.rst``, "CI time"), which on 2 cores is at least 98 minutes;
+this release moves work side by side but removes none, so that bound stands until the
+optimization level of the models is lowered ("Build, optimization level of the models" in
+``known_issues.rst``).
+
+Longest runs of ``make test``: not listed. Their cycles and wall times come from the runs'
+result files (``PASS <s>s``) and logs (``$finish at <time>``, 2 ns a cycle), but no full
+``make test`` of this release finished in the time; no test was shortened, since no run
+length was measured against what its check needs.
