@@ -143,8 +143,9 @@ packages of `rtl/regs/requirements.txt` from PyPI into a venv under the build fo
 
     bash .ci/run
 
-which checks the tools, installs missing Debian packages (ccache among them) and runs the
-targets below in turn, or
+which checks the tools, installs missing Debian packages (ccache among them), runs the targets
+below in turn and prints each step's time and CPU seconds and the total (CI time:
+`doc/test_plan.rst`, "CI time"), or
 
     make lint test elab coverage formal mutants test-bugs
 
