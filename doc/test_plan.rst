@@ -1198,7 +1198,7 @@ free memory near zero), with the compiler cache cold in the clone's build folder
         HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run > /tmp/ci-run.log 2>&1
 
 ``make lint`` passed in 247 s. ``make test`` had not finished when this section was written
-(STATE_AT_WRITING); under that load the whole run, and a 2-core run (``taskset -c 0,1``), did
+(at 00:51 UTC, 100 minutes into the run, Verilator had written the C++ of all five testbenches, Gateway's in 17.5 minutes of wall time, 10 of Gateway's 559 C++ files and 11 of Controller's 375 were compiled, and no top-level test had run); under that load the whole run, and a 2-core run (``taskset -c 0,1``), did
 not fit in the time, so neither target is shown met and no time of this release is given.
 Estimate only: the previous release's clean-clone run used 11,275 s of user and 432 s of
 system CPU time (``known_issues.rst``, "CI time"), which on 2 cores is at least 98 minutes;
