@@ -1197,14 +1197,16 @@ free memory near zero), with the compiler cache cold in the clone's build folder
     git clone <branch> /tmp/ci-clone && cd /tmp/ci-clone && \
         HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run > /tmp/ci-run.log 2>&1
 
-``make lint`` passed in 247 s. ``make test`` had not finished when this section was written
-(at 00:51 UTC, 100 minutes into the run, Verilator had written the C++ of all five testbenches, Gateway's in 17.5 minutes of wall time, 10 of Gateway's 559 C++ files and 11 of Controller's 375 were compiled, and no top-level test had run); under that load the whole run, and a 2-core run (``taskset -c 0,1``), did
-not fit in the time, so neither target is shown met and no time of this release is given.
-Estimate only: the previous release's clean-clone run used 11,275 s of user and 432 s of
-system CPU time (``known_issues.rst``, "CI time"), which on 2 cores is at least 98 minutes;
-this release moves work side by side but removes none, so that bound stands until the
-optimization level of the models is lowered ("Build, optimization level of the models" in
-``known_issues.rst``).
+``make lint`` passed in 247 s. ``make test`` had not finished when this section was written (at
+00:51 UTC, 100 minutes into the run, Verilator had written the C++ of all five testbenches,
+Gateway's in 17.5 minutes of wall time, 10 of Gateway's 559 C++ files and 11 of Controller's 375
+were compiled, and no top-level test had run); under that load the whole run, and a 2-core run
+(``taskset -c 0,1``), did not fit in the time, so neither target is shown met and no time of
+this release is given. Estimate only: the previous release's clean-clone run used 11,275 s of
+user and 432 s of system CPU time (``known_issues.rst``, "CI time"), which on 2 cores is at
+least 98 minutes; this release moves work side by side but removes none, so that bound stands
+until the optimization level of the models is lowered ("Build, optimization level of the models"
+in ``known_issues.rst``).
 
 Longest runs of ``make test``: not listed. Their cycles and wall times come from the runs'
 result files (``PASS <s>s``) and logs (``$finish at <time>``, 2 ns a cycle), but no full
