@@ -40,11 +40,14 @@ Method
   by a reset) fails the test, and a run whose ports carried R beats but which checked the data
   of none fails too (``dv/README.rst``, "Scoreboard rules").
 - CI (``.ci/run``) runs ``make lint``, ``test``, ``elab``, ``coverage``, ``formal``,
-  ``mutants`` and ``test-bugs`` in that order and prints each step's time. The test builds
-  carry coverage, so ``make coverage`` reruns nothing after ``make test`` (its step is the
-  merge and report); the mutant and test-bug copies build without coverage, at ``-O0``, and
-  every Verilator build compiles through ``ccache`` (installed by ``.ci/run``), so that the
-  unchanged C++ of a copy (the testbench classes above all) is not compiled again.
+  ``mutants`` and ``test-bugs`` in that order and prints each step's time, its CPU seconds and
+  the load average, and the total ("CI time" below). The test builds carry coverage, so ``make
+  coverage`` reruns nothing after ``make test`` (its step is the merge and report); the mutant
+  and test-bug copies build without coverage, at ``-O0``, rows side by side, each row running
+  only its named test, and every Verilator build compiles through ``ccache`` (installed by
+  ``.ci/run``), so that the unchanged C++ of a copy is not compiled again. Every Verilator build
+  writes one C++ file per split (``--output-groups 0``) and compiles them in a sub-make that
+  shares the jobs of ``make -j`` with every other build and run; each build prints its time.
 - Random tests draw every port's addresses from one shared pool: a few hot set indices with 1.5
   times as many lines as the cache has ways over all banks (evictions, dirty victims, refetches)
   and cold lines over twice the capacity (capacity misses).
@@ -350,13 +353,16 @@ must report the fault, waiver reason (empty, at most two rows), note.
   repository linked, never changed); the copy's testbench of the row's configuration is built
   with the Makefile's own rule (no coverage, C++ at ``-O0``, every build through one compiler
   cache, ``ccache``) and the row's test runs once with its seed. The same test first runs on an
-  unmodified copy, which must pass, or the row is not run.
+  unmodified copy, which must pass, or the row is not run. Rows run side by side
+  (``MUTANT_JOBS``, half of the Makefile's ``JOBS``; each build compiles with two jobs).
 - A kill counts only when the named checker reports the fault in the log: ``scoreboard``
   (``SCOREBOARD MISMATCH``), ``assertion`` (an ``%Error`` of a file under ``rtl/``),
   ``protocol`` (an ``%Error`` of ``dv/checkers/``), ``watchdog`` (the test's cycle watchdog),
   ``test`` (the test's own ``CHECK FAILED``). A build error, a wall-clock time-out, a crash or
   a report by another checker is no kill. A survivor gets a new test, or is shown equivalent
-  (``eqy`` or ``mcy``), or is waived with its reason; more than two waivers fail the target.
+  (``eqy`` or ``mcy``), or is waived with its reason in its row's waiver field; more than two
+  waivers fail the target, and any other survivor fails it too (no mention elsewhere, in
+  ``known_issues.rst`` or a note, lets a survivor pass).
 - A row whose waiver field reads ``eqy:<template> <reason>`` names an equivalence proof: when the
   mutant survives its test, ``dv/scripts/mutant_eqy.sh`` checks that the copy differs from ``rtl/``
   in the mutated file only, fills the template (``dv/formal/mutant_<id>.eqy``) with flat file lists
@@ -1260,3 +1266,70 @@ of ``wlast_chk`` (Controller, Verilator 5.052, coverage build, shared machine):
 
 Not run: the smoke point and Gateway lists, the unit tests, and any Gateway performance test
 with the verdict (the release table's rule has acted on no Gateway run yet).
+
+CI time
+-------
+
+Target (specification): ``.ci/run`` from a clean clone with an empty HOME in at most 30 minutes
+on 8 cores and at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or
+test-bug tables removed and no test shortened below what its check needs. ``.ci/run`` prints,
+for each step, its time, its CPU seconds (user and system, from the shell's ``times``) and the
+load average at its start, and at the end the step times, the total time and the total CPU
+seconds; a 2-core time is estimated from the CPU seconds only where it was not measured.
+
+How the steps share their work:
+
+- ``make test`` builds one testbench per configuration (five) and every unit bench, with
+  coverage, and runs every list; ``make coverage`` merges the data of those runs and reruns
+  only a run older than its binary.
+- A Verilator build writes its C++ in two steps (``Makefile``, ``vl_build``): Verilator
+  (``VL_GEN_JOBS`` threads, default 2) writes one C++ file per split, without concatenating
+  them into one file per job (``--output-groups 0``), and Verilator's makefile then compiles
+  them as a sub-make of the Makefile, so that the compiles of every build and the test runs share
+  the jobs of ``make -j``; each build prints its time (Verilator and C++ apart). Before, with
+  ``--binary -j N``, Verilator concatenated the C++ of a build into N files for the model and N
+  for its one-time code (two and two with ``-j 2``, seen in the generated makefile), and in the
+  previous release's clean-clone run one of them (``Vaxl_tb_top_vm_classes_5.cpp`` of Gateway,
+  ``-j 8``) held one compiler process for over 36 CPU minutes at ``-Os``; now each file of the
+  split is compiled on its own.
+- ``make mutants`` and ``make test-bugs`` build a copy per row, in the row's configuration, with
+  no coverage, C++ at ``-O0`` and through one compiler cache, rows side by side (half of
+  ``JOBS`` each, ``MUTANT_JOBS`` and ``TEST_BUG_JOBS``), each row running its named test only
+  after one baseline build and run per configuration and test.
+- ``make elab`` elaborates the units and the three configurations as independent targets of one
+  ``make -j``, so they run side by side.
+
+Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
+model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
+``OPT_SLOW``, no optimization): Gateway 113 MB and 116 MB, smoke point 45 MB and 48 MB,
+Controller 23 MB and 22 MB. Verilator itself took 144 CPU seconds on Gateway, 51 on the smoke
+point and 25 on Controller. One Gateway model file of 3.0 MB (``Vaxl_tb_top___024root__3.cpp``)
+took 130 CPU seconds at ``-Os``, 52 at ``-O1`` and 12 at ``-O0`` (gcc 12, one process each, on
+the shared machine); the largest Gateway model file is 4.8 MB, the largest one-time file 9.8 MB.
+So the testbench builds at ``-Os`` are most of the CPU time of ``.ci/run``, and the model's
+optimization level is its largest single lever; ``VL_TB_OPT`` sets it (for example
+``make VL_TB_OPT="OPT_FAST=-O1" test``).
+
+Clean-clone run of this release (commit ``24a9efb``; its per-step CPU print read a subshell's
+times and showed 0, fixed after it), started 23:11 UTC on the 8-core machine while seven other
+builds and test runs shared it (load average 33 at the start, 45 to 57 during ``make test``,
+free memory near zero), with the compiler cache cold in the clone's build folder::
+
+    git clone <branch> /tmp/ci-clone && cd /tmp/ci-clone && \
+        HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run > /tmp/ci-run.log 2>&1
+
+``make lint`` passed in 247 s. ``make test`` had not finished when this section was written (at
+00:51 UTC, 100 minutes into the run, Verilator had written the C++ of all five testbenches,
+Gateway's in 17.5 minutes of wall time, 10 of Gateway's 559 C++ files and 11 of Controller's 375
+were compiled, and no top-level test had run); under that load the whole run, and a 2-core run
+(``taskset -c 0,1``), did not fit in the time, so neither target is shown met and no time of
+this release is given. Estimate only: the previous release's clean-clone run used 11,275 s of
+user and 432 s of system CPU time (``known_issues.rst``, "CI time"), which on 2 cores is at
+least 98 minutes; this release moves work side by side but removes none, so that bound stands
+until the optimization level of the models is lowered ("Build, optimization level of the models"
+in ``known_issues.rst``).
+
+Longest runs of ``make test``: not listed. Their cycles and wall times come from the runs'
+result files (``PASS <s>s``) and logs (``$finish at <time>``, 2 ns a cycle), but no full
+``make test`` of this release finished in the time; no test was shortened, since no run
+length was measured against what its check needs.
