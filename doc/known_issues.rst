@@ -295,10 +295,12 @@ Verification gaps
        the cycle watchdog only. A match that ignores a single tag bit is exercised by the test
        (every tag bit, one line apart) but no deliberate test bug of that form was run.
    * - A write hit clearing a line's poison
-     - ``poison_partial`` catches a write hit that clears the poison of the word it writes in
-       part (``poison_partial_clear``) and one that clears the line's poison
-       (``poison_wr_hit_clear``), smoke point, seed 1, through its SLVERR checks and the
-       scoreboard. Poison is set by register injection only (no storage injector run).
+     - Before the one poison rule, ``poison_partial`` caught a write hit that cleared the poison
+       of the word it wrote in part and one that cleared the line's poison (smoke point, seed 1).
+       The rows on the rule's lines, ``poison_wr_hit_clear`` (every write hit clears) and
+       ``poison_install_clear`` (any merged write clears at the MSHR install, test
+       ``poison_merge``), are run by ``make test-bugs``. Poison is set by register injection only
+       (no storage injector run).
    * - A one-line maintenance range treated as empty
      - ``maint_line`` catches it (``maint_one_line_empty``, smoke point, seed 1): after the
        one-line clean the DRAM image does not hold the model's content of the line.

@@ -97,15 +97,16 @@ Bugs
      - ``rtl/mshr/axl_mshr.sv``, MSHR lookup: ``valid_q[e] &&`` is dropped
      - a stale MSHR match: a miss matches a free entry that still holds its line
      - mshr_reuse, smoke point, seed 1
-   * - ``poison_partial_clear``
-     - ``rtl/bank/axl_bank.sv``, whole-word test of the write-hit poison merge:
-       ``&s5_op_q.req.wstrb[8*w+:8]`` becomes ``|s5_op_q.req.wstrb[8*w+:8]``
-     - a partial write hit clears the poison of the word it writes
-     - poison_partial, smoke point, seed 1
+   * - ``poison_install_clear``
+     - ``rtl/mshr/axl_mshr.sv``, poison of an install: the full-line term
+       ``full_q[inst_idx]`` becomes ``|pmask_q[inst_idx]``
+     - any write merged into the MSHR clears the poison of the line at the install, not only a
+       full-line write (the one poison rule of ``architecture.rst``)
+     - poison_merge, smoke point, seed 1
    * - ``poison_wr_hit_clear``
-     - ``rtl/bank/axl_bank.sv``, poison of a write hit's line:
-       ``s5_merged_poison = d_base_poison & ~s5_word_full`` becomes ``s5_merged_poison = '0``
-     - every write hit clears the poison of its whole line
+     - ``rtl/bank/axl_bank_s5.sv``, poison of a write hit's line:
+       ``s5_merged_poison = base_poison_i & ~{...full_line}`` becomes ``s5_merged_poison = '0``
+     - every write hit clears the poison of its whole line, not only a full-line write
      - poison_partial, smoke point, seed 1
    * - ``maint_one_line_empty``
      - ``rtl/maint/axl_maint.sv``, range decode: ``cmd_i.line_hi < cmd_i.line_lo`` becomes
@@ -208,10 +209,11 @@ seed 1), and every bug was caught ("6 deliberate test bugs, 6 caught"):
    * - ``mshr_match_stale``
      - caught by the design's assertion ``a_hit_not_in_mshr`` (``axl_bank_ctl``) at the first
        read of a line whose free entry still holds it
-   * - ``poison_partial_clear``
+   * - ``poison_partial_clear`` (the row before the one poison rule; replaced by
+       ``poison_install_clear``, whose line it no longer had)
      - caught: the test's own check (``word 1 after a 1-byte write: SLVERR on words 00000000,
        expected 00000010``) and scoreboard mismatches on the read of the poisoned word
-   * - ``poison_wr_hit_clear``
+   * - ``poison_wr_hit_clear`` (its line before the one poison rule)
      - caught: as ``poison_partial_clear``, at the first write hit to the poisoned line
    * - ``maint_one_line_empty``
      - caught: the test's DRAM check after the first one-line clean (``64 DRAM bytes differ from
