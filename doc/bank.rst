@@ -825,10 +825,9 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
 - ``wb_wait`` bits clear when the write-back buffer hands that entry to the memory side; the
   refill is therefore never issued before the write-back of the same line.
 - Refill beats: ``fill_beat_i`` (``axl_fill_beat_t``, architecture "Unit boundaries"; no ready,
-  at most one per cycle) is written into ``pend_data`` of entry ``fill_beat_i.mshr`` at its beat
-  position, byte by byte under ``~pend_mask``: a byte of a merged write is never overwritten, and
-  a write merging in the same cycle as a beat wins on its bytes by write priority, so merged
-  bytes win over the memory's in either order. The beat's words are set in ``arrived`` with their
+  at most one per cycle) is written into the beat RAM of ``pend_data`` (entry
+  ``fill_beat_i.mshr``, its beat position); the bytes in ``pend_mask`` are read from the write
+  RAM instead (see "Storage" below), so merged bytes win over the memory's in either order. The beat's words are set in ``arrived`` with their
   RUSER flags in ``poison``, and ``rresp`` takes the beat's merged response. With ``last`` the
   entry's index and response enter the fill queue (``axl_fifo`` of ``{mshr, resp}``, depth
   ``NumMshr``: one refill per entry, so it never fills; assertion ``a_fillq_overflow``).
@@ -874,21 +873,29 @@ a count; writes and atomics take no target (an atomic is replayed from the reque
 Storage. The fields loaded at the allocation (``line``, ``way``, ``crit``, ``part``, ``need``,
 ``pf``, ``qos``, ``prot``) are one clock-gated register group per entry (``axl_cg_reg``), and so
 is each target slot; the control bits (``valid``, ``sent``, ``wb_wait``, ``arrived``, counts,
-``pend_mask``) are reset flops. The line buffer ``pend_data`` stays in flops: every byte is one
-clock-gated group of 8 flops, enabled when the S4 write (allocation or merge, never both in a
-cycle: ``a_alloc_and_merge``) sets it under its strobes or when the refill beat of the entry
-covers it and its ``pend_mask`` bit is clear. Its data input is a two-input select of the S4
-write data (one line, shared by all entries) and the beat byte at that position, chosen by the
-S4 write's strobe; the byte rules above are unchanged. Cost on Gateway, counted from the RTL (not
-synthesized): 8,192 flops, 1,024 clock gates and 8,192 two-input multiplexers per bank, against
-8,192 flops with an enable multiplexer and a three-source select per bit before. The RAM wrapper
-was not used: ``axl_ram_2p`` has no write mask (it ties the fakeregfile macros' per-bit
-``wmask_in`` pins to ones), and one write port cannot take an S4 write and a refill beat of two
-different entries in one cycle (beats have no ready). A split by source (refill beats into
-``Beats`` RAMs of ``NumMshr`` words of ``MemDataW`` bits, merged write bytes in flops, the
-bytes of ``pend_mask`` taken from the flops at the read) keeps every byte rule but still holds
-the write bytes in 8,192 flops and needs the FILL's and CRIT's entry index at S3, one cycle
-before the combinational S4 read of today's ports.
+``pend_mask``) are reset flops. The line buffer ``pend_data`` is held in two RAMs of ``NumMshr``
+lines with byte write enables (``axl_ram_2p_be``, on the platform's fakeregfile macros at every
+size with ``AXL_ASAP7``, whose per-bit ``wmask_in`` takes the byte enables), split by source so
+that both writes of a cycle find a write port:
+
+- the write RAM takes the S4 write (allocation or merge, never both in a cycle:
+  ``a_alloc_and_merge``) under its strobes;
+- the beat RAM takes each refill beat at its position (the bytes of that beat).
+
+``pend_mask`` records the bytes written by S4. The line read for S4 takes the bytes of ``pend_mask``
+from the write RAM and every other byte from the beat RAM, so the byte rules above hold: merged
+bytes win over the memory's in either order, and a beat needs no mask. Both RAMs are read in the
+cycle before S4: at the entry of the FILL or CRIT in S3 (``rd_s3_i``, ``rd_s3_idx_i`` from the S3
+record), or, with S3 empty, at the entry of the CRIT that the MSHR file offers (``crit_idx_o``), the
+one that S1 may issue straight into S4. A write of the entry being read in the read cycle is not in
+the read data (a RAM read returns the old word): a write merging at S4 while the FILL of its entry
+is in S3, or the refill beat that completes a CRIT's words in the cycle the CRIT is issued into S4.
+One bypass register per RAM (``axl_cg_reg``: the S4 write's line and strobes, 576 flops; the beat
+and its position, ``MemDataW`` + 3 flops; a valid flop each) holds that write for the S4 cycle,
+where it takes precedence over the RAM's word on its bytes. Per bank on Gateway this replaces 8,192
+flops, 1,024 clock gates and a 16:1 x 512-bit select with two 16 x 512 RAMs (12
+``fakeregfile_32x46`` each), 709 flops and a three-input byte select (counted from the RTL); on
+Controller the two 4 x 512 RAMs take 12 macros each.
 
 Replacement (``axl_repl``)
 --------------------------
@@ -971,16 +978,15 @@ frees the register. ``free_evt_o`` (wake-up of parked requests) pulses when a da
 or the SYNC register is freed. A request that needs an entry when the buffer is full parks; the
 buffer drains independently of the pipeline, so it always makes progress.
 
-Data store: ``{poison, strb, data}`` of an entry is 584 bits. When the ``NumWb`` entries exceed
-4,096 bits (Gateway, 8 x 584 = 4,672) they are an ``axl_ram_2p`` of ``NumWb`` words, written at
-the push and read at the output stage's move, with ``FlopMaxBits`` 0: with ``AXL_ASAP7`` it is
-13 fakeregfile_32x46 macros (the wrapper's choice of least footprint; 8 of their 32 words used),
-in simulation the wrapper's flop model, plus the bypass register (584 clock-gated flops and a
-two-input select per bit). With fewer bits (Controller 2 x 584, the smoke point
-4 x 584) each entry is one clock-gated register group (``axl_cg_reg``) and ``wb_o`` a
-``NumWb``-to-1 select: macros would cost 13 per bank for 2 or 4 words each. Both forms hand over
-in the same cycles. Record payloads (line, tag, operation) and the data entries' lines are
-clock-gated groups too.
+Data store: ``{poison, strb, data}`` of an entry is 584 bits. On every configuration the
+``NumWb`` entries are an ``axl_ram_2p`` of ``NumWb`` words, written at the push and read at the
+output stage's move, with ``FlopMaxBits`` 0: with ``AXL_ASAP7`` it is 13 fakeregfile_32x46
+macros per bank (the wrapper's choice of least footprint; Gateway uses 8 of their 32 words,
+Controller 2, the smoke point 4), in simulation the wrapper's flop model, plus the bypass
+register (584 clock-gated flops and a two-input select per bit). Controller and the smoke point
+held their entries in clock-gated flops before (one group per entry and a ``NumWb``-to-1 select);
+the macros replace 1,168 (Controller) and 2,336 (smoke) flops and the select per bank. Record
+payloads (line, tag, operation) and the data entries' lines are clock-gated groups.
 
 Hand-over cycles, measured: the Gateway test binary of ``make COVERAGE=0
 <build>/test/gateway/perf_miss_bw_dirty.1.res`` run by hand with seed 1 and the plusarg

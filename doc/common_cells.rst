@@ -117,6 +117,13 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        defined, arrays over ``FlopMaxBits`` bits map onto the platform's one-read-one-write
        fakeregfile macros (tiled in width and depth); the flop form gates the clock of each word
        and of the read data register.
+   * - ``axl_ram_2p_be``
+     - ``axl_ram_2p`` with byte write enables: a write stores the bytes whose ``wbe_i`` bit is
+       set. Parameters ``Width`` (whole bytes), ``Depth``, ``FlopMaxBits`` (as ``axl_ram_2p``).
+       Ports ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``wbe_i``, ``re_i``, ``raddr_i``,
+       ``rdata_o``; same latency and old-data rule. On macros the byte enables drive the
+       fakeregfile macros' per-bit ``wmask_in``; the flop form is a flop array with a per-byte
+       enable (no clock gate per word). Used by the MSHR line buffer.
    * - ``axl_clk_gate``
      - Clock gate wrapper (latch-based in the behavioural model, kept as a black box in
        Yosys elaboration). Ports ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
@@ -258,14 +265,17 @@ checks are ``gen_chk_*`` blocks.
   enables only the macro row of its address, a read only the row of its address; the row of
   the last read selects the output, so read data holds until the next read if the macro keeps
   ``rdata_out`` while it is not read. Both macro clocks (``rclk``, ``wclk``) are ``clk_i``; the
-  per-bit write mask ``wmask_in`` is all ones (the wrapper has no mask); write data is
-  zero-padded to whole macros. The behavioural model ``axl_fakeregfile_model`` holds the
+  per-bit write mask ``wmask_in`` is the tiler's ``wmask_i`` (all ones from ``axl_ram_2p``, the
+  byte enables widened to bits from ``axl_ram_2p_be``); write data and mask are zero-padded to
+  whole macros. The behavioural model ``axl_fakeregfile_model`` holds the
   assumptions that the platform's views leave open (its Liberty and LEF files give pins and
   timing, no function, and the flow's own Verilog model of these macros has the pins of the
   single-port macros, not those of the LEF): active-high ``ren_in``, ``wen_in`` and
   ``wmask_in``, read data held while not read, and the old word for a read of the word being
-  written at the same edge. The one user on macros, the reorder buffer, never reads a slot in
-  the cycle its line is written, so it does not depend on the last assumption. The flop array
+  written at the same edge. The reorder buffer never reads a slot in the cycle its line is
+  written, so it does not depend on the last assumption; the MSHR line buffer does read an entry
+  in the cycle a merge or a refill beat writes it, and overrides the read word with that write
+  from a bypass register (``bank.rst``, MSHR "Storage"), which is right with old or new data. The flop array
   of the behavioural ``axl_ram_2p`` is declared at module scope (``u_ram.mem``), where the
   testbench's error injection writes it; with a macro it is unused and synthesis drops it.
 

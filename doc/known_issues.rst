@@ -22,14 +22,13 @@ Features not built
      - Built in part. On the platform's macros on ASAP7: tag and data arrays, the reorder
        buffer's lines, the bank's write data store (``bank.rst``, "Write data store"), the bank's
        response queue and each front end's AR queue (``axl_fifo_ram``), the write-back data
-       (Gateway; Controller's two entries and the smoke point's four stay in gated flops), the
-       replacement state (Gateway; Controller's 64 x 3 bits stay in flops), the manager's
-       write-back line buffer. Still flops: the MSHR line buffer (8,192 bits per Gateway bank,
-       one clock gate per byte: the macros' one write port cannot take a refill beat and a merged
-       write of two entries in one cycle, and the wrapper has no write mask), the write merge
-       buffer (gated per entry), the reorder buffer's slot attributes and the crossbar's queues
-       (gated). Several macros are mostly empty (the write-back data and the response queue use
-       8 and 4 of a ``fakeregfile_32x46``'s 32 words).
+       (every configuration), the MSHR line buffer (two RAMs with byte write enables, one for
+       the merged writes and one for the refill beats, every configuration), the replacement
+       state (Gateway; Controller's 64 x 3 bits stay in flops), the manager's write-back line
+       buffer. Still flops: the write merge buffer (gated per entry), the reorder buffer's slot
+       attributes and the crossbar's queues (gated). Several macros are mostly empty (the
+       write-back data and the response queue use 8 and 4 of a ``fakeregfile_32x46``'s 32
+       words; the MSHR line buffer 16 of 32 on Gateway, 4 on Controller, each RAM 12 macros).
    * - Response path narrower than a line
      - Not built: the bank, the crossbar and the reorder buffer move a whole line per response
        transfer, though half a line per cycle would meet the hit-bandwidth argument

@@ -269,6 +269,45 @@ per-unit runs in the units' documents (``bank.rst``, ``fe.rst``, ``xbar.rst``,
 ``mem_mgr.rst``) are of each unit alone, on RTL of this release before its last changes, and
 are not a whole-top figure.
 
+Module count of the hierarchical read (Gateway)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SYNTH_HIERARCHICAL = 1`` the flow reads the design with ``read_slang --keep-hierarchy``,
+which makes every instance its own module, also of a cell without parameters (the flow's
+``OPENROAD_CLKGATE``), and then runs ``synth -run :fine`` over all of them; a run on the RTL of
+commit ``f3917f2`` stayed in that pre-pass for over 75 minutes. The count was taken by reading
+the Gateway top as the flow does (``read_slang -D SYNTHESIS -D AXL_ASAP7 -D OPENROAD_CLKGATE
+--keep-hierarchy --compat=vcs --ignore-assertions`` with the Gateway integers of ``cfg.mk``, the
+macros black-boxed, the flow's ``cells_clkgate_R.v`` and an empty ICG cell), then ``hierarchy``
+and ``ls`` (a command run by hand, not a make target):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - RTL
+     - Modules
+     - ``axl_cg_reg``
+     - ``axl_clk_gate``
+     - ``OPENROAD_CLKGATE``
+   * - ``f3917f2`` (before)
+     - 17,043
+     - 5,474
+     - 5,444
+     - 5,444
+   * - MSHR line buffer in RAM (this branch)
+     - 4,803
+     - 1,394
+     - 1,356
+     - 1,356
+
+What fixed it: the MSHR line buffer had one clock-gated group per byte (16 entries x 64 bytes
+x 4 banks = 4,096 groups, each three modules deep: ``axl_cg_reg``, ``axl_clk_gate``,
+``OPENROAD_CLKGATE``); it is now two RAMs per bank with byte write enables (``bank.rst``, MSHR
+"Storage"). The clock gates left are one per register group: an MSHR target slot (320), a
+reorder-buffer slot's attributes and response record (128 each), the crossbar's queue entries,
+the write-back records, the MSHR entries' fields and the like.
+
 Results, Controller (earlier RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -742,6 +742,10 @@ module axl_bank #(
     end
   end
 
+  // A FILL or CRIT in S3 reads its MSHR's line buffer (RAM) for S4.
+  logic m_rd_s3;
+  assign m_rd_s3 = s3_valid_q && ((s3_op_q.kind == AXL_BK_FILL) || (s3_op_q.kind == AXL_BK_CRIT));
+
   axl_mshr #(
       .Cfg    (Cfg),
       .BankIdx(BankIdx)
@@ -787,6 +791,8 @@ module axl_bank #(
       .inst_req_take_i  (si_take),
       .inst_idx_i       (s4_op_q.mshr),
       .inst_release_i   (s4_fill),
+      .rd_s3_i          (m_rd_s3),
+      .rd_s3_idx_i      (s3_op_q.mshr),
       .inst_line_o      (m_inst_line),
       .inst_way_o       (m_inst_way),
       .inst_part_o      (m_inst_part),

@@ -69,6 +69,7 @@ module axl_ram_2p #(
         .we_i   (we_i),
         .waddr_i(waddr_i),
         .wdata_i(wdata_i),
+        .wmask_i({Width{1'b1}}),  // whole words
         .re_i   (re_i),
         .raddr_i(raddr_i),
         .rdata_o(rdata_o)

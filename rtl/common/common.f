@@ -8,6 +8,7 @@ rtl/common/axl_onehot_enc.sv
 rtl/common/axl_prio_enc.sv
 rtl/common/axl_ram_1p.sv
 rtl/common/axl_ram_2p.sv
+rtl/common/axl_ram_2p_be.sv
 rtl/common/axl_rr_arb.sv
 rtl/common/axl_rst_sync.sv
 rtl/common/axl_secded_dec.sv

@@ -4,16 +4,17 @@
 // Lookup (bank S2, registered for S3): the line against every valid entry in parallel, and the
 // ways reserved by entries of the same set. Status of one entry by index (S3, combinational).
 // Allocation, target merge and write merge at S4 (strobes; the bank reserves a free entry at S3).
-// Install at S4: the entry is read by index (inst_idx_i) and released with inst_release_i.
+// Install at S4: the entry is read by index (inst_idx_i) and released with inst_release_i; its
+// line comes from the line buffer RAMs, read in the cycle before (rd_s3_i, or the CRIT offered).
 // Refill: an entry that needs one, has not sent it and waits for no write-back of its line
 // requests; a round-robin arbiter loads the refill output register (valid/ready) with the line,
 // the entry and the AxQOS and AxPROT of the allocating request. An entry that
 // needs no refill (full-line write) requests an install instead (inst_req_*, taken at S1).
-// Refill beats (beat_*, no ready, one per cycle) are written into the entry's line buffer under
-// the bytes that merged writes have not set (a write in the same cycle wins), with their poison
-// flags; the entry records the words arrived and the response so far. Critical beat first: an
-// entry whose primary target is a read asks for a CRIT (crit_*, taken at S1) once every word in
-// that target's need mask has arrived, from the cycle of the beat that completes them.
+// Refill beats (beat_*, no ready, one per cycle) are written into the entry's line buffer (bytes
+// that merged writes set are read from those writes) with their poison flags; the entry records
+// the words arrived and the response so far. Critical beat first: an entry whose primary target
+// is a read asks for a CRIT (crit_*, taken at S1) once every word in that target's need mask has
+// arrived, from the cycle of the beat that completes them.
 // wb_handover_i clears the write-back waits. Latency: lookup one cycle; refill request in the
 // cycle after the allocation when no other entry requests, else through the arbiter; CRIT request
 // in the cycle of the beat that completes the needed words.
@@ -84,7 +85,9 @@ module axl_mshr #(
     input logic inst_req_take_i,  // issued at S1
     // Index at record width; bits above the entry count are zero.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [axl_pkg::MshrIdxW-1:0] inst_idx_i,  // FILL in S4
+    input logic [axl_pkg::MshrIdxW-1:0] inst_idx_i,  // FILL or CRIT in S4
+    input logic rd_s3_i,  // a FILL or CRIT in S3 (line buffer read for S4)
+    input logic [axl_pkg::MshrIdxW-1:0] rd_s3_idx_i,  // its entry
     /* verilator lint_on UNUSEDSIGNAL */
     input logic inst_release_i,  // release it
     output logic [axl_pkg::LineAddrW-1:0] inst_line_o,  // line
@@ -177,11 +180,11 @@ module axl_mshr #(
   logic        [NumMshr-1:0]                pf_q;
   logic        [NumMshr-1:0][     QosW-1:0] qos_q;
   logic        [NumMshr-1:0][          2:0] prot_q;
-  logic        [NumMshr-1:0][ LineBits-1:0] pdata_q;
   logic        [NumMshr-1:0][LineBytes-1:0] pmask_q;
   logic        [NumMshr-1:0][   MaxTgt-1:0] tgt_we;  // target slot written this cycle
   axl_bk_tgt_t [NumMshr-1:0][   MaxTgt-1:0] tgt_q;
 
+  logic        [   IdxW-1:0]                crit_enc_idx;  // entry offered for a CRIT
   logic        [NumMshr-1:0]                alloc_oh;
   logic        [NumMshr-1:0]                mrg_oh;
   logic        [NumMshr-1:0]                rel_oh;
@@ -384,42 +387,140 @@ module axl_mshr #(
     end
   end
 
-  // Line buffer: one clock-gated group of 8 flops per byte of every entry, so that a byte is
-  // written on its own without an enable multiplexer (the platform's macros take no byte
-  // writes through axl_ram_2p). An allocation loads the write (strobes zero for a read); a write
-  // merge updates the strobed bytes; a refill beat writes its bytes that no merged write has set
-  // (pmask_q). A write merge and a beat of one entry in one cycle: the write wins on its bytes,
-  // and the beat's copy of them is masked from the next cycle on, so merged bytes always win
-  // over the memory's, in either order. The mask is reset with the entry.
-  // Data: the S4 write (allocation or merge, never both in one cycle) is one line shared by
-  // every entry; each byte selects it or the beat's byte, two inputs.
+  // Line buffer: two RAMs of NumMshr lines with byte write enables (axl_ram_2p_be, on the
+  // platform's macros with AXL_ASAP7 at any size), split by source so that an S4 write and a
+  // refill beat of any two entries are written in the same cycle: the write RAM takes the S4
+  // write (allocation or merge, never both in a cycle) under its strobes, the beat RAM each
+  // refill beat at its position. pmask_q (flops) records the bytes written by S4; the line read
+  // for S4 takes those bytes from the write RAM and the others from the beat RAM, so merged
+  // bytes win over the memory's in either order. Both RAMs are read in the cycle before S4 at
+  // the entry of the FILL or CRIT in S3 (rd_s3_i), or, with S3 empty, at the entry of the CRIT
+  // that the MSHR offers (the one that S1 may issue straight into S4). A write of that entry in
+  // the read cycle (a merge while the FILL is in S3, the beat that completes a CRIT) is not in
+  // the read data (old data): one bypass register per RAM holds it for the S4 cycle.
   logic [ LineBits-1:0] s4_wdata;  // write data of the allocation or merge in S4
   logic [LineBytes-1:0] s4_wstrb;  // its strobes
-  logic [ LineBits-1:0] beat_line;  // the beat's data at every beat position of the line
+  logic                 s4_we;  // the S4 write sets bytes
+  logic [     IdxW-1:0] s4_widx;  // its entry
+  logic [LineBytes-1:0] beat_be;  // bytes of the beat's position
+  logic                 rd_en;  // line buffer read for S4
+  logic [     IdxW-1:0] rd_idx;  // its entry
+  logic [ LineBits-1:0] wram_rdata;  // write RAM line of the entry read
+  logic [ LineBits-1:0] bram_rdata;  // beat RAM line of the entry read
 
-  assign s4_wdata  = alloc_i ? alloc_wdata_i : mrg_wdata_i;
-  assign s4_wstrb  = alloc_i ? alloc_wstrb_i : (mrg_wr_i ? mrg_wstrb_i : '0);
-  assign beat_line = {Beats{beat_i.data[Cfg.MemDataW-1:0]}};
+  assign s4_wdata = alloc_i ? alloc_wdata_i : mrg_wdata_i;
+  assign s4_wstrb = alloc_i ? alloc_wstrb_i : (mrg_wr_i ? mrg_wstrb_i : '0);
+  assign s4_we    = (alloc_i || mrg_wr_i) && (s4_wstrb != '0);
+  assign s4_widx  = alloc_i ? free_idx : mrg_idx_i[IdxW-1:0];
+  assign rd_en    = rd_s3_i || crit_valid_o;
+  assign rd_idx   = rd_s3_i ? rd_s3_idx_i[IdxW-1:0] : crit_enc_idx;
 
-  for (genvar e = 0; e < NumMshr; e++) begin : gen_pdata
-    for (genvar by = 0; by < LineBytes; by++) begin : gen_byte
-      logic s4_we;  // the S4 write sets this byte
-      logic beat_we;  // the refill beat writes this byte
-      logic [7:0] byte_d;
-      localparam int unsigned BeatPos = unsigned'(by) >> BeatByteLog;  // beat carrying the byte
+  always_comb begin : p_beat_be
+    for (int unsigned by = 0; by < LineBytes; by++) begin
+      beat_be[by] = (beat_i.beat == MemBeatW'(by >> BeatByteLog));
+    end
+  end
 
-      assign s4_we   = (alloc_oh[e] || (mrg_oh[e] && mrg_wr_i)) && s4_wstrb[by];
-      assign beat_we = beat_oh[e] && !pmask_q[e][by] && (beat_i.beat == MemBeatW'(BeatPos));
-      assign byte_d  = s4_we ? s4_wdata[8*by+:8] : beat_line[8*by+:8];
+  axl_ram_2p_be #(
+      .Width      (LineBits),
+      .Depth      (NumMshr),
+      .FlopMaxBits(0)
+  ) u_wram (
+      .clk_i  (clk_i),
+      .we_i   (s4_we),
+      .waddr_i(s4_widx),
+      .wdata_i(s4_wdata),
+      .wbe_i  (s4_wstrb),
+      .re_i   (rd_en),
+      .raddr_i(rd_idx),
+      .rdata_o(wram_rdata)
+  );
 
-      axl_cg_reg #(
-          .Width(8)
-      ) u_byte (
-          .clk_i(clk_i),
-          .en_i (s4_we || beat_we),
-          .d_i  (byte_d),
-          .q_o  (pdata_q[e][8*by+:8])
-      );
+  axl_ram_2p_be #(
+      .Width      (LineBits),
+      .Depth      (NumMshr),
+      .FlopMaxBits(0)
+  ) u_bram (
+      .clk_i  (clk_i),
+      .we_i   (beat_valid_i),
+      .waddr_i(beat_i.mshr[IdxW-1:0]),
+      .wdata_i({Beats{beat_i.data[Cfg.MemDataW-1:0]}}),
+      .wbe_i  (beat_be),
+      .re_i   (rd_en),
+      .raddr_i(rd_idx),
+      .rdata_o(bram_rdata)
+  );
+
+  // Bypass registers: the write of the read entry in the read cycle, for the S4 cycle.
+  typedef struct packed {
+    logic [LineBits-1:0]  data;
+    logic [LineBytes-1:0] strb;
+  } wbyp_t;
+
+  typedef struct packed {
+    logic [Cfg.MemDataW-1:0] data;
+    logic [MemBeatW-1:0]     beat;
+  } bbyp_t;
+
+  logic wbyp_load;  // the S4 write hits the entry read in this cycle
+  logic bbyp_load;  // the refill beat hits the entry read in this cycle
+  logic wbyp_valid_q;
+  logic bbyp_valid_q;
+  wbyp_t wbyp_d, wbyp_q;
+  bbyp_t bbyp_d, bbyp_q;
+
+  assign wbyp_load   = rd_en && s4_we && (s4_widx == rd_idx);
+  assign bbyp_load   = rd_en && beat_valid_i && (beat_i.mshr[IdxW-1:0] == rd_idx);
+  assign wbyp_d.data = s4_wdata;
+  assign wbyp_d.strb = s4_wstrb;
+  assign bbyp_d.data = beat_i.data[Cfg.MemDataW-1:0];
+  assign bbyp_d.beat = beat_i.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_byp_valid
+    if (!rst_ni) begin
+      wbyp_valid_q <= 1'b0;
+      bbyp_valid_q <= 1'b0;
+    end else if (rd_en) begin
+      wbyp_valid_q <= wbyp_load;
+      bbyp_valid_q <= bbyp_load;
+    end
+  end
+
+  axl_cg_reg #(
+      .Width($bits(wbyp_t))
+  ) u_wbyp (
+      .clk_i(clk_i),
+      .en_i (wbyp_load),
+      .d_i  (wbyp_d),
+      .q_o  (wbyp_q)
+  );
+
+  axl_cg_reg #(
+      .Width($bits(bbyp_t))
+  ) u_bbyp (
+      .clk_i(clk_i),
+      .en_i (bbyp_load),
+      .d_i  (bbyp_d),
+      .q_o  (bbyp_q)
+  );
+
+  // The line of the entry read: per byte, a merged byte (pmask_q) from the write RAM or its
+  // bypass, every other byte from the beat RAM or its bypass.
+  logic [LineBytes-1:0] inst_pmask;
+  logic [ LineBits-1:0] inst_pdata;
+
+  assign inst_pmask = pmask_q[inst_idx_i[IdxW-1:0]];
+
+  always_comb begin : p_inst_pdata
+    for (int unsigned by = 0; by < LineBytes; by++) begin
+      if (inst_pmask[by]) begin
+        inst_pdata[8*by+:8] = (wbyp_valid_q && wbyp_q.strb[by]) ? wbyp_q.data[8*by+:8] :
+                                                                  wram_rdata[8*by+:8];
+      end else if (bbyp_valid_q && (bbyp_q.beat == MemBeatW'(by >> BeatByteLog))) begin
+        inst_pdata[8*by+:8] = bbyp_q.data[8*(by&(BeatBytes-1))+:8];
+      end else begin
+        inst_pdata[8*by+:8] = bram_rdata[8*by+:8];
+      end
     end
   end
 
@@ -458,8 +559,8 @@ module axl_mshr #(
   assign inst_way_o     = way_q[inst_idx];
   assign inst_part_o    = part_q[inst_idx];
   assign inst_pf_o      = pf_q[inst_idx];
-  assign inst_pdata_o   = pdata_q[inst_idx];
-  assign inst_pmask_o   = pmask_q[inst_idx];
+  assign inst_pdata_o   = inst_pdata;
+  assign inst_pmask_o   = inst_pmask;
   assign inst_poison_o  = ppoison_q[inst_idx] & arr_q[inst_idx];
   assign inst_need_o    = need_q[inst_idx];
   assign inst_rresp_o   = rresp_q[inst_idx];
@@ -496,7 +597,6 @@ module axl_mshr #(
   logic [NumMshr-1:0]            crit_rdy;
   logic [NumMshr-1:0]            crit_now;  // needed words complete with this cycle's beat
   logic [NumMshr-1:0][Beats-1:0] done_at;  // the missing needed words all lie in beat p
-  logic [   IdxW-1:0]            crit_enc_idx;
 
   always_comb begin : p_crit_done
     for (int unsigned e = 0; e < NumMshr; e++) begin

@@ -4,8 +4,8 @@
 // strb, poison} and the lowest free record for {line, dep, rsp, tag, op}; push_poison_i marks
 // uncorrectable words; `dep` holds every record of the same line not yet acknowledged.
 // Hand-over in push order: a FIFO of {record, entry} feeds an output stage, which reads its data
-// entry when it takes the FIFO head (data in axl_ram_2p, macros on ASAP7, when the entries exceed
-// 4,096 bits, else in clock-gated flops) and waits until its `dep` records are acknowledged, so
+// entry when it takes the FIFO head (data in axl_ram_2p, on macros with ASAP7 on every
+// configuration) and waits until its `dep` records are acknowledged, so
 // two write-backs of one line never overlap downstream. wb_o.wb is the record (downstream AWID).
 // The data entry is freed the cycle after the wb handshake; the record by wb_ack_valid_i, except
 // a clean's record, kept with the acknowledgement's response until the bank issues the clean's
@@ -67,11 +67,6 @@ module axl_wbuf #(
   localparam int unsigned RecCntW = $clog2(NumOut + 1);
   // Data entry {poison, strb, data}: 584 bits.
   localparam int unsigned EntryW = LineBits + LineBytes + WordsPerLine;
-  // The data entries go onto the RAM wrapper when they exceed the flow's flop array limit
-  // (Gateway: 8 x 584 = 4,672 bits); fewer stay in clock-gated flops, where a macro per 46 bits
-  // of width would cost more area than the 2 or 4 entries it holds.
-  localparam int unsigned DataFlopMaxBits = 4096;
-  localparam bit DataOnRam = (NumWb * EntryW) > DataFlopMaxBits;
 
   typedef struct packed {
     logic [RecW-1:0]  rec;
@@ -229,9 +224,9 @@ module axl_wbuf #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Data entries. A push writes its entry; the entry of the output stage is read when the FIFO
-  // head moves in (RAM; a push that enters directly is held in a bypass register, since the RAM
-  // returns it two cycles after the push) or selected by out_q.slot (flops). The entry is not
+  // Data entries. A push writes its entry into the RAM; the entry of the output stage is read
+  // when the FIFO head moves in (a push that enters directly is held in a bypass register, since
+  // the RAM returns it two cycles after the push). The entry is not
   // written again before it is freed, the cycle after its hand-over, and the RAM is read only at
   // a move, so wb_o holds while the output stage waits.
   // ---------------------------------------------------------------------------------------------
@@ -239,60 +234,43 @@ module axl_wbuf #(
   assign entry_in.strb   = push_data_i.strb;
   assign entry_in.data   = push_data_i.data;
 
-  if (DataOnRam) begin : gen_data_ram
-    logic [EntryW-1:0] rdata;
-    entry_t byp_q;  // entry of a push that bypassed the FIFO: the RAM holds it one cycle later
-    logic byp_sel_q;  // the output stage holds that push: wb_o from byp_q
+  logic [EntryW-1:0] rdata;
+  entry_t byp_q;  // entry of a push that bypassed the FIFO: the RAM holds it one cycle later
+  logic byp_sel_q;  // the output stage holds that push: wb_o from byp_q
 
-    // FlopMaxBits 0: the array goes onto the platform's macros with AXL_ASAP7 (13 columns of
-    // fakeregfile_32x46 for 584 bits); in simulation it is the wrapper's flop model.
-    axl_ram_2p #(
-        .Width      (EntryW),
-        .Depth      (NumWb),
-        .FlopMaxBits(0)
-    ) u_data (
-        .clk_i  (clk_i),
-        .we_i   (push_i),
-        .waddr_i(push_slot),
-        .wdata_i(entry_in),
-        .re_i   (ord_pop),
-        .raddr_i(ord_head.slot),
-        .rdata_o(rdata)
-    );
+  // The data entries are RAM words on every configuration. FlopMaxBits 0: the array goes onto
+  // the platform's macros with AXL_ASAP7 (13 columns of fakeregfile_32x46 for 584 bits, one
+  // row up to 32 entries); in simulation it is the wrapper's flop model.
+  axl_ram_2p #(
+      .Width      (EntryW),
+      .Depth      (NumWb),
+      .FlopMaxBits(0)
+  ) u_data (
+      .clk_i  (clk_i),
+      .we_i   (push_i),
+      .waddr_i(push_slot),
+      .wdata_i(entry_in),
+      .re_i   (ord_pop),
+      .raddr_i(ord_head.slot),
+      .rdata_o(rdata)
+  );
 
-    axl_cg_reg #(
-        .Width(EntryW)
-    ) u_byp (
-        .clk_i(clk_i),
-        .en_i (out_byp),
-        .d_i  (entry_in),
-        .q_o  (byp_q)
-    );
+  axl_cg_reg #(
+      .Width(EntryW)
+  ) u_byp (
+      .clk_i(clk_i),
+      .en_i (out_byp),
+      .d_i  (entry_in),
+      .q_o  (byp_q)
+  );
 
-    always_ff @(posedge clk_i) begin : p_byp_sel
-      if (ord_pop || out_byp) begin
-        byp_sel_q <= out_byp;
-      end
+  always_ff @(posedge clk_i) begin : p_byp_sel
+    if (ord_pop || out_byp) begin
+      byp_sel_q <= out_byp;
     end
-
-    assign out_entry = byp_sel_q ? byp_q : entry_t'(rdata);
-  end else begin : gen_data_flops
-    // Entries are read from the next cycle on: no bypass register.
-    entry_t [NumWb-1:0] entry_q;
-
-    for (genvar s = 0; s < NumWb; s++) begin : gen_entry
-      axl_cg_reg #(
-          .Width(EntryW)
-      ) u_entry (
-          .clk_i(clk_i),
-          .en_i (push_slot_onehot[s]),
-          .d_i  (entry_in),
-          .q_o  (entry_q[s])
-      );
-    end
-
-    assign out_entry = entry_q[out_q.slot];
   end
+
+  assign out_entry = byp_sel_q ? byp_q : entry_t'(rdata);
 
   always_comb begin : p_wb_out
     wb_o              = '0;

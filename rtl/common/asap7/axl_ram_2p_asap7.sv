@@ -7,8 +7,9 @@
 // registered to select the output, so rdata_o holds until the next read provided the macro keeps
 // rdata_out while it is not read. A read of the word written in the same cycle returns the old
 // word if the macro does so (the platform's views do not say; the simulation model does). Write
-// data is zero-padded to whole macros, the write mask is all ones (the wrapper has no mask) and
-// the pad columns of rdata_out are dropped. Both macro clocks are clk_i.
+// data and mask are zero-padded to whole macros (wmask_i goes to the macros' per-bit wmask_in;
+// axl_ram_2p passes all ones) and the pad columns of rdata_out are dropped. Both macro clocks
+// are clk_i.
 // Handshake: none.
 `include "axl_assert.svh"
 
@@ -22,6 +23,7 @@ module axl_ram_2p_asap7 #(
     input  logic             we_i,     // write in this cycle
     input  logic [AddrW-1:0] waddr_i,  // write address
     input  logic [Width-1:0] wdata_i,  // write data
+    input  logic [Width-1:0] wmask_i,  // 1: write this bit
     // Read port
     input  logic             re_i,     // read in this cycle
     input  logic [AddrW-1:0] raddr_i,  // read address
@@ -70,6 +72,7 @@ module axl_ram_2p_asap7 #(
   logic [RowW-1:0] rrow;  // macro row addressed by raddr_i
   logic [RowW-1:0] rd_row_q;  // macro row of the last read
   logic [PadW-1:0] wdata_pad;
+  logic [PadW-1:0] wmask_pad;
   logic [TilesD-1:0][PadW-1:0] rdata_row;
   // The pad columns of the last macro column are never read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,8 +98,10 @@ module axl_ram_2p_asap7 #(
 
   if (PadW > Width) begin : gen_wpad
     assign wdata_pad = {{(PadW - Width) {1'b0}}, wdata_i};
+    assign wmask_pad = {{(PadW - Width) {1'b0}}, wmask_i};
   end else begin : gen_wexact
     assign wdata_pad = wdata_i;
+    assign wmask_pad = wmask_i;
   end
 
   // Output select register; datapath only, written on a read (a clock-gated group from
@@ -127,7 +132,7 @@ module axl_ram_2p_asap7 #(
             .wen_in   (wen),
             .waddr_in (macro_waddr),
             .wdata_in (wdata_pad[c*MacroW+:MacroW]),
-            .wmask_in ({MacroW{1'b1}})
+            .wmask_in (wmask_pad[c*MacroW+:MacroW])
         );
       end else if (Type == 1) begin : gen_64x64
         fakeregfile_64x64 u_macro (
@@ -139,7 +144,7 @@ module axl_ram_2p_asap7 #(
             .wen_in   (wen),
             .waddr_in (macro_waddr),
             .wdata_in (wdata_pad[c*MacroW+:MacroW]),
-            .wmask_in ({MacroW{1'b1}})
+            .wmask_in (wmask_pad[c*MacroW+:MacroW])
         );
       end else begin : gen_128x64
         fakeregfile_128x64 u_macro (
@@ -151,7 +156,7 @@ module axl_ram_2p_asap7 #(
             .wen_in   (wen),
             .waddr_in (macro_waddr),
             .wdata_in (wdata_pad[c*MacroW+:MacroW]),
-            .wmask_in ({MacroW{1'b1}})
+            .wmask_in (wmask_pad[c*MacroW+:MacroW])
         );
       end
     end
@@ -166,7 +171,7 @@ module axl_ram_2p_asap7 #(
   `AXL_ELAB_CHECK(gen_chk_depth, Depth >= 1, "Depth must be at least 1")
   `AXL_ELAB_CHECK(gen_chk_width, Width >= 1, "Width must be at least 1")
 
-  `AXL_ASSERT(a_known_wr, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)
+  `AXL_ASSERT(a_known_wr, we_i |-> !$isunknown({waddr_i, wmask_i}), clk_i, 1'b1)
   `AXL_ASSERT(a_known_rd, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
 
 endmodule
