@@ -347,6 +347,32 @@ Weaknesses found by review, probes or measurement
        LO and HI read changes the high half returned. Occupancy counts wrap rather than
        saturate and rely on the banks reporting every install and departure once; they are not
        cleared by ``PMU_CTRL.RESET``.
+   * - MSHR line buffer (``axl_mshr``)
+     - Two RAMs per bank, each 12 ``fakeregfile_32x46`` macros: Gateway uses 16 of their 32
+       words, Controller 4 (24 macros for eight lines), the smoke point 8. The read for S4 is
+       addressed in S3, or from the MSHR file's own CRIT encoder when S3 is empty, so the macros'
+       read address is a combinational path from the fill beat register through the CRIT ready
+       logic; the S4 line is the macro's read data through a bypass select and the merged-byte
+       select into the S4 write path. Neither path had been timed when this entry was written
+       (``synthesis.rst``). The write RAM's bypass register is 576 flops per bank.
+   * - Write-back data on RAM, Controller and smoke point
+     - The change from gated flops to the RAM (``bank.rst``, "Data store") ran in the bank unit
+       tests of Controller and the smoke point (``tb_axl_bank_ctl``, ``tb_axl_bank_smoke``,
+       seed 2); the top-level lists of both configurations ran on the MSHR change before it, not
+       on this one. Controller now has 13 mostly empty macros (2 of 32 words) for 1,168 flops.
+   * - Depths from the configuration
+     - Not built: the merge buffer has four entries (``WmbDepth``) on every configuration, the
+       wait table ``wait_depth(NumMshr)`` entries (2 on Controller; no other size was
+       measured), the PMU eight counters and the error record queue four entries on every configuration, and one atomic
+       miss per bank is tracked (atomic misses serialize).
+   * - Atomic S6 register (``axl_amo``)
+     - Not built: S6 still registers the whole line (753 bits on Gateway) for the 8-byte ALU,
+       since the atomic result and the corrected line go into the merge buffer as whole lines.
+   * - Bank S3/S4 timing, register slices
+     - Not built: the S3 decision in one stage (tag decode, compare, victim choice, resource
+       checks and their fan-out), the unregistered data macros' write data, the CRIT path from
+       S1 into the S4 register, and the optional per-channel register slices at the
+       subordinate and manager ports.
    * - Controller whole top, ``make synth``
      - Missed after two attempts (``synthesis.rst``, "Results of this release, Controller"):
        229,535 cells against at most 60,000 (3.8 times; 409,582 in the first attempt, on the
@@ -367,7 +393,10 @@ Weaknesses found by review, probes or measurement
        on the final RTL was not finished before this release. First attempt, on the earlier RTL ("Results, Gateway (earlier RTL)"): 1,818,832
        cells against at most 400,000; standard-cell area 249,930 um2 against at most a third of
        the 450,450 um2 of macros; setup -327.2 ps, -277.4 ps register to register; hold -1.3 ps
-       before layout.
+       before layout. With the MSHR line buffer in RAM the hierarchical read has 4,803 modules
+       instead of 17,043, and a run passed the FSM passes where the earlier one stayed; it had
+       not finished either when this entry was written (``synthesis.rst``, "Module count of
+       the hierarchical read (Gateway)").
    * - Timing
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven

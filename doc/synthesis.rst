@@ -308,6 +308,16 @@ x 4 banks = 4,096 groups, each three modules deep: ``axl_cg_reg``, ``axl_clk_gat
 reorder-buffer slot's attributes and response record (128 each), the crossbar's queue entries,
 the write-back records, the MSHR entries' fields and the like.
 
+Whole-top runs on this RTL (not finished when this was written): ``make synth`` (Controller,
+then Gateway) and ``make synth SYNTH_TOPS=gateway``, both ``NUM_CORES=2``, started at 23:27 and
+23:38 UTC on a copy of the tree of commit ``79e63af`` (before two changes of formatting and one
+named wire in ``axl_bank``, no logic), on a machine shared with other builds (load average
+about 50 on 8 cores). The Gateway run was through its slang read by 00:09 and through the
+pre-pass's FSM passes (``3.7 FSM``, ``FSM_OPT`` included, where the run on ``f3917f2`` stayed
+for over 75 minutes) by 00:24, and at its ``3.14 OPT`` pass at 00:45; the Controller run was in
+ABC (technology mapping) at 00:45. Neither had produced a cell count, timing or table then, so
+this RTL has no synthesis figure: the Controller figures above are of ``48ff4be``.
+
 Results, Controller (earlier RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
