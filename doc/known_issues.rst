@@ -394,8 +394,8 @@ Weaknesses found by review, probes or measurement
        cells against at most 400,000; standard-cell area 249,930 um2 against at most a third of
        the 450,450 um2 of macros; setup -327.2 ps, -277.4 ps register to register; hold -1.3 ps
        before layout. With the MSHR line buffer in RAM the hierarchical read has 4,803 modules
-       instead of 17,043, and a run passed the FSM passes where the earlier one stayed; it had
-       not finished either when this entry was written (``synthesis.rst``, "Module count of
+       instead of 17,043, and a run finished the flow's hierarchical pre-pass where the earlier
+       one stayed; it had not finished synthesis when this entry was written (``synthesis.rst``, "Module count of
        the hierarchical read (Gateway)").
    * - Timing
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the

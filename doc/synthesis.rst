@@ -314,9 +314,11 @@ then Gateway) and ``make synth SYNTH_TOPS=gateway``, both ``NUM_CORES=2``, start
 named wire in ``axl_bank``, no logic), on a machine shared with other builds (load average
 about 50 on 8 cores). The Gateway run was through its slang read by 00:09 and through the
 pre-pass's FSM passes (``3.7 FSM``, ``FSM_OPT`` included, where the run on ``f3917f2`` stayed
-for over 75 minutes) by 00:24, and at its ``3.14 OPT`` pass at 00:45; the Controller run was in
-ABC (technology mapping) at 00:45. Neither had produced a cell count, timing or table then, so
-this RTL has no synthesis figure: the Controller figures above are of ``48ff4be``.
+for over 75 minutes) by 00:24, and had finished the whole pre-pass (``synth -run :fine``) and
+the flow's ``keep_hierarchy`` step by 01:01, when it was in the second ``synth`` pass; the
+Controller run was in ABC (technology mapping) at 01:01. Neither had produced a cell count,
+timing or table then, so this RTL has no synthesis figure: the Controller figures above are of
+``48ff4be``.
 
 Results, Controller (earlier RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
