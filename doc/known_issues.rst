@@ -22,14 +22,13 @@ Features not built
      - Built in part. On the platform's macros on ASAP7: tag and data arrays, the reorder
        buffer's lines, the bank's write data store (``bank.rst``, "Write data store"), the bank's
        response queue and each front end's AR queue (``axl_fifo_ram``), the write-back data
-       (Gateway; Controller's two entries and the smoke point's four stay in gated flops), the
-       replacement state (Gateway; Controller's 64 x 3 bits stay in flops), the manager's
-       write-back line buffer. Still flops: the MSHR line buffer (8,192 bits per Gateway bank,
-       one clock gate per byte: the macros' one write port cannot take a refill beat and a merged
-       write of two entries in one cycle, and the wrapper has no write mask), the write merge
-       buffer (gated per entry), the reorder buffer's slot attributes and the crossbar's queues
-       (gated). Several macros are mostly empty (the write-back data and the response queue use
-       8 and 4 of a ``fakeregfile_32x46``'s 32 words).
+       (every configuration), the MSHR line buffer (two RAMs with byte write enables, one for
+       the merged writes and one for the refill beats, every configuration), the replacement
+       state (Gateway; Controller's 64 x 3 bits stay in flops), the manager's write-back line
+       buffer. Still flops: the write merge buffer (gated per entry), the reorder buffer's slot
+       attributes and the crossbar's queues (gated). Several macros are mostly empty (the
+       write-back data and the response queue use 8 and 4 of a ``fakeregfile_32x46``'s 32
+       words; the MSHR line buffer 16 of 32 on Gateway, 4 on Controller, each RAM 12 macros).
    * - Response path narrower than a line
      - Not built: the bank, the crossbar and the reorder buffer move a whole line per response
        transfer, though half a line per cycle would meet the hit-bandwidth argument
@@ -468,6 +467,32 @@ Weaknesses found by review, probes or measurement
        LO and HI read changes the high half returned. Occupancy counts wrap rather than
        saturate and rely on the banks reporting every install and departure once; they are not
        cleared by ``PMU_CTRL.RESET``.
+   * - MSHR line buffer (``axl_mshr``)
+     - Two RAMs per bank, each 12 ``fakeregfile_32x46`` macros: Gateway uses 16 of their 32
+       words, Controller 4 (24 macros for eight lines), the smoke point 8. The read for S4 is
+       addressed in S3, or from the MSHR file's own CRIT encoder when S3 is empty, so the macros'
+       read address is a combinational path from the fill beat register through the CRIT ready
+       logic; the S4 line is the macro's read data through a bypass select and the merged-byte
+       select into the S4 write path. Neither path had been timed when this entry was written
+       (``synthesis.rst``). The write RAM's bypass register is 576 flops per bank.
+   * - Write-back data on RAM, Controller and smoke point
+     - The change from gated flops to the RAM (``bank.rst``, "Data store") ran in the bank unit
+       tests of Controller and the smoke point (``tb_axl_bank_ctl``, ``tb_axl_bank_smoke``,
+       seed 2); the top-level lists of both configurations ran on the MSHR change before it, not
+       on this one. Controller now has 13 mostly empty macros (2 of 32 words) for 1,168 flops.
+   * - Depths from the configuration
+     - Not built: the merge buffer has four entries (``WmbDepth``) on every configuration, the
+       wait table ``wait_depth(NumMshr)`` entries (2 on Controller; no other size was
+       measured), the PMU eight counters and the error record queue four entries on every configuration, and one atomic
+       miss per bank is tracked (atomic misses serialize).
+   * - Atomic S6 register (``axl_amo``)
+     - Not built: S6 still registers the whole line (753 bits on Gateway) for the 8-byte ALU,
+       since the atomic result and the corrected line go into the merge buffer as whole lines.
+   * - Bank S3/S4 timing, register slices
+     - Not built: the S3 decision in one stage (tag decode, compare, victim choice, resource
+       checks and their fan-out), the unregistered data macros' write data, the CRIT path from
+       S1 into the S4 register, and the optional per-channel register slices at the
+       subordinate and manager ports.
    * - Controller whole top, ``make synth``
      - Missed after two attempts (``synthesis.rst``, "Results of this release, Controller"):
        229,535 cells against at most 60,000 (3.8 times; 409,582 in the first attempt, on the
@@ -488,7 +513,10 @@ Weaknesses found by review, probes or measurement
        on the final RTL was not finished before this release. First attempt, on the earlier RTL ("Results, Gateway (earlier RTL)"): 1,818,832
        cells against at most 400,000; standard-cell area 249,930 um2 against at most a third of
        the 450,450 um2 of macros; setup -327.2 ps, -277.4 ps register to register; hold -1.3 ps
-       before layout.
+       before layout. With the MSHR line buffer in RAM the hierarchical read has 4,803 modules
+       instead of 17,043, and a run finished the flow's hierarchical pre-pass where the earlier
+       one stayed; it had not finished synthesis when this entry was written (``synthesis.rst``, "Module count of
+       the hierarchical read (Gateway)").
    * - Timing
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven

@@ -269,6 +269,57 @@ per-unit runs in the units' documents (``bank.rst``, ``fe.rst``, ``xbar.rst``,
 ``mem_mgr.rst``) are of each unit alone, on RTL of this release before its last changes, and
 are not a whole-top figure.
 
+Module count of the hierarchical read (Gateway)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SYNTH_HIERARCHICAL = 1`` the flow reads the design with ``read_slang --keep-hierarchy``,
+which makes every instance its own module, also of a cell without parameters (the flow's
+``OPENROAD_CLKGATE``), and then runs ``synth -run :fine`` over all of them; a run on the RTL of
+commit ``f3917f2`` stayed in that pre-pass for over 75 minutes. The count was taken by reading
+the Gateway top as the flow does (``read_slang -D SYNTHESIS -D AXL_ASAP7 -D OPENROAD_CLKGATE
+--keep-hierarchy --compat=vcs --ignore-assertions`` with the Gateway integers of ``cfg.mk``, the
+macros black-boxed, the flow's ``cells_clkgate_R.v`` and an empty ICG cell), then ``hierarchy``
+and ``ls`` (a command run by hand, not a make target):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - RTL
+     - Modules
+     - ``axl_cg_reg``
+     - ``axl_clk_gate``
+     - ``OPENROAD_CLKGATE``
+   * - ``f3917f2`` (before)
+     - 17,043
+     - 5,474
+     - 5,444
+     - 5,444
+   * - MSHR line buffer in RAM (this branch)
+     - 4,803
+     - 1,394
+     - 1,356
+     - 1,356
+
+What fixed it: the MSHR line buffer had one clock-gated group per byte (16 entries x 64 bytes
+x 4 banks = 4,096 groups, each three modules deep: ``axl_cg_reg``, ``axl_clk_gate``,
+``OPENROAD_CLKGATE``); it is now two RAMs per bank with byte write enables (``bank.rst``, MSHR
+"Storage"). The clock gates left are one per register group: an MSHR target slot (320), a
+reorder-buffer slot's attributes and response record (128 each), the crossbar's queue entries,
+the write-back records, the MSHR entries' fields and the like.
+
+Whole-top runs on this RTL (not finished when this was written): ``make synth`` (Controller,
+then Gateway) and ``make synth SYNTH_TOPS=gateway``, both ``NUM_CORES=2``, started at 23:27 and
+23:38 UTC on a copy of the tree of commit ``79e63af`` (before two changes of formatting and one
+named wire in ``axl_bank``, no logic), on a machine shared with other builds (load average
+about 50 on 8 cores). The Gateway run was through its slang read by 00:09 and through the
+pre-pass's FSM passes (``3.7 FSM``, ``FSM_OPT`` included, where the run on ``f3917f2`` stayed
+for over 75 minutes) by 00:24, and had finished the whole pre-pass (``synth -run :fine``) and
+the flow's ``keep_hierarchy`` step by 01:01, when it was in the second ``synth`` pass; the
+Controller run was in ABC (technology mapping) at 01:01. Neither had produced a cell count,
+timing or table then, so this RTL has no synthesis figure: the Controller figures above are of
+``48ff4be``.
+
 Results, Controller (earlier RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
