@@ -49,7 +49,7 @@ awk -F'\t' '!/^#/ && $1 != "id" && NF > 0' "$table" > "$rows"
 # Makes a copy in $1: rtl/ copied, the rest linked.
 make_copy() {
   rm -rf "$1" && mkdir -p "$1" && cp -r "$root/rtl" "$1/" || return 1
-  ln -s "$root/dv" "$root/lint" "$root/sw" "$root/Makefile" "$root/cfg.mk" "$1/" || return 1
+  ln -s "$root/dv" "$root/doc" "$root/lint" "$root/sw" "$root/Makefile" "$root/cfg.mk" "$1/" || return 1
   [ -d "$root/syn" ] && ln -s "$root/syn" "$1/"
   return 0
 }

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs the deliberate test bugs of dv/mutants/test_bugs.tsv: for each row, copies rtl/, dv/,
-# sw/, syn/, lint/, the Makefile and cfg.mk to OUT/<id>/, replaces the row's old line (which must occur
-# exactly once as a whole line) by its new line in that copy only, builds the testbench of the
+# doc/ (the performance verdict reads doc/known_issues.rst), sw/, syn/, lint/, the Makefile and
+# cfg.mk to OUT/<id>/, replaces the row's old line (which must occur exactly once as a whole line) by its new line in that copy only, builds the testbench of the
 # row's configuration there and runs the row's test only. The same test first runs on an
 # unmodified copy (OUT/base/), which must pass. A bug is CAUGHT when its test fails by a checker
 # or assertion, a scoreboard mismatch, the test's own checks or its cycle watchdog; a build
@@ -26,7 +26,7 @@ export CCACHE_NOHASHDIR=1
 bin_of() { echo "$1/build/test/$2/obj/Vaxl_tb_top"; }
 # Copies the sources to $1.
 copy_to() {
-  rm -rf "$1" && mkdir -p "$1" && cp -r rtl dv lint sw syn Makefile cfg.mk "$1"/
+  rm -rf "$1" && mkdir -p "$1" && cp -r rtl dv doc lint sw syn Makefile cfg.mk "$1"/
 }
 # Builds configuration $2 in copy $1 (no coverage, C++ at -O0, two compile jobs).
 build_cfg() {
