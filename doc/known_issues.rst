@@ -214,9 +214,19 @@ Verification gaps
        ``PORT_USERn`` registers (193 register accesses by the driver, all 32-bit, 161 reads
        checked by the scoreboard); with the deliberate test bug ``driver_byte_write`` applied to
        a copy of ``sw/axl_l2c.c`` and only the driver's object rebuilt, the same run failed (byte
-       writes, PSLVERR). Not run: Gateway and the smoke point (their builds did not finish in
-       the time of this change on a shared machine), ``port_user`` and the row through
-       ``make test-bugs``.
+       writes, PSLVERR). On the final RTL (Controller build with ``-O0``): ``sw_driver`` passed
+       (194 accesses, all 32-bit), ``reg_map`` passed, ``port_user`` failed one check (below).
+       Not run: Gateway and the smoke point (their builds did not finish in the time of this
+       change on a shared machine), the register block's unit test after the ``PORT_USERn``
+       change, and the row through ``make test-bugs``.
+   * - ``controller/port_user`` fails
+     - Listed in ``dv/tests/known_failures.list``. Seed 1: the default partition 1 of the last
+       port (``PMU_OCC1`` +12 for 12 lines, clean of partition 1 put exactly those lines in DRAM)
+       and the default hint (0 prefetches with hint none, 25 with hint normal) passed; the
+       check that port 0's 12 lines raise ``PMU_OCC0`` by 12 read 11. Not analysed: the test
+       reads the occupancy eight cycles after the last B, and a write is acknowledged when it
+       is ordered, possibly before the line is installed, so the test's timing is the first
+       suspect.
    * - B responses swapped within one ID
      - ``id_order`` catches the dropped same-ID dependency of the write response tracking
        (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
