@@ -104,6 +104,8 @@ help:
 	@echo "         hierarchy kept for a per-unit table (syn/top/, outside CI; SYNTH_TOPS, NUM_CORES)"
 	@echo "  synth-units  ASAP7 synthesis and OpenSTA of each Gateway unit (syn/, outside CI;"
 	@echo "         SYNTH_UNITS, SYNTH_JOBS, NUM_CORES)"
+	@echo "  pnr    ASAP7 layout of each Controller unit that fits (syn/pnr/, outside CI;"
+	@echo "         PNR_UNITS, NUM_CORES)"
 	@echo "  clean  remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) (seconds per run)"
 	@echo "Top-level tests: dv/tests/tests_<cfg>.list; unit tests: $(UNIT_LIST);"
@@ -405,4 +407,5 @@ synth:
 # committed output differs from a fresh generation.
 # ------------------------------------------------------------------------------------------
 include rtl/regs/regs.mk
+include syn/pnr/pnr.mk
 lint: lint-regs
