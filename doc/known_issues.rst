@@ -52,7 +52,23 @@ Features not built
        macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold: not met before layout,
        left to the flow's hold repair, which has not run.
    * - ``make pnr``
-     - No target: no placement or routing has run.
+     - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run in part: the first unit (``mem_mgr``) went
+       through synthesis, placement, clock-tree synthesis and global routing (setup +658.7 ps,
+       hold +26.7 ps, worst over both corners, after global routing) and was still in the
+       detailed router when the release closed; the maintenance engine, prefetcher, register
+       block and crossbar were not run for lack of time on the shared machine. No table, no
+       first attempt finished; the setup goal (+200 ps at ``WC``) and the requirement (no
+       negative slack, no DRC, every net routed) are not shown for any unit.
+   * - Layout of the bank and the port front ends
+     - Not run: over the 40,000 cells of one layout run on Controller (``make synth
+       SYNTH_TOPS=controller``: bank 78,235 cells, port front ends 54,994 and 55,466), waiting
+       for the data path rework; not in ``PNR_UNITS``.
+   * - Gate-level checks (``make gatesim``)
+     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part:
+       the Controller netlist was synthesized (about two hours of Yosys on the shared machine);
+       the Icarus reset check was built and started and had no verdict when the release
+       closed; the Verilator run of a testbench test on the netlist was not run. No gate-level
+       result in this release.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
      - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
        rows drawn once (``test_plan.rst``, "Mutants"; seed
@@ -231,6 +247,21 @@ Weaknesses found by review, probes or measurement
 
    * - Unit
      - Weakness
+   * - Layout by unit
+     - ``make pnr`` lays out each unit alone through its wrapper, with every port under the
+       SDC's input and output delays (20% of the period each side); the paths between units
+       of the Controller top level are timed by those budgets only, and no layout of the top
+       level (units placed together, with the bank and front ends) exists.
+   * - Gate-level testbench top
+     - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
+       of the RTL, kept in step by hand; a change of the RTL testbench top that is not carried
+       over shows only when ``make gatesim`` runs (outside CI).
+   * - Four-state checks
+     - Verilator is two-state: the ``AXL_ASSERT_KNOWN`` assertions and the scoreboard's
+       unknown-byte branches never fire in ``make test`` or in ``make gatesim``'s Verilator
+       run. The one four-state check is ``make gatesim``'s Icarus reset check, with no traffic,
+       on the control outputs only (``synthesis.rst``, "Gate level"); X on data outputs, X
+       under traffic and the RTL's own X assertions are not checked anywhere.
    * - Prefetcher, many streams
      - ``gateway/pf_table`` (``PFTABLE`` lines; 64-line streams, 100-cycle memory): with 16
        streams at one line per 32 cycles per stream 0% of demand reads are resident (87.8% miss,

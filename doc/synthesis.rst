@@ -32,7 +32,9 @@ Not run:
 - per unit: any configuration other than Gateway (the whole top level covers Controller);
 - recovery and removal checks of the asynchronous resets (the reset nets are unbuffered before
   placement; the flow's reset trees are built in layout);
-- ``make pnr`` of the specification: no unit has been placed or routed with these settings.
+- layout of the units past 40,000 cells (bank, port front end) and of Gateway; the layout of the
+  Controller units that fit and the gate-level checks of the Controller netlist are sections
+  "Layout" and "Gate level" (``make pnr``, ``make gatesim``).
 
 The hold figures are pre-layout with ideal clocks: they say that no flop-to-flop or
 flop-to-macro path is shorter than its hold time without clock skew, and nothing about the
@@ -1120,6 +1122,175 @@ Risks for layout
   buffer's allocation registers through the AR queue and the read splitter in one cycle
   (-308.1 ps with the 400 ps input delay, -176.4 ps from the AR queue's read pointer).
 
+Layout
+------
+
+``make pnr`` (``syn/pnr/pnr.mk``, outside CI) takes each unit of the Controller configuration
+that has at most 40,000 cells through the whole stock OpenROAD flow on ASAP7, from the unit's
+RTL to a routed, filled and timed block, one unit at a time, and then reads the flow's reports
+into one table (``syn/pnr/report.py``, ``$(BUILD)/pnr/table.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - ``syn/pnr/config.mk``
+     - the flow configuration of every unit (``AXL_PNR_UNIT`` names the unit): the synthesis
+       settings of ``syn/units/<unit>.mk`` and ``syn/flow.mk`` with the ``CFG_controller`` line
+       of ``cfg.mk``, then the floorplan (``CORE_UTILIZATION = 40``, the platform's placement
+       density plus ``PLACE_DENSITY_LB_ADDON = 0.10``), the power grid and
+       ``HOLD_SLACK_MARGIN = 20``
+   * - ``syn/pnr/pdn.tcl``
+     - the power grid (``PDN_TCL``): the platform's standard-cell grid, and macro grids that
+       add M5 stripes across each macro connected M4-M5 and M5-M6 (the fakeram and
+       fakeregfile macros have their power pins on M4, which the platform's grid leaves
+       unconnected)
+   * - ``syn/constraints.sdc``
+     - the one SDC of synthesis and layout (section "Constraints"): 500 MHz on ``clk_i``,
+       100 MHz on ``pclk_i``, input and output delays on every port, the clock-domain crossing
+       bound; the flow propagates the clocks after clock-tree synthesis
+   * - ``syn/pnr/sta_corner.tcl``
+     - the timing of the finished block at one corner (OpenROAD with that corner's Liberty
+       files only, the flow's ``6_final.odb``, ``6_final.sdc`` and the OpenRCX parasitics
+       ``6_final.spef``, propagated clocks) and the count of signal nets without a wire
+   * - ``syn/pnr/report.py``
+     - the table: per unit, cells, macros, area and utilisation (finish metrics), setup and
+       hold WNS and TNS at ``WC`` and at ``BC`` (``sta_corner.tcl``), the detailed router's
+       DRC count and wire length, the run time of the flow
+
+Flow settings: those of ``syn/flow.mk`` (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS =
+-noabc``, the RAM wrapper's macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, ``CORNERS =
+WC BC`` with ``WC_LIB_FILES`` and ``BC_LIB_FILES``, ``MACRO_PLACE_HALO = 2 2``, an empty
+``ADDER_MAP_FILE``), an explicit ``WORK_HOME`` of ``$(BUILD)/pnr/<unit>``, ``NUM_CORES``
+threads (default 3); the outer make's ``MAKEFLAGS`` are not passed to the flow's make.
+``PNR_UNITS`` (default ``mem_mgr maint pf regs xbar``) and ``PNR_TIMEOUT`` (seconds of flow
+per unit, default 7,200) can be set; ``make pnr-table`` prints the table of the units already
+run.
+
+The target fails when a unit's flow fails or times out, when a report or a figure is missing
+(a missing report is a failure, never a zero), and when a unit has a net without a wire, a
+detailed-router DRC violation, or a negative setup or hold slack at either corner. A setup
+slack at ``WC`` below 200 ps (10% of the core period, the goal) is marked in the table and does
+not fail the target.
+
+Units: the Controller configuration has one bank (78,235 cells in ``make synth``) and two port
+front ends (about 55,000 cells each), which are over 40,000 cells and wait for the data path
+rework (``known_issues.rst``); the write-back buffer is inside the bank, not an instance of the
+top level. The units that fit are the memory-side manager (``mem_mgr``, 13
+``fakeregfile_32x46`` macros), the maintenance engine (``maint``), the prefetcher (``pf``), the
+register block (``regs``, both clock domains) and the crossbar (``xbar``), each synthesized on
+its own through its wrapper of ``syn/wrap/`` (ports of the unit are ports of the block, under
+the SDC's input and output delays).
+
+Results of the layout
+~~~~~~~~~~~~~~~~~~~~~
+
+No unit has a finished layout yet, so ``make pnr`` has no table in this release. One run:
+``make BUILD=build/pnr pnr PNR_UNITS=mem_mgr NUM_CORES=3``, started 2026-12-19 22:55 UTC on
+the RTL of commit ``f3917f2``, on the 8-core machine shared with seven other jobs (load average
+30 to 54, memory full). The memory-side manager went through synthesis (3,699 cells, 13
+``fakeregfile_32x46`` macros), floorplan (41% utilisation), macro placement, the power grid of
+``syn/pnr/pdn.tcl`` (no power-grid error), placement, clock-tree synthesis and global routing,
+and was in the detailed router (its first repair iteration, 930 violations left at 30% of it, at 00:55 UTC) when the release closed; it is not finished,
+and ``report.py`` has read no finished block. Stage times: synthesis 26 s, floorplan 21 s,
+macro placement 2 min 56 s, global placement 2 min 27 s, resizing 1 min 3 s, detailed
+placement 1 min 22 s, clock-tree synthesis 1 min 12 s, global routing 9 min 2 s, detailed
+routing more than 55 minutes.
+
+The flow's own timing at the intermediate stages (worst over both corners, the flow's
+parasitics estimates; not the table's figures, which are read from the routed block):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Stage (``mem_mgr``, Controller)
+     - Setup WNS (ps)
+     - Setup TNS (ps)
+     - Hold WNS (ps)
+     - Hold TNS (ps)
+   * - global placement
+     - +918.0
+     - 0
+     - +26.0
+     - 0
+   * - clock-tree synthesis
+     - +679.1
+     - 0
+     - +22.6
+     - 0
+   * - global routing (5_1_grt)
+     - +658.7
+     - 0
+     - +26.7
+     - 0
+
+Global routing found no antenna violation. Not run: the maintenance engine, the prefetcher,
+the register block and the crossbar (``PNR_UNITS`` default), which were left for lack of
+time after the first unit's run took over an hour on the shared machine; no unit has a first
+or a second attempt in full. Whether the routed blocks meet the setup goal (+200 ps at ``WC``)
+and hold at ``BC`` is therefore not known; the intermediate figures of ``mem_mgr`` above are
+far from both limits.
+
+Gate level
+----------
+
+``make gatesim`` (``syn/pnr/pnr.mk``, outside CI) checks the synthesized netlist of the whole
+top level ``axl_l2c`` in the Controller configuration, the smallest shipped one, in two runs:
+
+- ``gatesim-test``: one top-level test (``GL_TEST``, default ``smoke``, seed ``GL_SEED`` 1) of
+  the class-based testbench in Verilator 5.052, on the netlist with the platform's
+  standard-cell models (``verilog/stdcell/*RVT*.v`` and ``empty.v`` of the platform; Verilator
+  runs their primitive tables) and the behavioural macro models of ``rtl/common/asap7``. The
+  testbench top is ``dv/gl/axl_gl_tb_top.sv``: that of ``dv/tb/axl_tb_top.sv`` with the
+  netlist, which has no parameters and no RTL hierarchy, in place of the RTL: the protocol
+  checkers are bound to the netlist with the Controller's parameters
+  (``dv/gl/axl_gl_bind.sv``), the bank monitors are not bound, and storage error injection,
+  which flips RAM bits through the RTL hierarchy, is refused with an error. Tests that need the
+  monitors or the injection do not run on the netlist. Its verdict is that of
+  ``dv/scripts/run_test.sh`` (exit status, ``TEST PASSED``, no error line).
+- ``gatesim-xreset``: the reset check in Icarus Verilog 13 (four-state, ``-g2012``), with the
+  platform's ``*RVT*.v`` cell models and ``empty.v``, and the four-state macro models of
+  ``dv/gl/x/`` in place of the two-state ones (a macro word starts X, as a RAM's content does at
+  power-up). ``dv/gl/axl_gl_xreset_tb.sv``: every flop starts X; both resets are low from time
+  zero with both clocks running for 40 core cycles; every valid and ready input is low and
+  every other input (IDs, addresses, data, attributes, APB address and data) is X for the whole
+  run. After the resets rise, every control output (the subordinate ports' AWREADY, WREADY,
+  BVALID, ARREADY and RVALID, the manager port's AWVALID, WVALID, BREADY, ARVALID and RREADY,
+  PREADY and both interrupts) must be 0 or 1 at every rising core clock edge for 2,000 cycles.
+
+The netlist is that of the stock flow's synthesis step with ``syn/top/controller.mk`` (the
+settings of ``make synth``: slang front end, hierarchy kept, ``OPENROAD_CLKGATE``: the clock
+gates are the platform's ``ICGx1``), written to ``$(BUILD)/gl/synth``; ``GL_NETLIST`` names
+another one (that of ``make synth``, for instance). Nothing of it is committed.
+
+Where X is checked: Verilator is two-state (``tool-notes``: ``$isunknown`` is always 0 there),
+so the ``AXL_ASSERT_KNOWN`` assertions of the RTL and the scoreboard's unknown-byte branches
+never fire in ``make test``, nor in ``gatesim-test``, which runs Verilator too. The only
+four-state run is ``gatesim-xreset``, and it checks the control outputs after reset with no
+traffic; it does not run the RTL's assertions (Icarus runs no concurrent assertions; the
+netlist has none), nor any traffic, nor the data outputs.
+
+Results at gate level
+~~~~~~~~~~~~~~~~~~~~~
+
+One partial run in this release, on the RTL of commit ``f3917f2``, on the shared machine:
+
+- the netlist: the flow's synthesis of ``syn/top/controller.mk`` into ``build/pnr/gl/synth``
+  (the command of the make rule), 1 h 58 min of Yosys at 19% of a core on the loaded machine
+  (ABC 5,233 s of it), 0.71 GB peak;
+- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: Icarus compiled the
+  netlist with the cell and macro models (its only messages: ``sorry: ifnone with an
+  edge-sensitive path is not supported`` on the flops' specify blocks, which carry no delay
+  here); the simulation started at 00:55 UTC and had not finished when this was written, so
+  no verdict;
+- ``gatesim-test`` (the Verilator build of the netlist with the testbench) was not run: no
+  time was left after the synthesis.
+
+So neither gate-level check has a result in this release.
+
 Reproducing
 -----------
 
@@ -1134,7 +1305,15 @@ From the repository root, with the OpenROAD flow in ``$FLOW_HOME``::
    syn/synth_unit.sh -k -d syn/top -o build/me/top controller  # timing and tables again on
                                                                # a finished synthesis
 
+   make pnr                               # layout of the Controller units that fit
+   make pnr PNR_UNITS=regs NUM_CORES=3    # one unit
+   make pnr-table                         # the table of the units already laid out
+   make gatesim                           # Controller netlist: one test, X reset check
+   make gatesim-xreset GL_NETLIST=path/to/1_2_yosys.v   # on another netlist
+
 ``NUM_CORES`` (default 2) sets the flow's threads, ``SYNTH_JOBS`` (default 2) the units run at
 the same time, ``SYNTH_TIMEOUT`` (default 2,400 s; 21,600 s in ``make synth``) the limit of
 one synthesis, ``STA_TIMEOUT`` (default 1,200 s; 7,200 s in ``make synth``) that of one
-OpenSTA or statistics run. Neither ``make synth`` nor ``make synth-units`` is part of CI.
+OpenSTA or statistics run. Neither ``make synth`` nor ``make synth-units`` is part of CI. ``make pnr`` runs
+the flow with ``NUM_CORES`` threads (default 3 there), ``make gatesim`` its synthesis and the
+Verilator build with ``NUM_CORES`` (default 2); neither is part of CI.

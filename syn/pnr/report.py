@@ -5,11 +5,11 @@ Usage: syn/pnr/report.py OUT UNIT...   (OUT: the folder of make pnr, $(BUILD)/pn
 
 For each unit, OUT/<unit>/ is the flow's WORK_HOME and OUT/<unit>/run.txt the flow's exit
 status and run time (written by syn/pnr/pnr.mk). Read from the flow: the finish metrics
-(logs/.../6_report.json: cells, macros, area, utilisation), the detailed router's metrics
-(5_route: DRC count, wire length); then syn/pnr/sta_corner.tcl on the finished block, once per
-corner with that corner's Liberty files only: setup and hold WNS/TNS at WC and BC on the
-extracted parasitics, and the count of signal nets without a wire. Writes OUT/table.txt and
-prints it. Exit status 1 when a unit has no result, a report or a figure is missing, or a unit
+(logs/.../6_report.json: area, utilisation) and the detailed router's (5_2_route.json: DRC
+count, wire length); then syn/pnr/sta_corner.tcl on the finished block, once per corner with
+that corner's Liberty files only: setup and hold WNS/TNS at WC and BC on the extracted
+parasitics, the signal nets without a wire, the cells (physical-only cells left out) and
+macros. Writes OUT/table.txt and prints it. Exit status 1 when a unit has no result, a report or a figure is missing, or a unit
 has an unrouted net, a DRC violation or a negative slack; a setup slack at WC below 10% of the
 core period is marked as a missed goal, not a failure.
 """
@@ -69,9 +69,10 @@ def corner_sta(unit, work, results, corner):
                           capture_output=True, text=True, timeout=TIMEOUT_S, check=False)
     with open(os.path.join(work, "sta_%s.log" % corner), "w") as f:
         f.write(proc.stdout + proc.stderr)
-    vals = dict(re.findall(r"^(setup_ws|setup_tns|hold_ws|hold_tns|unrouted)=(\S+)$",
-                           proc.stdout, re.M))
-    if proc.returncode != 0 or len(vals) != 5:
+    vals = dict(re.findall(
+        r"^(setup_ws|setup_tns|hold_ws|hold_tns|unrouted|cells|macros)=(\S+)$", proc.stdout,
+        re.M))
+    if proc.returncode != 0 or len(vals) != 7:
         raise RuntimeError("timing at %s failed, see %s/sta_%s.log" % (corner, work, corner))
     return {k: float(v) for k, v in vals.items()}
 
@@ -96,8 +97,6 @@ def unit_row(out, unit):
         with open(path) as f:
             metrics.update(json.load(f))
     row = {
-        "cells": metric(metrics, "finish__design__instance__count__stdcell"),
-        "macros": metric(metrics, "finish__design__instance__count__macros"),
         "area": metric(metrics, "finish__design__instance__area"),
         "util": metric(metrics, "finish__design__instance__utilization"),
         "drc": metric(metrics, "detailedroute__route__drc_errors"),
@@ -107,6 +106,8 @@ def unit_row(out, unit):
     for corner in ("WC", "BC"):
         for k, v in corner_sta(unit, work, results, corner).items():
             row[corner + "_" + k] = v
+    row["cells"] = row["WC_cells"]
+    row["macros"] = row["WC_macros"]
     return row
 
 

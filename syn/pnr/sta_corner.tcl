@@ -1,8 +1,9 @@
 # Static timing of one routed unit at one corner, and its routing check: OpenROAD on the flow's
 # finished block (6_final.odb, its SDC and the parasitics that the flow extracted with OpenRCX,
 # 6_final.spef), with the Liberty files of that corner only. Prints key=value lines:
-# setup_ws, setup_tns, hold_ws, hold_tns (ps, propagated clocks) and unrouted, the signal nets
-# with two or more pins and no wire. Run by syn/pnr/report.sh.
+# setup_ws, setup_tns, hold_ws, hold_tns (ps, propagated clocks); unrouted, the signal nets
+# with two or more pins and no wire; cells, the standard cells other than the physical-only
+# ones (tap, filler and decap cells), and macros. Run by syn/pnr/report.sh.
 # Environment: AXL_PNR_LIBS (Liberty files, standard cells first, so that times are in ps),
 # AXL_PNR_RESULTS (the flow's results folder of the unit).
 
@@ -32,3 +33,17 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "unrouted=$unrouted"
+
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+  } elseif {![$master isFiller] && ![string match {TAPCELL*} [$master getName]]
+            && ![string match {DECAP*} [$master getName]]} {
+    incr cells
+  }
+}
+puts "cells=$cells"
+puts "macros=$macros"

@@ -129,7 +129,19 @@ direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issue
 -2.3 ps before layout. The Gateway whole top was not synthesized on this RTL (no run finished in
 time; the first attempt, on earlier RTL, gave 1,818,832 cells against 400,000). Figures,
 worst paths and the reasons are in `doc/synthesis.rst` and `doc/known_issues.rst`; the
-per-unit figures of `make synth-units` there predate the current RTL. Coverage (`make coverage`),
+per-unit figures of `make synth-units` there predate the current RTL. `make pnr` (layout of each Controller unit under 40,000 cells, stock OpenROAD flow, ASAP7;
+`doc/synthesis.rst`, "Layout") and `make gatesim` (the Controller netlist: one testbench test
+in Verilator, a four-state reset check in Icarus; "Gate level") have no finished result in
+this release:
+
+| Target | Unit | State |
+|---|---|---|
+| `make pnr` | `mem_mgr` | routed globally (setup +658.7 ps, hold +26.7 ps, both corners); detailed routing not finished |
+| `make pnr` | `maint`, `pf`, `regs`, `xbar` | not run |
+| `make pnr` | bank, port front ends | not run: over 40,000 cells |
+| `make gatesim` | Controller top | netlist synthesized; reset check started, no verdict; testbench test not run |
+
+Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
 arbiter at reduced sizes), mutants (`make mutants`, `dv/mutants/mutants.tsv`) and the deliberate test bugs
 (`make test-bugs`) run in `.ci/run`; their figures are in `doc/coverage.rst`, `doc/formal.rst`
