@@ -66,9 +66,9 @@ Features not built
    * - Gate-level checks (``make gatesim``)
      - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part:
        the Controller netlist was synthesized (about two hours of Yosys on the shared machine);
-       the Icarus reset check was built and started and had no verdict when the release
-       closed; the Verilator run of a testbench test on the netlist was not run. No gate-level
-       result in this release.
+       the Icarus reset check passed (18 control outputs known in each of 2,000 cycles after
+       reset, no traffic; not shown failing on a deliberate fault); the Verilator run of a
+       testbench test on the netlist was not run.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
      - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
        rows drawn once (``test_plan.rst``, "Mutants"; seed

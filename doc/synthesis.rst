@@ -1281,15 +1281,16 @@ One partial run in this release, on the RTL of commit ``f3917f2``, on the shared
 - the netlist: the flow's synthesis of ``syn/top/controller.mk`` into ``build/pnr/gl/synth``
   (the command of the make rule), 1 h 58 min of Yosys at 19% of a core on the loaded machine
   (ABC 5,233 s of it), 0.71 GB peak;
-- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: Icarus compiled the
-  netlist with the cell and macro models (its only messages: ``sorry: ifnone with an
-  edge-sensitive path is not supported`` on the flops' specify blocks, which carry no delay
-  here); the simulation started at 00:55 UTC and had not finished when this was written, so
-  no verdict;
+- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: passed, ``XRESET
+  PASSED: 18 control outputs known in each of 2000 cycles after reset``; 3 min 57 s in all on
+  the loaded machine (the simulation 204 s). Icarus's only build messages: ``sorry: ifnone with
+  an edge-sensitive path is not supported`` on the flops' specify blocks, which carry no delay
+  here. The check was not shown failing on a deliberate fault (a control output left
+  unreset, on a copy);
 - ``gatesim-test`` (the Verilator build of the netlist with the testbench) was not run: no
   time was left after the synthesis.
 
-So neither gate-level check has a result in this release.
+The testbench test on the netlist therefore has no result in this release.
 
 Reproducing
 -----------

@@ -131,15 +131,15 @@ time; the first attempt, on earlier RTL, gave 1,818,832 cells against 400,000). 
 worst paths and the reasons are in `doc/synthesis.rst` and `doc/known_issues.rst`; the
 per-unit figures of `make synth-units` there predate the current RTL. `make pnr` (layout of each Controller unit under 40,000 cells, stock OpenROAD flow, ASAP7;
 `doc/synthesis.rst`, "Layout") and `make gatesim` (the Controller netlist: one testbench test
-in Verilator, a four-state reset check in Icarus; "Gate level") have no finished result in
-this release:
+in Verilator, a four-state reset check in Icarus; "Gate level") are not complete in this
+release:
 
 | Target | Unit | State |
 |---|---|---|
 | `make pnr` | `mem_mgr` | routed globally (setup +658.7 ps, hold +26.7 ps, both corners); detailed routing not finished |
 | `make pnr` | `maint`, `pf`, `regs`, `xbar` | not run |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
-| `make gatesim` | Controller top | netlist synthesized; reset check started, no verdict; testbench test not run |
+| `make gatesim` | Controller top | Icarus reset check passed (18 control outputs known for 2,000 cycles after reset); testbench test on the netlist not run |
 
 Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
