@@ -54,8 +54,8 @@ Features not built
    * - ``make pnr``
      - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run in part: the first unit (``mem_mgr``) went
        through synthesis, placement, clock-tree synthesis and global routing (setup +658.7 ps,
-       hold +26.7 ps, worst over both corners, after global routing) and was still in the
-       detailed router when the release closed; the maintenance engine, prefetcher, register
+       hold +26.7 ps, worst over both corners, after global routing) and was stopped in the
+       detailed router by the target's two-hour time-out per unit (``PNR_TIMEOUT``); the maintenance engine, prefetcher, register
        block and crossbar were not run for lack of time on the shared machine. No table, no
        first attempt finished; the setup goal (+200 ps at ``WC``) and the requirement (no
        negative slack, no DRC, every net routed) are not shown for any unit.

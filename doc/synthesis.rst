@@ -1193,11 +1193,13 @@ the RTL of commit ``f3917f2``, on the 8-core machine shared with seven other job
 30 to 54, memory full). The memory-side manager went through synthesis (3,699 cells, 13
 ``fakeregfile_32x46`` macros), floorplan (41% utilisation), macro placement, the power grid of
 ``syn/pnr/pdn.tcl`` (no power-grid error), placement, clock-tree synthesis and global routing,
-and was in the detailed router (its first repair iteration, 930 violations left at 30% of it, at 00:55 UTC) when the release closed; it is not finished,
-and ``report.py`` has read no finished block. Stage times: synthesis 26 s, floorplan 21 s,
+and was in the detailed router (its first repair iteration, 930 violations left at 30% of it)
+when the target's time-out (``PNR_TIMEOUT``, 7,200 s of flow per unit) stopped it; the target
+reported the unit as failed (status 124). No block is finished, and ``report.py`` has read
+none. Stage times: synthesis 26 s, floorplan 21 s,
 macro placement 2 min 56 s, global placement 2 min 27 s, resizing 1 min 3 s, detailed
 placement 1 min 22 s, clock-tree synthesis 1 min 12 s, global routing 9 min 2 s, detailed
-routing more than 55 minutes.
+routing 55 minutes until the time-out.
 
 The flow's own timing at the intermediate stages (worst over both corners, the flow's
 parasitics estimates; not the table's figures, which are read from the routed block):

@@ -136,7 +136,7 @@ release:
 
 | Target | Unit | State |
 |---|---|---|
-| `make pnr` | `mem_mgr` | routed globally (setup +658.7 ps, hold +26.7 ps, both corners); detailed routing not finished |
+| `make pnr` | `mem_mgr` | routed globally (setup +658.7 ps, hold +26.7 ps, both corners); detailed routing stopped by the 2-hour time-out per unit |
 | `make pnr` | `maint`, `pf`, `regs`, `xbar` | not run |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
 | `make gatesim` | Controller top | Icarus reset check passed (18 control outputs known for 2,000 cycles after reset); testbench test on the netlist not run |
