@@ -106,6 +106,8 @@ help:
 	@echo "         SYNTH_UNITS, SYNTH_JOBS, NUM_CORES)"
 	@echo "  macros ASAP7 SRAM macros of each configuration, counted in its elaborated design"
 	@echo "  tools  check the tools and their versions, say what is missing and where to get it"
+	@echo "  pnr    ASAP7 layout of each Controller unit that fits (syn/pnr/, outside CI;"
+	@echo "         PNR_UNITS, NUM_CORES)"
 	@echo "  clean  remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) (seconds per run)"
 	@echo "Top-level tests: dv/tests/tests_<cfg>.list; unit tests: $(UNIT_LIST);"
@@ -449,6 +451,7 @@ synth:
 # committed output differs from a fresh generation.
 # ------------------------------------------------------------------------------------------
 include rtl/regs/regs.mk
+include syn/pnr/pnr.mk
 lint: lint-regs
 
 # SRAM macro list per configuration (syn/macros.mk).
