@@ -525,8 +525,9 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        bound ``2 (NumReq - 1) x 120 + NumReq``.
    * - ``poison_spm``
      - Register-armed double-bit error in word 5 of a scratchpad line, partial writes of words 2
-       and 0 and of word 5: SLVERR on word 5's beats only; a whole write of word 5 clears it;
-       an uncorrectable data record of the line and word in the error queue.
+       and 0 and of word 5, then an 8-byte write of all of word 5: SLVERR on word 5's beats only
+       after each; a full-line write clears it (OKAY on every beat with the written data); an
+       uncorrectable data record of the line and word in the error queue.
    * - ``poison_flip``
      - Double-bit error in word 0 of a cached line, a 4-byte write hit to it, then a single-bit
        injection into word 0 (four bit positions): still SLVERR on word 0's beats only.
@@ -534,8 +535,10 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
      - Dirty line with an injected double-bit error in word 2, evicted unread: error record of
        kind ``AXL_ERR_WB_UNCORR`` for the line and word, ``IRQ_STATUS.ERR_UNCORR`` and
        ``irq_err_o``, the DRAM image holds word 2 poisoned and no other word; the refill answers
-       SLVERR on word 2's beats. A line poisoned in the DRAM model: SLVERR until a whole write of
-       the word, and the write-back clears the DRAM's poison.
+       SLVERR on word 2's beats. A line poisoned in the DRAM model: an 8-byte write hit of the
+       word leaves it poisoned (SLVERR), its write-back leaves the DRAM image with that word
+       poisoned and the refill answers SLVERR there; a full-line write hit clears it (OKAY), and
+       its write-back leaves no word of the line poisoned in the DRAM image (refill OKAY).
    * - ``inj_random``
      - Random traffic with register-armed injections (one in four double-bit) in random banks,
        words and bits; SLVERR accepted anywhere (the model cannot know the lines hit), every
@@ -622,13 +625,14 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        together with, for every tag bit, a line one bit apart (bank-select bits adjusted where the
        bit enters the bank hash). Data checked by the scoreboard.
    * - ``poison_partial``
-     - A write hit never clears poison it does not replace (``architecture.rst``, "Poison and
+     - A write hit clears poison only as a full-line write (``architecture.rst``, "Poison and
        error containment"): a register-armed double-bit error in one word of a resident line
        (lines in every bank, different words), then writes of 1, 2 and 4 bytes into the word, an
        8-byte write with one strobe low, two 4-byte writes of its halves, a whole write of another
-       word and a whole-line write without one byte of the word: after each, a whole-line read
-       answers SLVERR on that word's beats only (data of the others checked by the scoreboard);
-       then an 8-byte write of the word: OKAY on every beat with the written data.
+       word, a whole-line write without one byte of the word and an 8-byte write of the whole
+       word (the last two cover the line together): after each, a whole-line read answers SLVERR
+       on that word's beats only (data of the others checked by the scoreboard); then a full-line
+       write: OKAY on every beat with the written data.
    * - ``maint_line``
      - Range maintenance of exactly one line (``MNT_ADDR_END`` inclusive; ``maint.rst``: empty
        only when the end is below the start), at the first and last line of 4 KiB pages and on
@@ -949,14 +953,15 @@ Bank (``tb_axl_bank_*``, ``dv/unit/bank/tb_axl_bank_body.sv``)
 Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   Errors are planted in the tag and data RAM models or injected through ``inj_i``; the model
   keeps poison per 64-bit word (``bank.rst``, "Errors"): reads answer OKAY with ``rsp.poison``
-  naming the poisoned words (the other words' data checked), a write covering a word clears its
-  poison, an atomic on a poisoned operand word answers SLVERR and writes nothing, one on a clean
+  naming the poisoned words (the other words' data checked), only a full-line write (all 64
+  strobes of one request) clears poison (``architecture.rst``, "Poison and error containment"),
+  an atomic on a poisoned operand word answers SLVERR and writes nothing, one on a clean
   word is performed. Tests: ``stored_format``; ``data_corr``; ``tag_corr``; ``tag_uncorr``
   (``AXL_ERR_TAG_LOST`` with set and way, the way refilled); ``data_uncorr`` (the word stored
   again with the poison mark, check bits XOR ``0x49``; partial write, full-line write, atomics on
   the clean and on the poisoned word, invalidation); ``poison_repro`` (a scratchpad line with
-  word 5 poisoned, written in word 2 and then word 0, still names word 5 and is repaired by a
-  write of word 5; a cache line with word 5 poisoned, a 4-byte write hit and a single-bit upset
+  word 5 poisoned, written in word 2, then word 0, then all of word 5, still names word 5 and
+  is repaired by a full-line write; a cache line with word 5 poisoned, a 4-byte write hit and a single-bit upset
   of word 0 still names word 5, as after one more upset of word 5 itself); ``victim``
   (``wb.poison`` names the uncorrectable word of a dirty victim); ``err_queue`` (eight back-to-back
   read hits, each line with a word stored with the poison mark and its set with a double-bit
@@ -982,10 +987,15 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   fails at both passes while ``scrub`` and ``scrub_traffic`` pass); ``spm_move``;
   ``fill_poison`` (one or two words poisoned on their refill beats: the read answers OKAY with
   ``rsp.poison`` naming them, one ``AXL_ERR_MEM_READ`` record from the fill naming the first, each
-  word stored with the poison mark; a second read reports ``AXL_ERR_DATA_UNCORR``; a write
-  covering a word clears it; a partial write allocating the line covers one poisoned word whole
-  and one in part: only the second stays poisoned; the clean-and-invalidate of each dirty line
-  reports ``AXL_ERR_WB_UNCORR`` while a poisoned word is left); the final comparison with
+  word stored with the poison mark; a second read reports ``AXL_ERR_DATA_UNCORR``; a write hit
+  of a whole poisoned word and two write hits that together cover the line leave every word
+  poisoned and marked; a full-line write hit clears them and stores plain check bits; at an
+  MSHR install: a partial write allocating the line that covers one poisoned word whole and
+  one in part, and two partial writes sent back to back that cover a poisoned word together,
+  leave every word poisoned, with one ``AXL_ERR_MEM_READ`` record naming the first; a partial
+  write followed back to back by a full-line write installs no poison; a full-line write miss
+  allocates without a refill and installs no poison; the clean-and-invalidate of each dirty
+  line reports ``AXL_ERR_WB_UNCORR`` while a poisoned word is left); the final comparison with
   memory. The memory returns poison only for the words ``fill_poison`` plants.
 
 Prefetcher (``tb_axl_pf_*``, ``dv/unit/pf/tb_axl_pf_body.sv``)

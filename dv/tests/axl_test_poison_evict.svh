@@ -11,8 +11,12 @@
 //    other word of the line. A read (refill) answers SLVERR on word 2's beats and the written
 //    data elsewhere.
 // 2. A line whose word 1 the DRAM model holds poisoned (preloaded): a read answers SLVERR on
-//    word 1's beats; an 8-byte write of word 1 replaces it; once evicted, the DRAM image holds
-//    the word without poison, and a read answers OKAY with the written data.
+//    word 1's beats; an 8-byte write hit of word 1 leaves it poisoned (only a full-line write
+//    clears poison: architecture, "Poison and error containment"), so the read still answers
+//    SLVERR there; once evicted, the DRAM image holds word 1 poisoned and no other word of the
+//    line, and the refill answers SLVERR on word 1's beats with the written data elsewhere.
+//    Then a full-line write hit clears it: the read answers OKAY; once evicted, the DRAM image
+//    holds no word of the line poisoned, and the refill answers OKAY with the written data.
 class axl_test_poison_evict extends axl_test_ras_base;
 
   localparam bit [33:0] Base = 34'h02d0_0000;
@@ -27,6 +31,42 @@ class axl_test_poison_evict extends axl_test_ras_base;
   virtual function void configure();
     cfg.min_reads = 8;
     cfg.watchdog_cycles = 600_000;
+  endfunction
+
+  // Like evict, with lines of the set that the first eviction of `l` did not read (the group
+  // after the ones evict reads), so that every read misses and `l` is evicted.
+  task evict_again(int p, bit [33:0] l);
+    bit [33:0] q[$];
+    axl_ref_map m;
+    int n;
+    m = env.ref_mem.map;
+    n = 2 * int'(cfg.num_ways);
+    lines_of_set(l + m.set_stride(), m.bank_of(l), m.set_of(l), 2 * n, q);
+    for (int i = n; i < 2 * n; i++) begin
+      axl_axi_txn t;
+      t = gen.line_read(p, q[i], 6'(16 + i % 8));
+      t.user = axuser;
+      submit(t);
+    end
+    env.wait_quiet();
+  endtask
+
+  // The DRAM image of line `l` holds exactly the words of `exp` poisoned.
+  function void check_image(bit [33:0] l, bit [7:0] exp, string what);
+    for (int unsigned w = 0; w < 8; w++) begin
+      if (axl_dram_model::is_poisoned({l, 6'(8 * w)}) != exp[w]) begin
+        fail($sformatf(
+             "DRAM image, %s: word %0d of line %h poisoned %0d, expected %0d",
+             what,
+             w,
+             l,
+             axl_dram_model::is_poisoned(
+                 {l, 6'(8 * w)}
+             ),
+             exp[w]
+             ));
+      end
+    end
   endfunction
 
   virtual task body();
@@ -47,19 +87,7 @@ class axl_test_poison_evict extends axl_test_ras_base;
     model_poison(l, 2);
     evict(0, l);
     ctrl.wait_cycles(200);
-    for (int unsigned w = 0; w < 8; w++) begin
-      if (axl_dram_model::is_poisoned({l, 6'(8 * w)}) != (w == 2)) begin
-        fail($sformatf(
-             "DRAM image: word %0d of the evicted line %h poisoned %0d, expected %0d",
-             w,
-             l,
-             axl_dram_model::is_poisoned(
-                 {l, 6'(8 * w)}
-             ),
-             w == 2
-             ));
-      end
-    end
+    check_image(l, 8'h04, "evicted dirty poisoned victim");
     reg_rd(RegIrqStatus, st);
     if (!st[IrqErrUncorr])
       fail($sformatf("IRQ_STATUS %h: ERR_UNCORR not set after the eviction", st));
@@ -79,13 +107,17 @@ class axl_test_poison_evict extends axl_test_ras_base;
     model_poison(m, 1);
     read_expect(0, m, 8'h02, "refill of a line poisoned in memory");
     write_bytes(0, m, 8, 8);
-    read_expect(0, m, 8'h00, "after a whole write of the poisoned word");
+    read_expect(0, m, 8'h02, "after a whole write of the poisoned word");
     evict(0, m);
     ctrl.wait_cycles(200);
-    if (axl_dram_model::is_poisoned({m, 6'd8})) begin
-      fail($sformatf("DRAM image: word 1 of line %h still poisoned after its write-back", m));
-    end
-    read_expect(0, m, 8'h00, "refill after the write-back");
+    check_image(m, 8'h02, "written back after a whole write of word 1");
+    read_expect(0, m, 8'h02, "refill after the write-back of the poisoned word");
+    write_bytes(0, m, 0, 64);
+    read_expect(0, m, 8'h00, "after a full-line write");
+    evict_again(0, m);
+    ctrl.wait_cycles(200);
+    check_image(m, 8'h00, "written back after a full-line write");
+    read_expect(0, m, 8'h00, "refill after the write-back of the full-line write");
   endtask
 
 endclass

@@ -1,6 +1,8 @@
-// poison_partial: a write hit never clears poison it does not replace (architecture, "Poison and
-// error containment": poison is kept per 64-bit word; a write that covers a whole poisoned word
-// replaces it, a partial write leaves it poisoned; error-response table: a write to a poisoned
+// poison_partial: a write hit never clears poison, unless it is a full-line write
+// (architecture, "Poison and error containment": poison is kept per 64-bit word; only a
+// full-line write, one request with all 64 byte strobes, clears it; any other write leaves every
+// poisoned word poisoned, a write of all eight bytes of the word and several writes that
+// together cover the word or the line included; error-response table: a write to a poisoned
 // line answers OKAY and the line stays poisoned).
 //
 // For a poisoned word in several words of several lines (every bank), made poisoned by a
@@ -11,9 +13,11 @@
 // - an 8-byte write of the poisoned word with one strobe low (seven of its eight bytes);
 // - two 4-byte writes that together, but neither alone, cover the word;
 // - a whole-word write of a neighbouring word;
-// - a whole-line write whose strobes leave out one byte of the poisoned word.
-// Then an 8-byte write of the whole word: the read answers OKAY on every beat, with the data
-// (scoreboard). Every write must answer OKAY.
+// - a whole-line write whose strobes leave out one byte of the poisoned word;
+// - an 8-byte write of the whole poisoned word (with the write before it, the line is covered
+//   by two writes).
+// Then a full-line write: the read answers OKAY on every beat, with the data (scoreboard). Every
+// write must answer OKAY.
 class axl_test_poison_partial extends axl_test_ras_base;
 
   localparam bit [33:0] Base = 34'h0270_0000;
@@ -86,7 +90,9 @@ class axl_test_poison_partial extends axl_test_ras_base;
     write_line_drop(p, l, int'(wo) + 7, "whole line but one byte");
     read_expect(p, l, pw, $sformatf("word %0d after a line write without its byte 7", w));
     write_beat(p, l, wo, 3'd3, 64, "whole word");
-    read_expect(p, l, 8'h00, $sformatf("word %0d after a whole write of it", w));
+    read_expect(p, l, pw, $sformatf("word %0d after a whole write of it", w));
+    write_bytes(p, l, 0, 64);
+    read_expect(p, l, 8'h00, $sformatf("word %0d after a full-line write", w));
   endtask
 
   virtual task body();

@@ -16,7 +16,7 @@
 //   tag_uncorr     double-bit tag error: the way is a miss, AXL_ERR_TAG_LOST, refilled there
 //   data_uncorr    double-bit data error: OKAY with rsp.poison naming the word and
 //                  AXL_ERR_DATA_UNCORR; the word stored with the poison mark (check bits XOR
-//                  0x49); a partial write of it keeps the poison, a write covering it clears
+//                  0x49); a partial write of it keeps the poison, a full-line write clears
 //                  it; an atomic on another word is performed, on the poisoned word SLVERR;
 //                  the reproductions of the mark issue (scratchpad writes of other words; a
 //                  4-byte write hit then a single-bit upset of another word); an invalidate
@@ -38,7 +38,9 @@
 //                  MSHR reservation, then SPM accesses, scrubbing of a scratchpad line, and the
 //                  ways returned to the cache
 //   fill_poison    words poisoned on the refill beats: rsp.poison, AXL_ERR_MEM_READ, the poison
-//                  mark, a write covering a word clears it, pending write bytes cover one
+//                  mark; a write of a whole poisoned word, pending writes covering words or
+//                  the line keep the poison; a full-line write (hit, merged into the MSHR or
+//                  allocating without a refill) clears it
 //   final_compare  a clean of every way of every set leaves memory equal to the reference
 // Each test is a task in its own file, tb_axl_bank_ecc_t_<test>.svh, included in this module.
 // Memory side (tb_axl_bank_mem.svh): a DRAM model that takes the line at the refill handshake
@@ -225,13 +227,6 @@ module tb_axl_bank_ecc_body #(
     data_t d;
     for (int unsigned i = 0; i < LineBits / 32; i++) d[32*i+:32] = $urandom();
     return d;
-  endfunction
-
-  // Words whose eight bytes are all written by `strb`.
-  function automatic logic [WordsPerLine-1:0] covered_words(strb_t strb);
-    logic [WordsPerLine-1:0] m;
-    for (int unsigned w = 0; w < WordsPerLine; w++) m[w] = &strb[8*w+:8];
-    return m;
   endfunction
 
   // Lines equal in the words of `mask`.
@@ -538,10 +533,10 @@ module tb_axl_bank_ecc_body #(
       end
       AXL_OP_WRITE: begin
         ref_mem.write(l, req.wdata, req.wstrb);
-        if (poisoned.exists(l)) begin
-          poisoned[l] = poisoned[l] & ~covered_words(req.wstrb);
-          if (poisoned[l] == '0) poisoned.delete(l);
-        end
+        // The poison rule (architecture, "Poison and error containment"): only a full-line
+        // write, all 64 strobes of this one request, clears the line's poison; any other write
+        // leaves every poisoned word poisoned, a write of all eight bytes of a word included.
+        if (poisoned.exists(l) && req.wstrb == '1) poisoned.delete(l);
       end
       AXL_OP_ATOMIC: begin
         logic [WordsPerLine-1:0] m;
@@ -572,10 +567,8 @@ module tb_axl_bank_ecc_body #(
               if (req.wstrb[by]) spm_mem[sk][8*by+:8] = req.wdata[8*by+:8];
             end
             if (req.wstrb == '1) spm_known[sk] = 1'b1;
-            if (spm_poison.exists(sk)) begin
-              spm_poison[sk] = spm_poison[sk] & ~covered_words(req.wstrb);
-              if (spm_poison[sk] == '0) spm_poison.delete(sk);
-            end
+            // The same poison rule as a cache write: only a full-line SPM_WRITE clears it.
+            if (spm_poison.exists(sk) && req.wstrb == '1) spm_poison.delete(sk);
           end
           p.exp = spm_mem[sk];
           p.chk_data = (req.op == AXL_OP_SPM_READ) && spm_known.exists(sk);

@@ -3,13 +3,15 @@
 // Double-bit data error, per 64-bit word (doc/bank.rst, "Errors"): a read answers OKAY with
 // rsp.poison naming the word (the other words checked) and one AXL_ERR_DATA_UNCORR record; the
 // word is stored again with the poison mark (its check bits XOR PoisonEcc); a partial write of
-// the word keeps it poisoned, a write covering it replaces it; an atomic on a clean word is
-// performed and answers the poison of the old line, an atomic on the poisoned word answers
-// SLVERR and writes nothing; an invalidate drops the line with its poison. Then the
-// reproductions at the bank boundary: a scratchpad line with word 5 poisoned, written in word 2
-// and then word 0, still names word 5; a cache line with word 5 poisoned, a 4-byte write hit and
-// then a single-bit upset of word 0, still names word 5 (and one more upset of the marked word
-// keeps it uncorrectable).
+// the word keeps it poisoned, a full-line write replaces it (architecture, "Poison and error
+// containment": the one write that clears poison); an atomic on a clean word is performed and
+// answers the poison of the old line, an atomic on the poisoned word answers SLVERR and writes
+// nothing; an invalidate drops the line with its poison. Then the reproductions at the bank
+// boundary: a scratchpad line with word 5 poisoned, written in word 2 and then word 0, still
+// names word 5, and so it does after an 8-byte write of word 5 itself; a full-line SPM_WRITE
+// repairs it; a cache line with word 5 poisoned, a 4-byte write hit and then a single-bit upset
+// of word 0, still names word 5 (and one more upset of the marked word keeps it
+// uncorrectable).
 localparam logic [DataEccW-1:0] PoisonEcc = 8'h49;  // poison mark (doc/bank.rst, "Errors")
 
 // Word `k` of the line at {set, way} is stored with the poison mark.
@@ -176,9 +178,21 @@ task automatic t_poison_repro();
          "scratchpad line, word 5 poisoned, then words 2 and 0 written: poison %b", last_rsp.poison
          ));
   end
-  // Repaired by a write of word 5.
+  // A write of all eight bytes of word 5 leaves it poisoned (only a full-line write clears).
   one(spm(1'b1, set, sw, word_strb(5, 8)));
   one(spm(1'b0, set, sw, '0));
+  if (last_rsp.poison !== (WordsPerLine'(1) << 5)) begin
+    fail($sformatf(
+         "scratchpad line, word 5 poisoned, then word 5 written whole: poison %b", last_rsp.poison
+         ));
+  end
+  check_marked(set, sw, 5, "scratchpad word 5 after a write of the whole word");
+  // Repaired by a full-line SPM_WRITE: no word poisoned, the written data read back.
+  one(spm(1'b1, set, sw, '1));
+  one(spm(1'b0, set, sw, '0));
+  if (last_rsp.poison !== '0) begin
+    fail($sformatf("scratchpad line after a full-line write: poison %b", last_rsp.poison));
+  end
   errq.delete();
   @(negedge clk);
   csr.spm_ways = '0;
