@@ -167,8 +167,13 @@ reported and not counted, and the summary says when a listed test passes again. 
 failed in the full ``make test`` (``.res`` files of every list and every unit test read) before
 the one poison rule: none. The rule (``architecture.rst``, "Poison and error containment": a
 write leaves every poisoned word poisoned, a write of a whole word included; only a full-line
-write clears) changed what three tests expect, and they are listed in
-``dv/tests/known_failures.list`` until they are rewritten for it:
+write clears) changed what ``poison_partial``, ``poison_spm``, ``poison_evict`` and the
+``fill_poison`` step of the bank ECC benches expect; they are rewritten for it (each whole-word
+write now checked to leave the word poisoned, and a full-line write added that clears it) and
+pass: ``poison_partial``, ``poison_spm`` and ``poison_evict`` on Controller and the smoke point,
+seed 1; ``tb_axl_bank_ecc_ctl`` seeds 1 to 3, ``tb_axl_bank_ecc_gw`` and
+``tb_axl_bank_ecc_smoke`` seeds 1 and 2 (``make BUILD=... .../test/<cfg>/<test>.1.res``,
+``.../test/unit/<tb>.<seed>.res``). Listed in ``dv/tests/known_failures.list``:
 
 .. list-table::
    :header-rows: 1
@@ -176,22 +181,6 @@ write clears) changed what three tests expect, and they are listed in
 
    * - Test
      - Reason
-   * - ``poison_partial``
-     - Its last step writes all eight bytes of the poisoned word and expects OKAY on the read;
-       the rule keeps the word poisoned (SLVERR). Failed on Controller, seed 1
-       (``make BUILD=... COVERAGE=0 .../test/controller/poison_partial.1.res``): four "after a
-       whole write of it" checks.
-   * - ``poison_spm``
-     - Expects an 8-byte scratchpad write of the poisoned word to repair it; under the rule only
-       a full-line scratchpad write does. Failed on Controller, seed 1.
-   * - ``poison_evict``
-     - Expects a whole-word write of the poisoned word to clear it before the eviction, and the
-       DRAM image and the refill to be clean after it. Failed on Controller, seed 1.
-   * - ``unit/tb_axl_bank_ecc_ctl``
-     - Its ``fill_poison`` step expects a write of a whole poisoned word, and pending writes
-       that cover a poisoned word whole before the fill, to clear the poison (the rule before).
-       Failed, seeds 1 to 3, on ``fill_poison`` only. ``tb_axl_bank_ecc_gw`` and
-       ``tb_axl_bank_ecc_smoke`` run the same step; they were not run on this RTL.
    * - ``unit/tb_axl_bank_ctl``
      - Seed 1 fails once: a read whose critical-beat response carries the SLVERR of the beats
        arrived is answered after the bench's response backpressure held it while a newer refill
@@ -598,8 +587,8 @@ Weaknesses found by review, probes or measurement
        exclusive sequences of one ID in flight at once are not checked (the generator avoids
        that stimulus). Coherence-order facts are derived per byte, not across the bytes of one
        access. A poisoned word whose line was invalidated, or held across a reset, may answer
-       either way until a whole write of the word (the model does not know whether the line
-       was written back with its poison first).
+       either way until a full-line write of its line (the model does not know whether the
+       line was written back with its poison first).
    * - Scoreboard and DRAM image
      - After a reset or a reported invalidation a byte may hold any value ever written to it
        through the cache, so the DRAM image check at those points rejects only values never
@@ -702,8 +691,8 @@ Weaknesses found by review, probes or measurement
      - The scoreboard does not tell the model whether a write went around the cache (where the
        DRAM model's AMBA 5 rule clears a word written whole) or was performed in it (where the
        word stays poisoned), so after a write of a whole poisoned word that is not a full-line
-       write the model accepts SLVERR or OKAY for it; ``poison_merge`` and ``poison_partial``
-       check that case by their own response checks. The model recognizes a full-line write as
+       write the model accepts SLVERR or OKAY for it; ``poison_merge``, ``poison_partial``,
+       ``poison_spm`` and ``poison_evict`` check that case by their own response checks. The model recognizes a full-line write as
        one burst naming all eight words of a line (``word_overwritten``, keyed by the burst's AW
        and B cycles: two bursts with the same two cycles would be taken as one), and takes a
        WRAP burst that covers a line in two pieces as a full-line write.
