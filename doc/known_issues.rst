@@ -173,21 +173,18 @@ write now checked to leave the word poisoned, and a full-line write added that c
 pass: ``poison_partial``, ``poison_spm`` and ``poison_evict`` on Controller and the smoke point,
 seed 1; ``tb_axl_bank_ecc_ctl`` seeds 1 to 3, ``tb_axl_bank_ecc_gw`` and
 ``tb_axl_bank_ecc_smoke`` seeds 1 and 2 (``make BUILD=... .../test/<cfg>/<test>.1.res``,
-``.../test/unit/<tb>.<seed>.res``). Listed in ``dv/tests/known_failures.list``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Reason
-   * - ``unit/tb_axl_bank_ctl``
-     - Seed 1 fails once: a read whose critical-beat response carries the SLVERR of the beats
-       arrived is answered after the bench's response backpressure held it while a newer refill
-       of the same line (a prefetch allocated after the failed fill) completed; the bench
-       checks the answer against that newer refill only (it keeps the last refill per line),
-       so the read's response is one the specification allows. It passed on the RTL before
-       the clean-after-write-back rule, which shifts the timing. Seed 2 passes.
+``.../test/unit/<tb>.<seed>.res``). ``unit/tb_axl_bank_ctl`` seed 1 failed after the
+clean-after-write-back change with "read of line 1684d6e3f answered AXL_RESP_SLVERR without a
+failed fill": traced (``+trace_line=1684d6e3f``), the read, accepted at cycle 181099, was the
+primary of the refill handed over at 181123 at its offset, whose beats answered OKAY, OKAY,
+SLVERR, ..., DECERR (merged DECERR); its critical-beat answer SLVERR, the response of the
+beats arrived (``bank.rst``, "MSHR file"), was held by the bench's response backpressure until
+181253, after a newer refill of the line (handed over at 181149, OKAY) had completed. The RTL
+answered as specified; the bench checked the answer against the line's last completed refill
+only. The bench now keeps, per line and in order, the completed refills that a read still
+outstanding may be the primary of, and accepts such an error answer against any of them
+handed over after the read's acceptance (it cannot see which MSHR the read allocated); it
+passes seeds 1 and 2 and has left ``dv/tests/known_failures.list``.
 
 Tests of the correctness fixes, listed in ``dv/tests/known_failures.list`` until the RTL fixes
 they test are merged (run on Controller, seed 1, against the RTL before those fixes, with the

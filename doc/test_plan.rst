@@ -904,7 +904,12 @@ Bank (``tb_axl_bank_*``, ``dv/unit/bank/tb_axl_bank_body.sv``)
   errors; reads carry ``need_words`` (the whole line, or a run of words from the read's offset)
   and are checked in those words. A read accepted after its line's refill was handed over is
   answered only after that refill's last beat (a target after the primary is answered after the
-  FILL); every request is answered within 20,000 cycles of its acceptance (no lost target); the
+  FILL); a read answered with an error is either a target of a refill that failed with that
+  response, or the primary of a refill of its line handed over after its acceptance, answered
+  with the response merged over a prefix of that refill's beats (its critical-beat answer); the
+  bench keeps every completed refill of a line that an outstanding read may be the primary of,
+  in order, since the response backpressure can hold that answer past newer refills of the line;
+  every request is answered within 20,000 cycles of its acceptance (no lost target); the
   stimulus interleaves beats of two refills. A clean or
   clean-and-invalidate may answer SLVERR or DECERR only when a write-back of its line (of its
   set, by set and way) handed over after its acceptance was acknowledged with that response

@@ -191,7 +191,9 @@ module tb_axl_bank_body #(
   bit strict_early;
   bit log_rsp;  // directed checks: responses are logged in rsp_log
   rsp_log_t rsp_log[$];
-  bm_rf_t rf_last[line_t];  // the last completed refill of a line
+  // Completed refills of a line, oldest first: those that a read still outstanding, or a later
+  // one, may have been the primary target of (pruned at each completion, rf_hist_push).
+  bm_rf_t rf_hist[line_t][$];
   out_rec_t wb_out[int];  // by write-back index
   int unsigned wb_lines[line_t];
   err_fill_t err_fills[$];
@@ -631,7 +633,7 @@ module tb_axl_bank_body #(
     refill_lines[r.line]--;
     refill_out.delete(int'(r.mshr));
     rf_mshr_of.delete(r.line);
-    rf_last[r.line] = r;
+    rf_hist_push(r);
     if (r.merged != AXL_RESP_OKAY) begin
       err_fills.push_back('{line: r.line, resp: r.merged, t: cycle});
       partial_ok[r.line] = 1'b1;
@@ -750,17 +752,42 @@ module tb_axl_bank_body #(
     return 1'b0;
   endfunction
 
-  // An error answer of a read that may be the primary of its line's refill, answered from its
-  // needed beats with the response merged up to them: the refill `r` is outstanding, or it is the
-  // line's last completed refill and was handed over after the read's acceptance (the CRIT's
-  // answer may follow the last beat).
+  // Keeps completed refill `r` of its line. A read is the primary target of at most one refill
+  // of its line handed over after its acceptance; refills handed over no later than the
+  // acceptance of every read of the line still outstanding can be no such read's, nor a later
+  // one's, and are dropped.
+  function automatic void rf_hist_push(bm_rf_t r);
+    longint t_min;
+    t_min = cycle;
+    foreach (pend[k]) begin
+      if (pend[k].op == AXL_OP_READ && pend[k].line == r.line && pend[k].t_acc < t_min) begin
+        t_min = pend[k].t_acc;
+      end
+    end
+    if (!rf_hist.exists(r.line)) rf_hist[r.line] = {};
+    while (rf_hist[r.line].size() > 0 && rf_hist[r.line][0].t_ref <= t_min) begin
+      void'(rf_hist[r.line].pop_front());
+    end
+    rf_hist[r.line].push_back(r);
+  endfunction
+
+  // An error answer of a read that may be the primary of a refill of its line, answered from its
+  // needed beats with the response merged up to them (doc/bank.rst, "MSHR file": the
+  // CRIT answers with the response of the beats arrived). The read is the primary of one refill
+  // of its line handed over after its acceptance: the one outstanding now (`r`, when `out`), or
+  // one completed since its acceptance, whose CRIT answer the response backpressure may have
+  // held past its last beat and past newer refills of the line (a prefetch or a read allocated
+  // after a failed fill). The bench does not see which MSHR a read allocated, so each of those
+  // refills is tried, in order.
   function automatic bit early_err_ok(pend_t p, bit out, bm_rf_t r);
-    if (out) return prefix_resp_ok(r, rsp.resp);
-    return rf_last.exists(
-        p.line
-    ) && p.t_acc < rf_last[p.line].t_ref && prefix_resp_ok(
-        rf_last[p.line], rsp.resp
-    );
+    if (out && p.t_acc < r.t_ref && prefix_resp_ok(r, rsp.resp)) return 1'b1;
+    if (!rf_hist.exists(p.line)) return 1'b0;
+    foreach (rf_hist[p.line][i]) begin
+      if (p.t_acc < rf_hist[p.line][i].t_ref && prefix_resp_ok(rf_hist[p.line][i], rsp.resp)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic string rf_resp_str(bm_rf_t r);
@@ -1371,7 +1398,7 @@ module tb_axl_bank_body #(
     refill_lines.delete();
     bm_clear();
     rf_mshr_of.delete();
-    rf_last.delete();
+    rf_hist.delete();
     wb_out.delete();
     wb_lines.delete();
     exp_err.delete();

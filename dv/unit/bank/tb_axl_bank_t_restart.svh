@@ -132,11 +132,11 @@ task automatic t_restart();
     wait_answered({"early restart: ", what});
     wait_quiet({"early restart: ", what});
     log_rsp = 1'b0;
-    if (!rf_last.exists(l)) begin
+    if (!rf_hist.exists(l) || rf_hist[l].size() == 0) begin
       fail($sformatf("early restart, %s: no refill of line %h completed", what, l));
       continue;
     end
-    rf = rf_last[l];
+    rf = rf_hist[l][$];
     have_prim = 1'b0;
     foreach (rsp_log[i]) begin
       if (rsp_log[i].line == l && rsp_log[i].op == AXL_OP_READ && rsp_log[i].off == off &&
