@@ -183,8 +183,10 @@ beats arrived (``bank.rst``, "MSHR file"), was held by the bench's response back
 answered as specified; the bench checked the answer against the line's last completed refill
 only. The bench now keeps, per line and in order, the completed refills that a read still
 outstanding may be the primary of, and accepts such an error answer against any of them
-handed over after the read's acceptance (it cannot see which MSHR the read allocated); it
-passes seeds 1 and 2 and has left ``dv/tests/known_failures.list``.
+handed over after the read's acceptance (it cannot see which MSHR the read allocated, so an
+answer that matches the beats of another of those refills than its own passes too). With it
+``tb_axl_bank_ctl``, ``tb_axl_bank_gw`` and ``tb_axl_bank_smoke`` pass seeds 1 and 2, and
+``unit/tb_axl_bank_ctl`` has left ``dv/tests/known_failures.list``.
 
 Tests of the correctness fixes, listed in ``dv/tests/known_failures.list`` until the RTL fixes
 they test are merged (run on Controller, seed 1, against the RTL before those fixes, with the
