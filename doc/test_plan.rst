@@ -632,7 +632,11 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        word, a whole-line write without one byte of the word and an 8-byte write of the whole
        word (the last two cover the line together): after each, a whole-line read answers SLVERR
        on that word's beats only (data of the others checked by the scoreboard); then a full-line
-       write: OKAY on every beat with the written data.
+       write: OKAY on every beat with the written data. On a copy of the RTL whose S5 merge keeps
+       the poison on a full-line write (``axl_bank_s5``, ``s5_merged_poison = base_poison_i``;
+       run by hand, not in ``dv/mutants/test_bugs.tsv``), ``poison_partial`` and ``poison_spm``
+       fail at their full-line write steps (Controller, seed 1), and ``tb_axl_bank_ecc_ctl``
+       seed 1 fails in ``data_uncorr``, ``poison_repro`` and ``fill_poison``.
    * - ``maint_line``
      - Range maintenance of exactly one line (``MNT_ADDR_END`` inclusive; ``maint.rst``: empty
        only when the end is below the start), at the first and last line of 4 KiB pages and on
