@@ -219,42 +219,29 @@ reported and not counted, and the summary says when a listed test passes again. 
 failed in the full ``make test`` (``.res`` files of every list and every unit test read) before
 the one poison rule: none. The rule (``architecture.rst``, "Poison and error containment": a
 write leaves every poisoned word poisoned, a write of a whole word included; only a full-line
-write clears) changed what three tests expect, and they are listed in
-``dv/tests/known_failures.list`` until they are rewritten for it:
+write clears) changed what ``poison_partial``, ``poison_spm``, ``poison_evict`` and the
+``fill_poison`` step of the bank ECC benches expect; they are rewritten for it (each whole-word
+write now checked to leave the word poisoned, and a full-line write added that clears it) and
+pass: ``poison_partial``, ``poison_spm`` and ``poison_evict`` on Controller and the smoke point,
+seed 1; ``tb_axl_bank_ecc_ctl`` seeds 1 to 3, ``tb_axl_bank_ecc_gw`` and
+``tb_axl_bank_ecc_smoke`` seeds 1 and 2 (``make BUILD=... .../test/<cfg>/<test>.1.res``,
+``.../test/unit/<tb>.<seed>.res``). ``unit/tb_axl_bank_ctl`` seed 1 failed after the
+clean-after-write-back change with "read of line 1684d6e3f answered AXL_RESP_SLVERR without a
+failed fill": traced (``+trace_line=1684d6e3f``), the read, accepted at cycle 181099, was the
+primary of the refill handed over at 181123 at its offset, whose beats answered OKAY, OKAY,
+SLVERR, ..., DECERR (merged DECERR); its critical-beat answer SLVERR, the response of the
+beats arrived (``bank.rst``, "MSHR file"), was held by the bench's response backpressure until
+181253, after a newer refill of the line (handed over at 181149, OKAY) had completed. The RTL
+answered as specified; the bench checked the answer against the line's last completed refill
+only. The bench now keeps, per line and in order, the completed refills that a read still
+outstanding may be the primary of, and accepts such an error answer against any of them
+handed over after the read's acceptance (it cannot see which MSHR the read allocated, so an
+answer that matches the beats of another of those refills than its own passes too). With it
+``tb_axl_bank_ctl``, ``tb_axl_bank_gw`` and ``tb_axl_bank_smoke`` pass seeds 1 and 2, and
+``unit/tb_axl_bank_ctl`` has left ``dv/tests/known_failures.list``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Reason
-   * - ``poison_partial``
-     - Its last step writes all eight bytes of the poisoned word and expects OKAY on the read;
-       the rule keeps the word poisoned (SLVERR). Failed on Controller, seed 1
-       (``make BUILD=... COVERAGE=0 .../test/controller/poison_partial.1.res``): four "after a
-       whole write of it" checks.
-   * - ``poison_spm``
-     - Expects an 8-byte scratchpad write of the poisoned word to repair it; under the rule only
-       a full-line scratchpad write does. Failed on Controller, seed 1.
-   * - ``poison_evict``
-     - Expects a whole-word write of the poisoned word to clear it before the eviction, and the
-       DRAM image and the refill to be clean after it. Failed on Controller, seed 1.
-   * - ``unit/tb_axl_bank_ecc_ctl``
-     - Its ``fill_poison`` step expects a write of a whole poisoned word, and pending writes
-       that cover a poisoned word whole before the fill, to clear the poison (the rule before).
-       Failed, seeds 1 to 3, on ``fill_poison`` only. ``tb_axl_bank_ecc_gw`` and
-       ``tb_axl_bank_ecc_smoke`` run the same step; they were not run on this RTL.
-   * - ``unit/tb_axl_bank_ctl``
-     - Seed 1 fails once: a read whose critical-beat response carries the SLVERR of the beats
-       arrived is answered after the bench's response backpressure held it while a newer refill
-       of the same line (a prefetch allocated after the failed fill) completed; the bench
-       checks the answer against that newer refill only (it keeps the last refill per line),
-       so the read's response is one the specification allows. It passed on the RTL before
-       the clean-after-write-back rule, which shifts the timing. Seed 2 passes.
-
-Tests of the correctness fixes, listed in ``dv/tests/known_failures.list`` until the RTL fixes
-they test are merged (run on Controller, seed 1, against the RTL before those fixes, with the
-Makefile's test build; failures as seen):
+The tests of the correctness fixes each failed on the RTL before its fix (Controller, seed 1,
+the Makefile's test build; failures as seen):
 
 - ``excl_spm``: every exclusive read of the scratchpad window answers OKAY (EXOKAY due), every
   exclusive write after one answers OKAY (EXOKAY due), the retry loop's reads answer OKAY and
@@ -267,12 +254,16 @@ Makefile's test build; failures as seen):
   three trials; the set/way-then-by-address and the two-cleans cases pass (completion in order
   hides the younger clean's early answer at the top).
 
-On a copy of this branch with the RTL of the fixes (bank, MSHR and maintenance engine files of
-the branch that makes them, at its commit "Clean of a present line waits for its write-back in
-flight; set/way commands end with the barrier"), Controller, seed 1: ``excl_spm``,
-``poison_merge``, ``maint_clean_wb``, ``excl_plain_read``, ``amo_err``, ``reg_fields`` and
-``pf_age`` pass; ``poison_partial`` fails on its last step (it expects a whole-word write to
-clear the poison, the rule before the fixes). The smoke point was not run.
+With the RTL of the fixes (bank, MSHR and maintenance engine at commit "Clean of a present line
+waits for its write-back in flight; set/way commands end with the barrier"), Controller, seed 1:
+``excl_spm``, ``poison_merge``, ``maint_clean_wb``, ``excl_plain_read``, ``amo_err``,
+``reg_fields`` and ``pf_age`` pass.
+
+``port_user`` (listed in ``dv/tests/known_failures.list``) fails its occupancy check on
+Controller, seed 1: ``PMU_OCC0`` reads 11 after the test's 12 line writes of port 0; its
+partition-default and hint-default checks pass. The test reads the counter 8 cycles after the
+last write response, and a write may be answered before its line is installed; whether the
+test's timing or the count is wrong was not examined.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -753,8 +744,8 @@ Weaknesses found by review, probes or measurement
        exclusive sequences of one ID in flight at once are not checked (the generator avoids
        that stimulus). Coherence-order facts are derived per byte, not across the bytes of one
        access. A poisoned word whose line was invalidated, or held across a reset, may answer
-       either way until a whole write of the word (the model does not know whether the line
-       was written back with its poison first).
+       either way until a full-line write of its line (the model does not know whether the
+       line was written back with its poison first).
    * - Scoreboard and DRAM image
      - After a reset or a reported invalidation a byte may hold any value ever written to it
        through the cache, so the DRAM image check at those points rejects only values never
@@ -857,8 +848,8 @@ Weaknesses found by review, probes or measurement
      - The scoreboard does not tell the model whether a write went around the cache (where the
        DRAM model's AMBA 5 rule clears a word written whole) or was performed in it (where the
        word stays poisoned), so after a write of a whole poisoned word that is not a full-line
-       write the model accepts SLVERR or OKAY for it; ``poison_merge`` and ``poison_partial``
-       check that case by their own response checks. The model recognizes a full-line write as
+       write the model accepts SLVERR or OKAY for it; ``poison_merge``, ``poison_partial``,
+       ``poison_spm`` and ``poison_evict`` check that case by their own response checks. The model recognizes a full-line write as
        one burst naming all eight words of a line (``word_overwritten``, keyed by the burst's AW
        and B cycles: two bursts with the same two cycles would be taken as one), and takes a
        WRAP burst that covers a line in two pieces as a full-line write.
