@@ -260,10 +260,29 @@ waits for its write-back in flight; set/way commands end with the barrier"), Con
 ``reg_fields`` and ``pf_age`` pass.
 
 ``port_user`` (listed in ``dv/tests/known_failures.list``) fails its occupancy check on
-Controller, seed 1: ``PMU_OCC0`` reads 11 after the test's 12 line writes of port 0; its
+Controller and the smoke point (passes on Gateway), seed 1; on Controller ``PMU_OCC0`` reads 11 after the test's 12 line writes of port 0; its
 partition-default and hint-default checks pass. The test reads the counter 8 cycles after the
 last write response, and a write may be answered before its line is installed; whether the
 test's timing or the count is wrong was not examined.
+
+In the integrated ``make test`` of this release (``make BUILD=... JOBS=8 test``, every list and
+unit test; 208 passed, 21 failed, before the rewritten poison tests and bank benches were
+built), four more new tests failed where they had not run before, and are listed in
+``dv/tests/known_failures.list``:
+
+- ``smoke/maint_clean_wb``: "case 2 never reached": on two banks of eight ways the test's
+  stimulus does not bring about its second case (a set/way CLEAN of a set whose dirty line was
+  just evicted). Passes on Controller.
+- ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
+  expects 16 and 16. Passes on Controller and Gateway. Not examined.
+- ``smoke/pf_age``: at a 270-cycle gap between demand reads 16 prefetches were issued where a
+  saturated stream age (start depth 1) gives 2. Passes on Controller. Not examined; the
+  prefetcher's age on the smoke point is therefore not shown to saturate.
+- ``gateway/inj_random``: the bounded SLVERR check rejects one SLVERR (cycle 6874, port 0, line
+  ``0021fd9d4`` word 6), whose line and word are those of an uncorrectable error record that a
+  register injection produced; the check's tie of an answer to its injection misses this case
+  (the answer came before any error record was read). Not examined further; until it is, the
+  bounded check is not shown to hold on Gateway.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
