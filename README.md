@@ -38,7 +38,8 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   buffering with byte strobes, WLAST checked against AWLEN (SLVERR on a mismatch).
 - Exclusive accesses decided at the bank's ordering point: eight reservation slots per port, a
   reservation table per bank at S3; of competing exclusive writes to one line at most one
-  passes, and any write ordered after the reservation fails it.
+  passes, and any write ordered after the reservation fails it; exclusive accesses to the
+  scratchpad window follow the same rules (a failed exclusive write changes no memory).
 - AMBA 5 atomics (AtomicStore, AtomicLoad, AtomicSwap, AtomicCompare) executed in the banks by an
   8-byte ALU: every operation in both endiannesses, AtomicCompare with up to 16 bytes of
   outbound data on 64-bit and 128-bit ports.
@@ -67,7 +68,10 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
 - SECDED on every 64 data bits and every tag with in-place correction; poison kept per 64-bit
   word (a mark that no further single-bit upset turns into a correctable word), carried to
   memory and back on the manager ports' user signals; reads answer SLVERR on the beats that
-  overlap a poisoned word; a patrol scrubber; error records in the style of a RAS error record
+  overlap a poisoned word until the line is invalidated or replaced by a full-line write (any
+  other write leaves the word poisoned, on the hit path and at an MSHR install alike); a clean
+  of a line is answered only after its write-back in flight is acknowledged, and every
+  maintenance command with line requests ends with a barrier; a patrol scrubber; error records in the style of a RAS error record
   (queue of four, overflow, corrected-error counters with a threshold interrupt); error
   injection by register.
 - Stream prefetcher: training on the first miss, start depth from the observed gap, adaptive
