@@ -270,10 +270,12 @@ VL_EXTRA ?=
 # -Os two of its files took over 18 CPU minutes each to compile, at -O0 a few; the run time of
 # a unit test is small at any level.
 VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-# C++ optimization of the top-level builds: Verilator's defaults (-Os for the model, none for
-# the code that runs once); the mutant and test-bug copies build at -O0, since each compiles
-# once and runs one test.
-VL_TB_OPT ?=
+# C++ optimization of the top-level builds: -O1 for the model (Verilator's default is -Os),
+# none for the code that runs once; the mutant and test-bug copies build at -O0, since each
+# compiles once and runs one test. Measured on the Controller testbench (doc/test_plan.rst, "CI
+# time"): the C++ step took 305 s at -O1 against 936 s at -Os, and random, perf_miss_bw, smoke
+# and perf_prefetch ran no slower.
+VL_TB_OPT ?= OPT_FAST=-O1
 
 # Recipe of a build: $(1) object folder, $(2) top module, $(3) sources and options, $(4) make
 # variables of the C++ step, $(5) name in the messages. The binary is removed on a failure.

@@ -893,11 +893,12 @@ Weaknesses found by review, probes or measurement
        saturation. Whether the age lags the port-side gap by the events' path or by more was not
        examined.
    * - Build, optimization level of the models
-     - The testbench models compile at Verilator's default ``-Os`` (``VL_TB_OPT`` empty); one
-       3.0 MB Gateway model file took 130 CPU seconds there against 52 at ``-O1`` and 12 at
-       ``-O0`` (``test_plan.rst``, "CI time"). The run time of the top-level tests at a lower
-       level was not measured, so the default was not lowered; it is the largest lever on the
-       CI time left.
+     - The testbench models compile at ``-O1`` (``VL_TB_OPT``, Verilator's default is ``-Os``).
+       Measured on the Controller testbench with coverage, the two builds side by side on the
+       same shared machine: the C++ step took 305 s at ``-O1`` against 936 s at ``-Os``, and
+       ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) took 10, 5, 1 and
+       2 s against 11, 6, 0 and 2 s. The longer Gateway runs were not compared at the two
+       levels.
    * - Build, one file per split
      - With ``--output-groups 0`` every split file is its own compile (559 files for Gateway),
        each loading the precompiled header: the CPU cost of that against the earlier groups was

@@ -1325,9 +1325,18 @@ Controller 23 MB and 22 MB. Verilator itself took 144 CPU seconds on Gateway, 51
 point and 25 on Controller. One Gateway model file of 3.0 MB (``Vaxl_tb_top___024root__3.cpp``)
 took 130 CPU seconds at ``-Os``, 52 at ``-O1`` and 12 at ``-O0`` (gcc 12, one process each, on
 the shared machine); the largest Gateway model file is 4.8 MB, the largest one-time file 9.8 MB.
-So the testbench builds at ``-Os`` are most of the CPU time of ``.ci/run``, and the model's
-optimization level is its largest single lever; ``VL_TB_OPT`` sets it (for example
-``make VL_TB_OPT="OPT_FAST=-O1" test``).
+So the testbench builds at ``-Os`` were most of the CPU time of ``.ci/run``, and the model's
+optimization level its largest single lever; ``VL_TB_OPT`` sets it, and its default is now
+``OPT_FAST=-O1``. On the Controller testbench (coverage on, built side by side with an ``-Os``
+build on the same machine) the C++ step took 305 s at ``-O1`` against 936 s at ``-Os``, and the
+runs of ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) were no slower
+(10, 5, 1 and 2 s against 11, 6, 0 and 2 s).
+
+In the integrated ``make test`` of this release at ``-Os`` (``make BUILD=... JOBS=8 test``, one
+test-bug run beside it) the testbench builds took, wall time: Gateway 2,604 s, smoke point
+2,273 s, ``bank1m`` 2,216 s, ``spm2k`` 1,941 s, Controller 1,874 s, nearly all of it C++; the
+longest runs were 180 s (Gateway), 95 s (Controller), 88 s (``bank1m``) and 79 s (smoke point),
+and the runs' own times added up to 4,778 s.
 
 Clean-clone run of this release (commit ``24a9efb``; its per-step CPU print read a subshell's
 times and showed 0, fixed after it), started 23:11 UTC on the 8-core machine while seven other
