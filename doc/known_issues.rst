@@ -283,6 +283,13 @@ built), four more new tests failed where they had not run before, and are listed
   register injection produced; the check's tie of an answer to its injection misses this case
   (the answer came before any error record was read). Not examined further; until it is, the
   bounded check is not shown to hold on Gateway.
+- ``gateway/poison_evict`` (rewritten for the rule, then run on Gateway): "DRAM image, written
+  back after a full-line write: word 1 of line 002d00040 poisoned 1, expected 0". Controller and
+  the smoke point pass, and ``poison_partial`` on Gateway reads such a line back OKAY after its
+  full-line write. Whether the test's second eviction wrote the line back before its DRAM check
+  (16 ways and the bank hash on Gateway) or the write-back carried stale poison was not
+  examined; until it is, a stale poison mark in memory after a full-line write on Gateway is
+  not excluded.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
