@@ -398,6 +398,11 @@ Weaknesses found by review, probes or measurement
        SDC's input and output delays (20% of the period each side); the paths between units
        of the Controller top level are timed by those budgets only, and no layout of the top
        level (units placed together, with the bank and front ends) exists.
+   * - Simulation fill of the RAM models
+     - The simulation-only fill of a RAM's content (``axl_pkg::sim_ram_seed`` and
+       ``sim_ram_next``, or zero under ``+axl_ram_zero``) is written out in each RAM model:
+       ``axl_ram_1p``, ``axl_ram_2p``, the new ``axl_ram_2p_be`` and the two ASAP7 macro models.
+       One shared task would serve them all; not done in this release.
    * - Gate-level testbench top
      - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
        of the RTL, kept in step by hand; a change of the RTL testbench top that is not carried
