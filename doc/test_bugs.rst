@@ -153,6 +153,17 @@ Bugs
 What was run
 ------------
 
+Rows added in release 1.0, run on the integrated RTL of this release with ``JOBS=2
+dv/scripts/test_bugs.sh OUT sb_last_beat sb_rresp_beat0 sb_last_lane poison_line_wide
+driver_byte_write poison_install_clear poison_wr_hit_clear pf_forced_off``, the unmodified copy
+taken before the poison tests were rewritten for the one poison rule: ``sb_last_beat``,
+``sb_rresp_beat0``, ``sb_last_lane``, ``poison_line_wide`` and ``poison_install_clear`` caught by
+scoreboard mismatches, ``driver_byte_write`` by scoreboard mismatches of ``sw_driver``
+(Controller), ``pf_forced_off`` by the performance verdict of ``perf_prefetch`` (Gateway);
+``poison_wr_hit_clear`` not run, since that copy's ``poison_partial`` still checked the rule
+before the one poison rule and failed unmodified. The rewritten ``poison_partial`` passes on the
+RTL (Controller, smoke point and Gateway); the row itself has not been run against it.
+
 ``dv/scripts/test_bugs.sh build/testbugs/final`` ran every row (13 minutes, two Verilator build
 jobs), each against an unmodified copy that passed the same test first. That run predates the
 current RTL of the bank and the front end, and the script has not been run on the current RTL.
