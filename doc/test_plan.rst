@@ -413,9 +413,12 @@ proofs, and the row redrawn by the draw's own rule: ``dv/scripts/mutants_draw.sh
 table's seed on the RTL without the cell, into a scratch table, gives for the same slot (unit
 ``common``, class data) ``rtl/common/axl_qos_wrr_arb.sv`` line 72, the highest-QoS set of the
 crossbar's arbiter; the configuration is Controller (the smallest that has a point in the
-file), the fault drops the eligibility term, the test is ``smoke``. The redrawn row has not
-been run yet (``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m16`` was stopped while its
-unmodified copy was still building), so whether the named checker kills it is not known.
+file), the fault drops the eligibility term, the test is ``smoke``. On the integrated RTL of
+release 1.0, ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m16 m06 m20 m18`` (the redrawn
+row and the rows of the MSHR and write-back buffer, whose lines moved with their RAM storage)
+killed all four: ``m16`` by the arbiter's assertion ``a_gnt_not_eligible`` in ``smoke``,
+``m06`` and ``m18`` by design assertions, ``m20`` by the test's DRAM check (737 s, four jobs).
+The other rows were not run on this RTL outside ``make mutants``.
 
 The table was drawn once with ``make mutants-draw``, seed
 ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``, without coverage data (``make coverage`` had not
