@@ -5,8 +5,9 @@
 // parallel with the tag decode (pass_o, combinational). At the commit of the request in S3
 // (commit_i): an exclusive READ, or SPM_READ of a scratchpad way, sets its entry to its line; a
 // write that is performed (WRITE, SPM_WRITE, an exclusive one that passes, ATOMIC) clears every
-// entry holding its line, from every port and slot; an exclusive write that fails changes nothing. One request commits per cycle, so
-// every decision sees every earlier one (architecture, "Exclusive accesses").
+// entry holding its line, from every port and slot; an exclusive write that fails changes
+// nothing. One request commits per cycle, so every decision sees every earlier one
+// (architecture, "Exclusive accesses").
 // Timing: the commit, the last signal of S3, only loads the two flags of a pending-update
 // register (with the line and entry, loaded every cycle); the table applies that update in the
 // next cycle, and pass_o and the table's next state read the table with the pending update

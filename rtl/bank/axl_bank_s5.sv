@@ -5,9 +5,9 @@
 // The line read at S4 arrives as base_i (corrected, or taken from the merge buffer) with its
 // uncorrectable words in base_poison_i; the write data of a request comes from the write data
 // store's S5 register (s5_wd_i). Poison is per 64-bit word: a write leaves it, a whole-word
-// write included; a full-line write (one request, every strobe) clears it. A victim or cleaned line is pushed with its
-// uncorrectable words poisoned; other pushes (write-around, pending bytes of a failed refill)
-// carry requester bytes, which are never poisoned.
+// write included; a full-line write (one request, every strobe) clears it. A victim or cleaned
+// line is pushed with its uncorrectable words poisoned; other pushes (write-around, pending
+// bytes of a failed refill) carry requester bytes, which are never poisoned.
 // Latency: the FILL/CRIT registers load at the S4 edge (s4_load_i); the rest is combinational
 // at S5. Handshakes: none (rsp_push_o and wb_push_o are strobes into their queues).
 `include "axl_assert.svh"
