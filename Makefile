@@ -1,5 +1,5 @@
 # Axial-L2C build targets. Run from the repository root.
-#   make lint test elab coverage formal mutants   everything CI runs (.ci/run)
+#   make ci                                       everything CI runs, side by side (.ci/run)
 #   make BUILD=build/me test                      outputs under another folder
 # Outputs go to $(BUILD)/; nothing is written elsewhere.
 
@@ -10,8 +10,13 @@ SHELL := bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 # Parallel by default so that `make test` builds the configurations side by side; every
-# independent check runs to its end, so one run reports every failure.
-MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --keep-going --no-builtin-rules
+# independent check runs to its end, so one run reports every failure. A make started under
+# another make's job server (a step of make ci, a mutant copy's build, the coverage reruns)
+# takes its jobs from that server: JOBS sets the job count of the outermost make only.
+MAKEFLAGS += --output-sync=target --keep-going --no-builtin-rules
+ifeq ($(findstring --jobserver-auth,$(MAKEFLAGS)),)
+MAKEFLAGS += --jobs=$(JOBS)
+endif
 
 include cfg.mk
 
@@ -82,7 +87,7 @@ unit_list = $(word 2,$(subst :, ,$(1)))
 list_of = $(call unit_list,$(filter $(1):%,$(LINT_UNITS)))
 
 # ------------------------------------------------------------------------------------------
-.PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth synth-units clean \
+.PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth synth-units clean ci \
     tools design lint-sw lint-format lint-units lint-top elab-units elab-top cov-runs FORCE
 help:
 	@echo "Targets:"
@@ -100,6 +105,8 @@ help:
 	@echo "         that doc/known_issues.rst does not list (doc/coverage.rst)"
 	@echo "  mutants  one-line RTL faults of dv/mutants/mutants.tsv, each on a copy of rtl/"
 	@echo "         with its test (doc/test_plan.rst); mutants-draw draws the table's lines"
+	@echo "  ci     every step above (lint test elab coverage formal mutants test-bugs) side by"
+	@echo "         side under one job server, each step's output and time printed as it ends"
 	@echo "  synth  ASAP7 synthesis and OpenSTA of the whole top level, Controller then Gateway,"
 	@echo "         hierarchy kept for a per-unit table (syn/top/, outside CI; SYNTH_TOPS, NUM_CORES)"
 	@echo "  synth-units  ASAP7 synthesis and OpenSTA of each Gateway unit (syn/, outside CI;"
@@ -426,6 +433,20 @@ mutants: design tools
 
 mutants-draw:
 	@dv/scripts/mutants_draw.sh $(MUTANT_TABLE)
+
+# ------------------------------------------------------------------------------------------
+# ci: the steps of .ci/run side by side under this make's job server (JOBS jobs in all): lint,
+# elab, formal, mutants and test-bugs need nothing of make test, and coverage needs its runs.
+# Each step is a make of its own (.ci/step) whose output goes to $(BUILD)/ci/<step>.log and is
+# printed when the step ends, with its time and CPU seconds; $(BUILD)/ci/<step>.status holds
+# its verdict. make test is listed first, since the Gateway testbench build is the longest
+# chain; the mutant and test-bug tables next, the longest steps after it.
+# ------------------------------------------------------------------------------------------
+CI_STEPS := test mutants test-bugs elab formal lint coverage
+ci: $(addprefix ci-,$(CI_STEPS))
+ci-coverage: ci-test
+$(addprefix ci-,$(CI_STEPS)): ci-%: FORCE
+	+@MAKE='$(MAKE)' .ci/step $* $(BUILD)/ci
 
 # ------------------------------------------------------------------------------------------
 # synth-units: per-unit synthesis on ASAP7 (stock OpenROAD flow) and OpenSTA, outside CI;
