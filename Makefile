@@ -256,13 +256,17 @@ $(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f | tools
 # ------------------------------------------------------------------------------------------
 # Simulation builds: assertions on, X given random values, warnings kept in the build log; a
 # failed parameter check ($fatal at elaboration, USERFATAL) still stops the build.
-# A build has two steps. Verilator writes the C++ (VL_GEN_JOBS threads), one file per split
-# (--output-groups 0: no concatenation into one file per job, which left one compile of a
-# group of the largest files on the critical path); then Verilator's own makefile compiles it
-# as a sub-make of this make, so that the compiles of every build share the jobs of make -j
-# with the test runs. Each build prints its time (Verilator and C++ apart).
+# A build has two steps. Verilator writes the C++ (VL_GEN_JOBS threads); then Verilator's own
+# makefile compiles it as a sub-make of this make, so that the compiles of every build share the
+# jobs of make -j with the test runs. Each build prints its time (Verilator and C++ apart).
+# Verilator concatenates its small files into VL_OUTPUT_GROUPS compiles (--output-groups; its
+# large files, the design's splits, stay compiles of their own): every compile loads the
+# precompiled header (145 MB for Controller), about 1.8 CPU seconds each, so that one compile
+# per file (--output-groups 0, 405 on Controller) spent more CPU on loading it than on code
+# (doc/test_plan.rst, "CI time").
+VL_OUTPUT_GROUPS ?= 16
 VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal \
-    -Werror-USERFATAL --x-assign unique --x-initial unique --output-groups 0
+    -Werror-USERFATAL --x-assign unique --x-initial unique --output-groups $(VL_OUTPUT_GROUPS)
 VL_GEN_JOBS ?= 2
 # The test builds carry line, branch and covergroup coverage, and every run writes its data
 # beside its log (<run>.dat), so that one run of each test serves make test and make coverage

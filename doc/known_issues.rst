@@ -911,11 +911,19 @@ Weaknesses found by review, probes or measurement
        ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) took 10, 5, 1 and
        2 s against 11, 6, 0 and 2 s. The longer Gateway runs were not compared at the two
        levels.
-   * - Build, one file per split
-     - With ``--output-groups 0`` every split file is its own compile (559 files for Gateway),
-       each loading the precompiled header: the CPU cost of that against the earlier groups was
-       not measured. Many large compiles side by side need memory: on the shared 23 GB machine
-       free memory reached zero during the clean-clone run of this release (other builds
+   * - Build, compile units of a testbench
+     - Verilator concatenates its small files into ``VL_OUTPUT_GROUPS`` (16) compiles; its large
+       files (the design's splits) stay compiles of their own. Every compile loads the
+       precompiled header (145 MB on Controller, about 1.8 CPU seconds a load), so that one
+       compile per file (``--output-groups 0``, 405 on Controller) spent more CPU on that than on
+       code: the Controller testbench's generated C++ (make test's options, ``-O1``, coverage,
+       compiler cache off) took 375 CPU s in 50 compiles with 16 groups against about 1,130 in
+       405 (115 files measured, the rest estimated from every fourth file;
+       ``test_plan.rst``, "CI time"). Measured on Controller only; the other configurations'
+       builds were not measured with groups. A group of small files is one compile: a change in
+       one of them recompiles its group (a test-bug row on a test class), about 10 CPU s at
+       ``-O1``. Many large compiles side by side need memory: on the shared 23 GB machine free
+       memory reached zero during the clean-clone run of the previous release (other builds
        beside it).
    * - Build recipe and ``make -n``
      - The testbench and unit-bench build recipes call Verilator's makefile through ``$(MAKE)``
