@@ -279,8 +279,11 @@ VL_EXTRA ?=
 # C++ optimization of the unit-test builds (variables of Verilator's makefile). The unit
 # benches are short runs of large generated C++ (the register bench holds three instances): at
 # -Os two of its files took over 18 CPU minutes each to compile, at -O0 a few; the run time of
-# a unit test is small at any level.
-VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# a unit test is small at any level. OPT_SLOW stays empty (gcc's default, -O0): with the same
+# flags for the model and the one-time code, the two precompiled-header compiles are one
+# command to the compiler cache, which then keeps one header for both, and every later build
+# of a copy misses on the other's files.
+VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_GLOBAL=-O0
 # C++ optimization of the top-level builds: -O1 for the model (Verilator's default is -Os),
 # none for the code that runs once; the mutant and test-bug copies build at -O0, since each
 # compiles once and runs one test. Measured on the Controller testbench (doc/test_plan.rst, "CI

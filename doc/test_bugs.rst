@@ -20,8 +20,10 @@ old line, the new line, the test that must catch it (name, configuration, seed) 
 on what the fault breaks. ``dv/scripts/test_bugs.sh [OUT [ID...]]`` (``OUT`` defaults to
 ``build/test_bugs``) does, for each row:
 
-1. runs the row's test on an unmodified copy (``OUT/base/``, one build per configuration); the
-   row is not run when that test fails there;
+1. runs the row's test on the unmodified baseline copy that the mutant table shares
+   (``dv/scripts/row_base.sh``; ``BASE_DIR``, default ``OUT/../row_base/``: one build per
+   configuration and one run per configuration, test and seed for both tables, even when
+   ``make ci`` runs them side by side); the row is not run when that test fails there;
 2. copies ``rtl/``, ``dv/``, ``sw/``, ``syn/``, ``lint/``, ``Makefile`` and ``cfg.mk`` to
    ``OUT/<id>/`` and replaces the old line by the new line in the copy; the old text must occur
    exactly once as a whole line, otherwise the row is reported as not run;
@@ -34,9 +36,10 @@ on what the fault breaks. ``dv/scripts/test_bugs.sh [OUT [ID...]]`` (``OUT`` def
 
 It prints one line per bug and exits non-zero when a bug is not caught or could not be run.
 The baselines and then the rows run side by side: ``JOBS`` (default 2; ``make test-bugs`` gives
-half of the Makefile's ``JOBS``, ``TEST_BUG_JOBS``) rows at a time, each build with two compile
-jobs, without coverage, with C++ at ``-O0`` and through one compiler cache; each row runs only
-its named test. ``TEST_TIMEOUT`` (default 900 s) is the wall-clock limit of a run.
+half of the Makefile's ``JOBS``, ``TEST_BUG_JOBS``) rows at a time, each build taking its
+compile jobs from the job server of the make it runs under (two without one), without coverage,
+with C++ at ``-O0`` and through one compiler cache, which the baseline's build fills for the
+rows' unchanged C++; each row runs only its named test. ``TEST_TIMEOUT`` (default 900 s) is the wall-clock limit of a run.
 
 Bugs
 ----

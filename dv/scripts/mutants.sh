@@ -5,8 +5,9 @@
 # not copied: only the RTL is changed, and only in the copy), replaces the row's old text, which
 # must occur exactly once on the row's line, by its new text, builds the testbench of the row's
 # configuration there (COVERAGE=0, C++ at -O0, through the shared compiler cache) and runs the
-# row's test
-# and seed. The same test first runs on an unmodified copy (OUT_DIR/base), which must pass.
+# row's test and seed. The same test first runs on the unmodified baseline copy that the
+# test-bug table shares (dv/scripts/row_base.sh; BASE_DIR, default OUT_DIR/../row_base), which
+# must pass.
 # A mutant is KILLED only when the row's checker reports it in the run's log:
 #   scoreboard  a "SCOREBOARD MISMATCH" line (end-to-end scoreboard against the model)
 #   assertion   an assertion of the RTL (an %Error line naming a source file of rtl/)
@@ -23,8 +24,8 @@
 # only when eqy proves it (not a waiver), and fails otherwise. Exits non-zero unless every row
 # is killed, proved equivalent or waived. Environment: JOBS (mutants
 # built and run side by side, default 3; each build compiles with two jobs), TEST_TIMEOUT
-# (seconds per run), CCACHE_DIR (default OUT_DIR/../ccache, shared by every copy), EQY_JOBS and
-# EQY_TIMEOUT (dv/scripts/mutant_eqy.sh).
+# (seconds per run), CCACHE_DIR (default OUT_DIR/../ccache, shared by every copy), BASE_DIR,
+# EQY_JOBS and EQY_TIMEOUT (dv/scripts/mutant_eqy.sh).
 set -u -o pipefail
 table=${1:?usage: mutants.sh TABLE OUT_DIR [ID...]}
 out=${2:?usage: mutants.sh TABLE OUT_DIR [ID...]}
@@ -40,6 +41,9 @@ command -v ccache > /dev/null && export OBJCACHE=ccache
 [ -f "$table" ] || { echo "ERROR: mutant table $table not found (make mutants-draw)" >&2; exit 1; }
 [ -d rtl ] && [ -f cfg.mk ] || { echo "ERROR: run from the repository root" >&2; exit 1; }
 mkdir -p "$out"
+base=${BASE_DIR:-$(dirname "$out")/row_base}
+# shellcheck source=dv/scripts/row_base.sh
+. dv/scripts/row_base.sh
 
 # Rows: id file line class config old new test seed checker waiver note (tab separated).
 rows=$out/rows.tsv
@@ -52,37 +56,6 @@ make_copy() {
   ln -s "$root/dv" "$root/doc" "$root/lint" "$root/sw" "$root/Makefile" "$root/cfg.mk" "$1/" || return 1
   [ -d "$root/syn" ] && ln -s "$root/syn" "$1/"
   return 0
-}
-# Configuration "unit:<unit>/<tb>" names a unit test of dv/unit/unit_tests.list instead (for a
-# line of a cell that no configuration instantiates); its test column is the same <unit>/<tb>.
-bin_of() {
-  if [[ $2 == unit:* ]]; then
-    local t=${2#unit:}
-    echo "$1/build/test/unit/obj/${t##*/}/V${t##*/}"
-  else
-    echo "$1/build/test/$2/obj/Vaxl_tb_top"
-  fi
-}
-# Builds configuration $2 in copy $1 (the Makefile's own rule, COVERAGE=0).
-build_cfg() {
-  local bin
-  bin=$(bin_of "$1" "$2")
-  [ -x "$bin" ] && return 0
-  # C++ at -O0 (a unit test's build is at -O0 already, VL_UNIT_OPT), two compile jobs.
-  CCACHE_BASEDIR=$1 make -C "$1" BUILD=build COVERAGE=0 JOBS=2 \
-    VL_TB_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    "${bin#"$1"/}" > "$1/make.${2//\//_}.log" 2>&1
-  [ -x "$bin" ]
-}
-# Runs test $3 seed $4 of configuration $2 in copy $1; prints the verdict line.
-run_in() {
-  local stem=$1/${2//\//_}.${3//\//_}.$4
-  if [[ $2 == unit:* ]]; then
-    dv/scripts/run_test.sh "$(bin_of "$1" "$2")" "$stem.log" "$stem.res" "$4"
-  else
-    dv/scripts/run_test.sh "$(bin_of "$1" "$2")" "$stem.log" "$stem.res" "$4" +test="$3"
-  fi
-  head -n 1 "$stem.res"
 }
 # Checkers that reported something in log $1.
 # An %Error line names its source file (with or without its folder): one under rtl/ is an
@@ -111,8 +84,8 @@ reporters() {
   fi
   echo "${how[*]:-}"
 }
-export -f make_copy bin_of build_cfg run_in reporters
-export root out
+export -f make_copy reporters
+export root out base
 
 # One mutant: prints "<id>\t<result>".
 one() {
@@ -129,11 +102,10 @@ one() {
   case $checker in scoreboard | assertion | protocol | watchdog | test) ;;
     *) emit "NOT RUN: unknown checker '$checker'"; return ;;
   esac
-  local base="FAIL no baseline"
-  local bres=$out/base/${cfg//\//_}.${test//\//_}.$seed.res
-  [ -f "$bres" ] && base=$(head -n 1 "$bres")
-  if [[ $base != PASS* ]]; then
-    emit "NOT RUN: unmodified design fails $cfg/$test.$seed: $base"
+  local bv
+  bv=$(base_verdict "$cfg" "$test" "$seed")
+  if [[ $bv != PASS* ]]; then
+    emit "NOT RUN: unmodified design fails $cfg/$test.$seed: $bv"
     return
   fi
   make_copy "$dir" || { emit "NOT RUN: copy failed"; return; }
@@ -192,14 +164,12 @@ selected=$out/selected.tsv
 awk -F'\t' -v only="$only" 'only == "  " || index(only, " " $1 " ")' "$rows" > "$selected"
 [ -s "$selected" ] || { echo "ERROR: no row selected" >&2; exit 1; }
 
-# Baselines: one unmodified copy, each configuration built once, each (config, test, seed) run
-# once.
-make_copy "$out/base" || { echo "ERROR: copy to $out/base failed" >&2; exit 1; }
-cut -f 5 "$selected" | sort -u | xargs -r -P "$jobs" -I{} bash -c \
-  'build_cfg "$out/base" "$1" || echo "ERROR: baseline build of $1 failed: $out/base/make.$1.log" >&2' \
-  _ {}
+# Baselines (dv/scripts/row_base.sh): the unmodified copy shared with the test-bug table, each
+# configuration built once, each (config, test, seed) run once.
+base_copy || { echo "ERROR: copy to $base failed" >&2; exit 1; }
+cut -f 5 "$selected" | sort -u | xargs -r -P "$jobs" -I{} bash -c 'base_build "$1"' _ {}
 awk -F'\t' '{print $5 " " $8 " " $9}' "$selected" | sort -u | xargs -r -P "$jobs" -L 1 bash -c \
-  'run_in "$out/base" "$1" "$2" "$3" > /dev/null' _
+  'base_run "$1" "$2" "$3"' _
 
 tr '\n' '\0' < "$selected" | xargs -0 -r -n 1 -P "$jobs" bash -c 'one "$1"' _ \
   > "$out/results.tsv"

@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # Runs the deliberate test bugs of dv/mutants/test_bugs.tsv: for each row, copies rtl/, dv/,
 # doc/ (the performance verdict reads doc/known_issues.rst), sw/, syn/, lint/, the Makefile and
-# cfg.mk to OUT/<id>/, replaces the row's old line (which must occur exactly once as a whole line) by its new line in that copy only, builds the testbench of the
-# row's configuration there and runs the row's test only. The same test first runs on an
-# unmodified copy (OUT/base/), which must pass. A bug is CAUGHT when its test fails by a checker
-# or assertion, a scoreboard mismatch, the test's own checks or its cycle watchdog; a build
-# error, a wall-clock time-out or a crash is not a kill. Rows run side by side (JOBS at a time,
-# each build with two compile jobs), every build without coverage and through one compiler
-# cache. Prints a summary table; exits non-zero when any bug is not caught.
+# cfg.mk to OUT/<id>/, replaces the row's old line (which must occur exactly once as a whole
+# line) by its new line in that copy only, builds the testbench of the row's configuration there
+# and runs the row's test only. The same test first runs on the unmodified baseline copy that
+# the mutant table shares (dv/scripts/row_base.sh; BASE_DIR, default OUT/../row_base), which
+# must pass. A bug is CAUGHT when its test fails by a checker or assertion, a scoreboard
+# mismatch, the test's own checks or its cycle watchdog; a build error, a wall-clock time-out or
+# a crash is not a kill. Rows run side by side (JOBS at a time; each build takes its compile
+# jobs from the make job server it runs under, or two), every build without coverage and
+# through one compiler cache. Prints a summary table; exits non-zero when any bug is not caught.
 # Usage: dv/scripts/test_bugs.sh [OUT [ID...]]   (OUT defaults to build/test_bugs)
 set -u -o pipefail
 out=${1:-build/test_bugs}
@@ -23,23 +25,18 @@ export out
 export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$out")/ccache}
 export CCACHE_NOHASHDIR=1
 
-bin_of() { echo "$1/build/test/$2/obj/Vaxl_tb_top"; }
+root=$(pwd)
+base=${BASE_DIR:-$(dirname "$out")/row_base}
+export root base
+# shellcheck source=dv/scripts/row_base.sh
+. dv/scripts/row_base.sh
 # Copies the sources to $1.
 copy_to() {
-  rm -rf "$1" && mkdir -p "$1" && cp -r rtl dv doc lint sw syn Makefile cfg.mk "$1"/
-}
-# Builds configuration $2 in copy $1 (no coverage, C++ at -O0, two compile jobs).
-build_cfg() {
-  CCACHE_BASEDIR=$1 make -C "$1" BUILD=build JOBS=2 COVERAGE=0 \
-    VL_TB_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    "build/test/$2/obj/Vaxl_tb_top" > "$1/make.$2.log" 2>&1
-  [ -x "$(bin_of "$1" "$2")" ]
-}
-# Runs test $3 with seed $4 on the build of configuration $2 in $1; prints the verdict line.
-run() {
-  dv/scripts/run_test.sh "$(bin_of "$1" "$2")" "$1/$2.$3.$4.log" "$1/$2.$3.$4.res" "$4" \
-    +test="$3" > /dev/null
-  head -n 1 "$1/$2.$3.$4.res"
+  local s
+  rm -rf "$1" && mkdir -p "$1" || return 1
+  for s in $row_srcs; do
+    [ ! -e "$s" ] || cp -r "$s" "$1"/ || return 1
+  done
 }
 
 # One row (tab separated): prints "<id>\t<result>".
@@ -51,10 +48,10 @@ one() {
     emit "NOT RUN: row has fewer than 8 columns"
     return
   fi
-  local bres=$out/base/$cfg.$test.$seed.res base="FAIL no baseline"
-  [ -f "$bres" ] && base=$(head -n 1 "$bres")
-  if [[ $base != PASS* ]]; then
-    emit "NOT RUN: unmodified design fails $cfg/$test/$seed: $base"
+  local bv
+  bv=$(base_verdict "$cfg" "$test" "$seed")
+  if [[ $bv != PASS* ]]; then
+    emit "NOT RUN: unmodified design fails $cfg/$test/$seed: $bv"
     return
   fi
   local dir=$out/$id n
@@ -75,8 +72,8 @@ one() {
     return
   fi
   local verdict log how=() first
-  verdict=$(run "$dir" "$cfg" "$test" "$seed")
-  log=$dir/$cfg.$test.$seed.log
+  verdict=$(run_in "$dir" "$cfg" "$test" "$seed")
+  log=$(run_stem "$dir" "$cfg" "$test" "$seed").log
   grep -q 'SCOREBOARD MISMATCH' "$log" && how+=(scoreboard)
   grep -q '%Error' "$log" && how+=(checker)
   grep -qi 'watchdog' "$log" && how+=(watchdog)
@@ -94,7 +91,7 @@ one() {
     rm -rf "$dir/rtl" "$dir/build"
   fi
 }
-export -f bin_of copy_to build_cfg run one
+export -f copy_to one
 
 start=$SECONDS
 selected=$out/selected.tsv
@@ -102,14 +99,13 @@ awk -F'\t' -v only="$only" '!/^#/ && NF > 0 && (only == "  " || index(only, " " 
   "$table" > "$selected"
 [ -s "$selected" ] || { echo "ERROR: no row selected from $table" >&2; exit 1; }
 
-# Baselines: one unmodified copy, each configuration built once, each (config, test, seed) run
-# once; then the rows.
-copy_to "$out/base" || { echo "ERROR: copy to $out/base failed" >&2; exit 1; }
+# Baselines (dv/scripts/row_base.sh): the unmodified copy shared with the mutant table, each
+# configuration built once, each (config, test, seed) run once; then the rows.
+base_copy || { echo "ERROR: copy to $base failed" >&2; exit 1; }
 awk -F'\t' 'NF >= 8 {print $6}' "$selected" | sort -u | xargs -r -P "$jobs" -I{} bash -c \
-  'build_cfg "$out/base" "$1" || echo "ERROR: baseline build of $1 failed: $out/base/make.$1.log" \
-    >&2' _ {}
+  'base_build "$1"' _ {}
 awk -F'\t' 'NF >= 8 {print $6 " " $5 " " $7}' "$selected" | sort -u \
-  | xargs -r -P "$jobs" -L 1 bash -c 'run "$out/base" "$1" "$2" "$3" > /dev/null' _
+  | xargs -r -P "$jobs" -L 1 bash -c 'base_run "$1" "$2" "$3"' _
 tr '\n' '\0' < "$selected" | xargs -0 -r -n 1 -P "$jobs" bash -c 'one "$1"' _ > "$out/results.tsv"
 
 echo
