@@ -355,18 +355,36 @@ Verification gaps
        error record of each of the first three sources on its own.
    * - CI time
      - Targets: at most 30 minutes on 8 cores and 100 minutes on 2 cores for ``.ci/run`` from a
-       clean clone with an empty HOME. Not shown met: the clean-clone run of this release
-       (``test_plan.rst``, "CI time", with its command) started beside seven other builds and
-       test runs on the 8-core machine (load average 33 to 57, free memory near zero) and passed
-       ``make lint`` in 247 s, but had not finished ``make test`` in the time; no 2-core run was
-       made. The previous release's clean-clone run took 63 minutes on 8 cores beside two
-       synthesis runs (lint 73 s, test 1,811 s, elab 210 s, coverage 7 s, formal 26 s, mutants
-       609 s, test-bugs 1,050 s) and 11,275 s of user and 432 s of system CPU time, which gives
-       at least 98 minutes on 2 cores (estimate). This release splits the builds into one
-       compile per file sharing the jobs of ``make -j`` (no compile of a group of files on the
-       critical path) and runs the mutant and test-bug rows side by side, to shorten the 8-core
-       time (not measured to the end); neither lowers the CPU time, and the models' optimization
-       level (``-Os``) is left as it was ("Build, optimization level of the models" below).
+       clean clone with an empty HOME. Not shown met: no clean-clone run of this release's
+       ``.ci/run`` finished in the time, and no 2-core run was made (``test_plan.rst``, "CI
+       time", with what was measured). The last clean-clone run that finished (main at the
+       previous release, the machine otherwise idle) took 6,052 s on 8 cores, run one step
+       after another. This release runs the steps side by side as one ``make ci`` under one
+       job server (the total is bounded by the CPU seconds over the cores and the Gateway
+       testbench chain, not by the sum of the steps), compiles each testbench's small files in
+       16 groups (the Controller testbench's C++ from about 1,130 to 375 CPU s), shares one
+       baseline between the mutant and test-bug tables, and no longer gives the model's and
+       the one-time code's precompiled headers the same compiler-cache key in the copies (the
+       first rows of a configuration compiled every model file again). The figures of the
+       other four testbench builds with groups, of the unit benches and of ``make elab`` were
+       not measured.
+   * - CI, rows outside the job server
+     - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
+       ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each
+       row's make takes its compile jobs from the job server of ``make ci``, but runs one job
+       without a token, so that up to ``nproc - 2`` jobs more than ``nproc`` can run at once
+       on 8 cores (none more on 2); Verilator's generation step runs ``VL_GEN_JOBS`` (two)
+       threads in one job.
+   * - CI, a failing row runs to the test's end
+     - A mutant or test-bug row is decided by the first report of its checker, but the test
+       goes on to its end: the ``driver_byte_write`` row's run took 131 CPU s to 421 us of
+       simulated time after its first scoreboard mismatch at 9 us (its baseline run: 6 CPU s).
+       The testbench has no switch to stop a run at its first failure.
+   * - CI, build options are no dependency
+     - A testbench or unit-bench binary is rebuilt when a source changes, not when its options
+       change (``VL_TB_OPT``, ``VL_UNIT_OPT``, ``VL_OUTPUT_GROUPS``, ``COVERAGE``): after a
+       change of options, the build folder must be removed. A clean clone (``.ci/run``) is not
+       affected.
    * - Coverage
      - Figures in ``coverage.rst`` (``make coverage``).
    * - Mutants

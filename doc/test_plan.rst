@@ -40,14 +40,17 @@ Method
   by a reset) fails the test, and a run whose ports carried R beats but which checked the data
   of none fails too (``dv/README.rst``, "Scoreboard rules").
 - CI (``.ci/run``) runs ``make lint``, ``test``, ``elab``, ``coverage``, ``formal``,
-  ``mutants`` and ``test-bugs`` in that order and prints each step's time, its CPU seconds and
-  the load average, and the total ("CI time" below). The test builds carry coverage, so ``make
-  coverage`` reruns nothing after ``make test`` (its step is the merge and report); the mutant
-  and test-bug copies build without coverage, at ``-O0``, rows side by side, each row running
-  only its named test, and every Verilator build compiles through ``ccache`` (installed by
-  ``.ci/run``), so that the unchanged C++ of a copy is not compiled again. Every Verilator build
-  writes one C++ file per split (``--output-groups 0``) and compiles them in a sub-make that
-  shares the jobs of ``make -j`` with every other build and run; each build prints its time.
+  ``mutants`` and ``test-bugs`` side by side as the steps of one ``make ci`` under one job
+  server (``coverage`` after ``test``) and prints each step's output, time, CPU seconds and load
+  averages as it ends, then a table of every step and the total ("CI time" below). The test
+  builds carry coverage, so ``make coverage`` reruns nothing after ``make test`` (its step is
+  the merge and report); the mutant and test-bug copies build without coverage, at ``-O0``,
+  rows side by side, each row running only its named test after one shared baseline, and every
+  Verilator build compiles through ``ccache`` (installed by ``.ci/run``), so that the unchanged
+  C++ of a copy is not compiled again. Every Verilator build concatenates its small files into
+  ``VL_OUTPUT_GROUPS`` compiles (its large files stay compiles of their own) and compiles them
+  in a sub-make that shares the jobs of ``make -j`` with every other build and run; each build
+  prints its time.
 - Random tests draw every port's addresses from one shared pool: a few hot set indices with 1.5
   times as many lines as the cache has ways over all banks (evictions, dirty victims, refetches)
   and cold lines over twice the capacity (capacity misses).
@@ -352,9 +355,13 @@ must report the fault, waiver reason (empty, at most two rows), note.
 - Each row is applied to a copy of ``rtl/`` under ``$(BUILD)/mutants/<id>/`` (the rest of the
   repository linked, never changed); the copy's testbench of the row's configuration is built
   with the Makefile's own rule (no coverage, C++ at ``-O0``, every build through one compiler
-  cache, ``ccache``) and the row's test runs once with its seed. The same test first runs on an
-  unmodified copy, which must pass, or the row is not run. Rows run side by side
-  (``MUTANT_JOBS``, half of the Makefile's ``JOBS``; each build compiles with two jobs).
+  cache, ``ccache``) and the row's test runs once with its seed. The same test first runs on the
+  unmodified baseline copy that the test-bug table shares (``dv/scripts/row_base.sh``,
+  ``$(BUILD)/row_base/``: each configuration built once and each configuration, test and seed
+  run once for both tables), which must pass, or the row is not run; its build fills the
+  compiler cache for the rows' unchanged C++. Rows run side by side (``MUTANT_JOBS``, half of
+  the Makefile's ``JOBS``; each build takes its compile jobs from the make job server it runs
+  under, two without one).
 - A kill counts only when the named checker reports the fault in the log: ``scoreboard``
   (``SCOREBOARD MISMATCH``), ``assertion`` (an ``%Error`` of a file under ``rtl/``),
   ``protocol`` (an ``%Error`` of ``dv/checkers/``), ``watchdog`` (the test's cycle watchdog),
@@ -1294,73 +1301,211 @@ CI time
 
 Target (specification): ``.ci/run`` from a clean clone with an empty HOME in at most 30 minutes
 on 8 cores and at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or
-test-bug tables removed and no test shortened below what its check needs. ``.ci/run`` prints,
-for each step, its time, its CPU seconds (user and system, from the shell's ``times``) and the
-load average at its start, and at the end the step times, the total time and the total CPU
-seconds; a 2-core time is estimated from the CPU seconds only where it was not measured.
+test-bug tables removed and no test shortened below what its check needs.
+
+How ``.ci/run`` runs the steps (``Makefile``, "ci"; ``.ci/step``): one ``make ci`` with
+``nproc`` jobs, whose goals are the seven steps, each a make of its own that takes its jobs
+from the outer make's job server (a make started under a job server no longer forces its own
+``--jobs``, so the compiles of every step, Verilator's sub-makes and the mutant and test-bug
+copies' builds all share the ``nproc`` jobs). ``lint``, ``elab``, ``formal``, ``mutants`` and
+``test-bugs`` need nothing of ``make test`` and start with it; ``coverage`` starts when ``make
+test`` has passed. ``test`` is the first goal, since the Gateway testbench build is the longest
+chain. Every step runs to its end; its output goes to ``build/ci/<step>.log`` and is printed
+when it ends, followed by one line with its wall time, its CPU seconds (user and system of
+everything it ran, from the shell's ``times``) and the load average at its start and end. At
+the end ``.ci/run`` prints a table of every step's verdict, wall time and CPU seconds, the total
+time and the total CPU seconds, and fails when any step failed or did not run. A 2-core time
+is estimated from the CPU seconds only where it was not measured. Not measured: the job
+server does not count the rows that ``mutants.sh`` and ``test_bugs.sh`` run side by side
+(``MUTANT_JOBS`` and ``TEST_BUG_JOBS``, half of ``nproc``): each row's make runs one job
+without a token, so up to ``nproc - 2`` jobs more than ``nproc`` can run at once.
 
 How the steps share their work:
 
 - ``make test`` builds one testbench per configuration (five) and every unit bench, with
   coverage, and runs every list; ``make coverage`` merges the data of those runs and reruns
   only a run older than its binary.
-- A Verilator build writes its C++ in two steps (``Makefile``, ``vl_build``): Verilator
-  (``VL_GEN_JOBS`` threads, default 2) writes one C++ file per split, without concatenating
-  them into one file per job (``--output-groups 0``), and Verilator's makefile then compiles
-  them as a sub-make of the Makefile, so that the compiles of every build and the test runs share
-  the jobs of ``make -j``; each build prints its time (Verilator and C++ apart). Before, with
-  ``--binary -j N``, Verilator concatenated the C++ of a build into N files for the model and N
-  for its one-time code (two and two with ``-j 2``, seen in the generated makefile), and in the
-  previous release's clean-clone run one of them (``Vaxl_tb_top_vm_classes_5.cpp`` of Gateway,
-  ``-j 8``) held one compiler process for over 36 CPU minutes at ``-Os``; now each file of the
-  split is compiled on its own.
-- ``make mutants`` and ``make test-bugs`` build a copy per row, in the row's configuration, with
-  no coverage, C++ at ``-O0`` and through one compiler cache, rows side by side (half of
-  ``JOBS`` each, ``MUTANT_JOBS`` and ``TEST_BUG_JOBS``), each row running its named test only
-  after one baseline build and run per configuration and test.
+- A Verilator build has two steps (``Makefile``, ``vl_build``): Verilator (``VL_GEN_JOBS``
+  threads, default 2) writes the C++, and Verilator's makefile compiles it as a sub-make of the
+  Makefile, so that the compiles of every build and the test runs share the jobs of ``make
+  -j``; each build prints its time (Verilator and C++ apart). Verilator concatenates its small
+  files into ``VL_OUTPUT_GROUPS`` (16) compiles; its large files (the design's splits) stay
+  compiles of their own (below).
+- ``make mutants`` and ``make test-bugs`` build a copy per row, in the row's configuration,
+  with no coverage, C++ at ``-O0`` and through one compiler cache, rows side by side (half of
+  ``JOBS`` each, ``MUTANT_JOBS`` and ``TEST_BUG_JOBS``), each row running its named test only.
+  The two tables share one baseline copy (``dv/scripts/row_base.sh``, ``build/row_base``): each
+  configuration that a row of either table names is built there once and each configuration,
+  test and seed run once, under locks, so that the two steps side by side do not build or run
+  the same baseline twice; the baseline's build fills the compiler cache for the rows.
 - ``make elab`` elaborates the units and the three configurations as independent targets of one
   ``make -j``, so they run side by side.
 
-Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
-model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
-``OPT_SLOW``, no optimization): Gateway 113 MB and 116 MB, smoke point 45 MB and 48 MB,
-Controller 23 MB and 22 MB. Verilator itself took 144 CPU seconds on Gateway, 51 on the smoke
-point and 25 on Controller. One Gateway model file of 3.0 MB (``Vaxl_tb_top___024root__3.cpp``)
-took 130 CPU seconds at ``-Os``, 52 at ``-O1`` and 12 at ``-O0`` (gcc 12, one process each, on
-the shared machine); the largest Gateway model file is 4.8 MB, the largest one-time file 9.8 MB.
-So the testbench builds at ``-Os`` were most of the CPU time of ``.ci/run``, and the model's
-optimization level its largest single lever; ``VL_TB_OPT`` sets it, and its default is now
-``OPT_FAST=-O1``. On the Controller testbench (coverage on, built side by side with an ``-Os``
-build on the same machine) the C++ step took 305 s at ``-O1`` against 936 s at ``-Os``, and the
-runs of ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) were no slower
-(10, 5, 1 and 2 s against 11, 6, 0 and 2 s).
+Compile units and the precompiled header. Every compile of a testbench's C++ loads the
+build's precompiled header (``Vaxl_tb_top__pch.h``: 145 MB on Controller, each of its two
+variants about 10 CPU s to make). Measured on the Controller testbench's C++ (make test's
+options: ``-O1`` for the model, none for the one-time code, coverage on; the compiler cache
+off; gcc 12, on the shared machine at load average 20 to 30):
 
-In the integrated ``make test`` of this release at ``-Os`` (``make BUILD=... JOBS=8 test``, one
-test-bug run beside it) the testbench builds took, wall time: Gateway 2,604 s, smoke point
-2,273 s, ``bank1m`` 2,216 s, ``spm2k`` 1,941 s, Controller 1,874 s, nearly all of it C++; the
-longest runs were 180 s (Gateway), 95 s (Controller), 88 s (``bank1m``) and 79 s (smoke point),
-and the runs' own times added up to 4,778 s.
+- 20 small one-time files (about 1 KB each) took 36 CPU s compiled one by one and 2.2 s
+  compiled as one file; 20 small model files (100 KB in all) took 44 and 6 CPU s.
+- With one compile per file (``--output-groups 0``, 405 compiles) the C++ took about 1,130
+  CPU s (115 files measured, among them every large one, and the rest estimated from every
+  fourth file: model files 3.0 CPU s, one-time files 2.1 CPU s each); with 16 groups (50
+  compiles) it took 375 CPU s, plus 21 for the two headers and 35 for Verilator's run-time
+  library (the last shared between builds through the compiler cache). The largest compiles
+  with 16 groups were the design's splits, 18 CPU s at most, and the class groups, 14 at most.
+  Verilator itself took 26 CPU s.
+- Not measured with groups: the Gateway, smoke, ``spm2k`` and ``bank1m`` testbenches and the
+  unit benches. The generated C++ of the design's splits (groups 0, main at ``036b452``) is
+  155 MB in 104 files on Gateway, 73 MB in 53 on the smoke point, 52 MB in 39 on ``bank1m``, 39
+  MB in 33 on ``spm2k`` and 38 MB in 30 on Controller; the classes are the same on every
+  configuration.
 
-Clean-clone run of this release (commit ``24a9efb``; its per-step CPU print read a subshell's
-times and showed 0, fixed after it), started 23:11 UTC on the 8-core machine while seven other
-builds and test runs shared it (load average 33 at the start, 45 to 57 during ``make test``,
-free memory near zero), with the compiler cache cold in the clone's build folder::
+Mutant and test-bug copies and the compiler cache. A row's copy differs from the baseline in
+one line, and Verilator's output for it differs in little: for mutant ``m01`` (Controller, one
+line of ``axl_amo``) one of the 405 generated files with ``--output-groups 0`` (a split of the
+design, ``Vaxl_tb_top___024root__2.cpp``) and the generated makefile (the copy's absolute
+path, which the compiler cache rewrites relative to the copy, ``CCACHE_BASEDIR``). Measured
+with 16 groups, Controller, C++ at ``-O0``, an empty cache of its own (``make BUILD=build/ci``
+is not the CI's folder; ``dv/scripts/mutants.sh`` with one row, then
+``dv/scripts/test_bugs.sh`` with one row on the same baseline):
 
-    git clone <branch> /tmp/ci-clone && cd /tmp/ci-clone && \
-        HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run > /tmp/ci-run.log 2>&1
+- The baseline's build: 59 compiles, 261 CPU s, Verilator 23 s of wall time.
+- Row ``m01``: 31 of its 59 compiles missed the cache (147 CPU s): every compile of the model's
+  code (``OPT_FAST``). The cause: with ``OPT_FAST=-O0 OPT_SLOW=-O0`` the model's and the
+  one-time code's precompiled headers were the same command to the cache (the output name is
+  not part of its key), so the cache kept one header for both, the copy got that one for both,
+  and the files compiled against the other header missed. Since then the copies and the unit
+  benches leave ``OPT_SLOW`` empty (gcc's default, ``-O0``, the same code).
+- Row ``driver_byte_write`` (test bugs, Controller, a line of ``sw/``), after ``m01`` had filled
+  the cache for that header: 116 of 118 cache lookups hit; its build took 30 s (Verilator 22
+  s, C++ 8 s), and its run 131 CPU s: the bug's first scoreboard mismatch came at 9 us of
+  simulated time, and the test ran on to its end at 421 us (a failing row's test runs to its
+  end; the baseline's run of the same test took 6 CPU s).
+- The test-bug step reused the mutant step's baseline build when the sources had not changed,
+  and copied and rebuilt it (all cache hits, 14 s of C++) when they had (the Makefile changed
+  between the two runs).
 
-``make lint`` passed in 247 s. ``make test`` had not finished when this section was written (at
-00:51 UTC, 100 minutes into the run, Verilator had written the C++ of all five testbenches,
-Gateway's in 17.5 minutes of wall time, 10 of Gateway's 559 C++ files and 11 of Controller's 375
-were compiled, and no top-level test had run); under that load the whole run, and a 2-core run
-(``taskset -c 0,1``), did not fit in the time, so neither target is shown met and no time of
-this release is given. Estimate only: the previous release's clean-clone run used 11,275 s of
-user and 432 s of system CPU time (``known_issues.rst``, "CI time"), which on 2 cores is at
-least 98 minutes; this release moves work side by side but removes none, so that bound stands
-until the optimization level of the models is lowered ("Build, optimization level of the models"
-in ``known_issues.rst``).
+- With ``OPT_SLOW`` left empty, again from an empty cache: the baseline's build took 295 s
+  (Verilator 26 s, C++ 269 s, 231 CPU s of compiles), and mutant ``m03`` (``axl_regs_pmu``)
+  missed the cache in one of its 59 compiles (the split holding the line, 10 CPU s): its
+  build took 46 s (Verilator 27 s, C++ 19 s). A row costs its Verilator run, one or a few
+  compiles, the link and its test.
 
-Longest runs of ``make test``: not listed. Their cycles and wall times come from the runs'
-result files (``PASS <s>s``) and logs (``$finish at <time>``, 2 ns a cycle), but no full
-``make test`` of this release finished in the time; no test was shortened, since no run
-length was measured against what its check needs.
+Test-only configurations. ``spm2k`` (three runs) holds ``spm_cross``, whose 2 KiB scratchpad
+slot needs eight ways at 16 KiB, a point of the whole top level (slot decode of the front end,
+ways of the banks); ``bank1m`` (four runs) is the only point whose replacement state (15 bits
+per set, 1,024 sets) is split into several arrays, a branch of ``axl_repl`` that ``smoke``,
+``random``, ``repl`` and ``maint`` exercise there through the whole cache. A unit bench of
+``axl_repl`` at 1,024 sets and 16 ways would reach the split branch at a fraction of a
+testbench build, but would check the replacement unit alone, not the whole cache's data
+through it; none exists, so both builds stay (each one testbench build of ``make test``).
+
+Longest runs of ``make test``, from the integrated ``make test`` of this release at ``-Os``
+(above; RTL before its last fixes, on the shared machine): its 230 runs used 3,245 CPU s, of
+which the unit benches 963 (``tb_axl_regs`` 486 in three runs), Gateway 1,459, the smoke point
+421, Controller 290, ``bank1m`` 105 and ``spm2k`` 8. Cycles are the simulated time at 2 ns a
+cycle (Verilator rounds it to the microsecond); the unit benches have their own clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16
+
+   * - Run
+     - Cycles
+     - Wall s
+     - CPU s
+   * - ``unit/tb_axl_regs`` seeds 1, 2, 3
+     - (unit bench, 2 ms)
+     - 243, 242, 238
+     - 161, 166, 160
+   * - ``gateway/perf_maint.1``
+     - 108,000
+     - 180
+     - 136
+   * - ``gateway/maint.1``
+     - 117,000
+     - 158
+     - 99
+   * - ``gateway/races.1``
+     - 101,000
+     - 138
+     - 94
+   * - ``gateway/scrub.1``
+     - 100,500
+     - 149
+     - 93
+   * - ``gateway/maint_range.1``
+     - 72,500
+     - 131
+     - 86
+   * - ``gateway/race_spm.1``
+     - 64,500
+     - 114
+     - 74
+   * - ``gateway/perf_miss_bw_dirty.1``
+     - 27,000
+     - 118
+     - 70
+   * - ``unit/tb_axl_bank_gw`` seeds 1, 2
+     - (unit bench)
+     - 101, 118
+     - 69, 66
+   * - ``gateway/reg_map.1``
+     - 73,500
+     - 98
+     - 65
+   * - ``controller/pf_table.1``
+     - 301,500
+     - 95
+     - 64
+   * - ``bank1m/maint.1``
+     - 115,500
+     - 88
+     - 61
+   * - ``gateway/sw_driver.1``
+     - 68,500
+     - 77
+     - 57
+   * - ``smoke/races.1``
+     - 107,000
+     - 79
+     - 54
+
+No test was shortened: what each of these checks needs of its length (``perf_maint`` measures
+a whole-cache clean with every line dirty; the others were not analysed) was not measured
+against its length, and a Gateway testbench build to check a shorter run did not fit beside
+the other builds on the machine. The tests that the mutant and test-bug rows name took under
+10 CPU s each in that run (at ``-Os``), except ``smoke/races`` (54); a failing row's run goes
+on to the test's end (above).
+
+Runs of ``.ci/run`` and of its parts:
+
+- ``make ci`` itself, with two of its steps (``make BUILD=build/ci/t JOBS=3 CI_STEPS="formal
+  lint" ci``, load average 20 to 22 from the other work on the machine): both started
+  together; ``formal`` passed in 122 s (103 CPU s), ``lint`` in 183 s (160 CPU s), and the two
+  step lines and logs printed as each ended. The other steps were not run through ``make ci``.
+- The shared baseline with both tables side by side (``dv/scripts/mutants.sh`` with ``m05`` and
+  ``dv/scripts/test_bugs.sh`` with ``driver_byte_write``, started together on one
+  ``BASE_DIR``): one script copied the baseline again (its sources had changed) and rebuilt it,
+  the other waited on the lock and found the build up to date.
+- A clean-clone ``.ci/run`` of main before these changes (``036b452``, the steps one after
+  another, niced) was started at 04:19 UTC beside the other work on the machine (load average
+  20 to 33): ``make lint`` passed in 54 s (132 CPU s); at 05:10 UTC ``make test`` had built
+  the unit benches (the longest, ``tb_axl_bank_ecc_gw``, in 1,328 s: Verilator 162 s, C++
+  1,166 s) and compiled 50 of the Gateway testbench's 565 files. It is not a figure of this
+  release.
+- No clean-clone ``.ci/run`` of this release was made: the machine stayed at a load average of
+  20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
+  0,1``) could be measured to its end before the release. Neither target is shown met.
+
+Estimate only, of this release's CPU seconds, from the figures above (not measured as a
+whole): the five testbench builds about 3,200 (Controller measured, 460 with Verilator; the
+others scaled by the size of their design splits, at 4.8 CPU s a MB of split at ``-O1`` as on
+Controller, plus the same classes), the runs of ``make test`` about 3,250 (at ``-Os``), the unit
+benches' builds not estimated, the mutant and test-bug baselines and their 42 rows about 4,000
+to 6,000 (a row's Verilator run of 25 to 150 CPU s by configuration, a few compiles, its test,
+a failing test running to its end), lint, formal and elab under 1,000. That is 11,500 to
+13,500 CPU s plus the unit benches' builds: on 2 cores over the 100-minute target by this
+estimate, and on 8 cores near the 30-minute one only with the cores kept busy throughout.
