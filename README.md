@@ -169,8 +169,13 @@ root, either
     bash .ci/run
 
 which checks the tools, installs missing Debian packages (ccache among them), runs the targets
-below in turn and prints each step's time and CPU seconds and the total (CI time:
-`doc/test_plan.rst`, "CI time"), or
+below side by side as one `make ci` (one job server for every step; coverage after test) and
+prints each step's output, time and CPU seconds as it ends, then a table of the steps and the
+total (CI time: `doc/test_plan.rst`, "CI time"), or
+
+    make ci
+
+or the targets themselves:
 
     make lint test elab coverage formal mutants test-bugs
 
