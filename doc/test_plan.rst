@@ -1341,6 +1341,26 @@ How the steps share their work:
 - ``make elab`` elaborates the units and the three configurations as independent targets of one
   ``make -j``, so they run side by side.
 
+Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
+model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
+``OPT_SLOW``, no optimization): Gateway 113 MB and 116 MB, smoke point 45 MB and 48 MB,
+Controller 23 MB and 22 MB. Verilator itself took 144 CPU seconds on Gateway, 51 on the smoke
+point and 25 on Controller. One Gateway model file of 3.0 MB (``Vaxl_tb_top___024root__3.cpp``)
+took 130 CPU seconds at ``-Os``, 52 at ``-O1`` and 12 at ``-O0`` (gcc 12, one process each, on
+the shared machine); the largest Gateway model file is 4.8 MB, the largest one-time file 9.8 MB.
+So the testbench builds at ``-Os`` were most of the CPU time of ``.ci/run``, and the model's
+optimization level its largest single lever; ``VL_TB_OPT`` sets it, and its default is now
+``OPT_FAST=-O1``. On the Controller testbench (coverage on, built side by side with an ``-Os``
+build on the same machine) the C++ step took 305 s at ``-O1`` against 936 s at ``-Os``, and the
+runs of ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) were no slower
+(10, 5, 1 and 2 s against 11, 6, 0 and 2 s).
+
+In the integrated ``make test`` of this release at ``-Os`` (``make BUILD=... JOBS=8 test``, one
+test-bug run beside it) the testbench builds took, wall time: Gateway 2,604 s, smoke point
+2,273 s, ``bank1m`` 2,216 s, ``spm2k`` 1,941 s, Controller 1,874 s, nearly all of it C++; the
+longest runs were 180 s (Gateway), 95 s (Controller), 88 s (``bank1m``) and 79 s (smoke point),
+and the runs' own times added up to 4,778 s.
+
 Compile units and the precompiled header. Every compile of a testbench's C++ loads the
 build's precompiled header (``Vaxl_tb_top__pch.h``: 145 MB on Controller, each of its two
 variants about 10 CPU s to make). Measured on the Controller testbench's C++ (make test's
