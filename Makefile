@@ -87,7 +87,8 @@ unit_list = $(word 2,$(subst :, ,$(1)))
 list_of = $(call unit_list,$(filter $(1):%,$(LINT_UNITS)))
 
 # ------------------------------------------------------------------------------------------
-.PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth synth-units clean ci \
+.PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth synth-units clean \
+    ci \
     tools design lint-sw lint-format lint-units lint-top elab-units elab-top cov-runs FORCE
 help:
 	@echo "Targets:"
@@ -443,15 +444,18 @@ mutants-draw:
 
 # ------------------------------------------------------------------------------------------
 # ci: the steps of .ci/run side by side under this make's job server (JOBS jobs in all): lint,
-# elab, formal, mutants and test-bugs need nothing of make test, and coverage needs its runs.
-# Each step is a make of its own (.ci/step) whose output goes to $(BUILD)/ci/<step>.log and is
-# printed when the step ends, with its time and CPU seconds; $(BUILD)/ci/<step>.status holds
-# its verdict. make test is listed first, since the Gateway testbench build is the longest
-# chain; the mutant and test-bug tables next, the longest steps after it.
+# formal, mutants and test-bugs need nothing of make test, and coverage needs its runs. elab
+# needs nothing of it either, but starts after it: the Yosys elaboration of Gateway alone took
+# over 13 GB of memory (killed there by the kernel on the shared 23 GB machine), too much beside
+# make test's builds. Each step is a make of its own (.ci/step) whose output goes to
+# $(BUILD)/ci/<step>.log and is printed when the step ends, with its time and CPU seconds;
+# $(BUILD)/ci/<step>.status holds its verdict. make test is listed first, since the Gateway
+# testbench build is the longest chain; the mutant and test-bug tables next.
 # ------------------------------------------------------------------------------------------
 CI_STEPS := test mutants test-bugs elab formal lint coverage
 ci: $(addprefix ci-,$(CI_STEPS))
 ci-coverage: ci-test
+ci-elab: ci-test
 $(addprefix ci-,$(CI_STEPS)): ci-%: FORCE
 	+@MAKE='$(MAKE)' .ci/step $* $(BUILD)/ci
 

@@ -365,9 +365,16 @@ Verification gaps
        16 groups (the Controller testbench's C++ from about 1,130 to 375 CPU s), shares one
        baseline between the mutant and test-bug tables, and no longer gives the model's and
        the one-time code's precompiled headers the same compiler-cache key in the copies (the
-       first rows of a configuration compiled every model file again). The figures of the
-       other four testbench builds with groups, of the unit benches and of ``make elab`` were
-       not measured.
+       first rows of a configuration compiled every model file again); ``elab`` starts after
+       ``test`` (its Gateway elaboration's memory, below). Of the testbench builds with groups
+       only Controller's and the smoke point's were measured; the unit benches and ``make
+       elab`` to its end were not.
+   * - CI, memory of the Gateway elaboration
+     - ``make elab``'s Yosys elaboration of Gateway reached 14.8 GB and was killed by the kernel
+       on the shared 23 GB machine (other builds beside it), in its ``opt_clean`` pass after
+       441 CPU s (``test_plan.rst``, "CI time"); whether it passes on this RTL was not seen.
+       ``make ci`` starts ``elab`` after ``make test`` for that reason, which puts the
+       elaboration's time after the test step's instead of beside it (not measured).
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each

@@ -1307,9 +1307,11 @@ How ``.ci/run`` runs the steps (``Makefile``, "ci"; ``.ci/step``): one ``make ci
 ``nproc`` jobs, whose goals are the seven steps, each a make of its own that takes its jobs
 from the outer make's job server (a make started under a job server no longer forces its own
 ``--jobs``, so the compiles of every step, Verilator's sub-makes and the mutant and test-bug
-copies' builds all share the ``nproc`` jobs). ``lint``, ``elab``, ``formal``, ``mutants`` and
+copies' builds all share the ``nproc`` jobs). ``lint``, ``formal``, ``mutants`` and
 ``test-bugs`` need nothing of ``make test`` and start with it; ``coverage`` starts when ``make
-test`` has passed. ``test`` is the first goal, since the Gateway testbench build is the longest
+test`` has passed, and so does ``elab``, which needs nothing of it but memory: its Yosys
+elaboration of Gateway alone went past 13 GB (below), too much beside the testbench builds on
+a 23 GB machine. ``test`` is the first goal, since the Gateway testbench build is the longest
 chain. Every step runs to its end; its output goes to ``build/ci/<step>.log`` and is printed
 when it ends, followed by one line with its wall time, its CPU seconds (user and system of
 everything it ran, from the shell's ``times``) and the load average at its start and end. At
@@ -1339,7 +1341,12 @@ How the steps share their work:
   test and seed run once, under locks, so that the two steps side by side do not build or run
   the same baseline twice; the baseline's build fills the compiler cache for the rows.
 - ``make elab`` elaborates the units and the three configurations as independent targets of one
-  ``make -j``, so they run side by side.
+  ``make -j``, so they run side by side. Its longest chain is the Yosys elaboration of Gateway:
+  run alone (``make BUILD=build/ci/e JOBS=1 build/ci/e/elab/gateway/ok``, load average 28 to
+  33) it had used 441 CPU s in 1,086 s of wall time and reached 14.8 GB of memory in its
+  ``opt_clean`` pass (after Yosys' "Couldn't topologically sort cells" on the flattened
+  ``axl_l2c``) when the kernel killed it for want of memory; the same for Controller took 26
+  CPU s and 0.6 GB. Its time to the end on Gateway was not measured.
 
 Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
 model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
@@ -1376,11 +1383,16 @@ off; gcc 12, on the shared machine at load average 20 to 30):
   library (the last shared between builds through the compiler cache). The largest compiles
   with 16 groups were the design's splits, 18 CPU s at most, and the class groups, 14 at most.
   Verilator itself took 26 CPU s.
-- Not measured with groups: the Gateway, smoke, ``spm2k`` and ``bank1m`` testbenches and the
-  unit benches. The generated C++ of the design's splits (groups 0, main at ``036b452``) is
-  155 MB in 104 files on Gateway, 73 MB in 53 on the smoke point, 52 MB in 39 on ``bank1m``, 39
-  MB in 33 on ``spm2k`` and 38 MB in 30 on Controller; the classes are the same on every
-  configuration.
+- The smoke point's testbench with 16 groups (``make BUILD=build/ci/sm JOBS=3
+  build/ci/sm/test/smoke/obj/Vaxl_tb_top``, the same options, cache off, load average 28 to
+  33): 915 s of wall time (Verilator 79 s, C++ 836 s), 625 CPU s in all, 585 of them in 59
+  compiles. Verilator put several of the design's splits into each group here: the largest
+  compile was a group of four files (4.7 MB, 55 CPU s).
+- Not measured with groups: the Gateway, ``spm2k`` and ``bank1m`` testbenches and the unit benches;
+  with one compile per file, the smoke point's build was not measured either. The generated C++ of
+  the design's splits (groups 0, main at ``036b452``) is 155 MB in 104 files on Gateway, 73 MB in 53
+  on the smoke point, 52 MB in 39 on ``bank1m``, 39 MB in 33 on ``spm2k`` and 38 MB in 30 on
+  Controller; the classes are the same on every configuration.
 
 Mutant and test-bug copies and the compiler cache. A row's copy differs from the baseline in
 one line, and Verilator's output for it differs in little: for mutant ``m01`` (Controller, one
@@ -1520,12 +1532,13 @@ Runs of ``.ci/run`` and of its parts:
   20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
   0,1``) could be measured to its end before the release. Neither target is shown met.
 
-Estimate only, of this release's CPU seconds, from the figures above (not measured as a
-whole): the five testbench builds about 3,200 (Controller measured, 460 with Verilator; the
+Estimate only, of this release's CPU seconds, from the figures above (not measured as a whole): the
+five testbench builds about 3,200 (measured: Controller 460 with Verilator, the smoke point 625; the
 others scaled by the size of their design splits, at 4.8 CPU s a MB of split at ``-O1`` as on
-Controller, plus the same classes), the runs of ``make test`` about 3,250 (at ``-Os``), the unit
-benches' builds not estimated, the mutant and test-bug baselines and their 42 rows about 4,000
-to 6,000 (a row's Verilator run of 25 to 150 CPU s by configuration, a few compiles, its test,
-a failing test running to its end), lint, formal and elab under 1,000. That is 11,500 to
-13,500 CPU s plus the unit benches' builds: on 2 cores over the 100-minute target by this
-estimate, and on 8 cores near the 30-minute one only with the cores kept busy throughout.
+Controller, plus the same classes, which gave 600 for the smoke point), the runs of ``make test``
+about 3,250 (at ``-Os``), the unit benches' builds not estimated, the mutant and test-bug baselines
+and their 42 rows about 4,000 to 6,000 (a row's Verilator run of 25 to 150 CPU s by configuration, a
+few compiles, its test, a failing test running to its end), lint, formal and elab about 1,000
+(Gateway's elaboration alone over 441). That is 11,500 to 13,500 CPU s plus the unit benches'
+builds: on 2 cores over the 100-minute target by this estimate, and on 8 cores near the 30-minute
+one only with the cores kept busy throughout.
