@@ -1346,7 +1346,8 @@ How the steps share their work:
   33) it had used 441 CPU s in 1,086 s of wall time and reached 14.8 GB of memory in its
   ``opt_clean`` pass (after Yosys' "Couldn't topologically sort cells" on the flattened
   ``axl_l2c``) when the kernel killed it for want of memory; the same for Controller took 26
-  CPU s and 0.6 GB. Its time to the end on Gateway was not measured.
+  CPU s and 0.6 GB, for the smoke point 58 CPU s and 1.6 GB. Its time to the end on Gateway was
+  not measured.
 
 Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
 model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
