@@ -375,6 +375,13 @@ Verification gaps
        441 CPU s (``test_plan.rst``, "CI time"); whether it passes on this RTL was not seen.
        ``make ci`` starts ``elab`` after ``make test`` for that reason, which puts the
        elaboration's time after the test step's instead of beside it (not measured).
+   * - CI, Verilator on the register unit bench
+     - Verilator took 1,832 s of wall time to write the C++ of ``dv/unit/regs/tb_axl_regs.sv``
+       (three instances of ``axl_regs``) in the clean-clone run of main started at 04:19 UTC
+       (niced, load average 20 to 33), against 162 s for the largest bank bench in the same
+       run; its C++ took 1,462 s more, and its three runs 160 CPU s each at ``-O0`` in the
+       integrated ``make test``. Why Verilator is that slow on it was not examined; it is the
+       longest chain among the unit benches of ``make test``.
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each

@@ -1529,6 +1529,13 @@ Runs of ``.ci/run`` and of its parts:
   the unit benches (the longest, ``tb_axl_bank_ecc_gw``, in 1,328 s: Verilator 162 s, C++
   1,166 s) and compiled 50 of the Gateway testbench's 565 files. It is not a figure of this
   release.
+- In that run, at one compile per file and under that load, the unit benches' builds took
+  (wall time, Verilator and C++): ``tb_axl_regs`` 3,294 s (1,832 s and 1,462 s),
+  ``tb_axl_bank_ecc_gw`` 1,328 s (162 and 1,166), ``tb_axl_bank_ecc_ctl`` 954 s,
+  ``tb_axl_bank_ecc_smoke`` 849 s, ``tb_axl_bank_smoke`` 633 s, ``tb_axl_bank_gw`` 622 s,
+  ``tb_axl_bank_ctl`` 496 s and ``tb_axl_pf_gw`` 290 s; their CPU seconds were not recorded.
+  Verilator's 1,832 s on the register bench (three instances of ``axl_regs``) is longer than
+  its run on the whole Gateway testbench (144 CPU s, above); why was not examined.
 - No clean-clone ``.ci/run`` of this release was made: the machine stayed at a load average of
   20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
   0,1``) could be measured to its end before the release. Neither target is shown met.
