@@ -380,8 +380,10 @@ Verification gaps
        (three instances of ``axl_regs``) in the clean-clone run of main started at 04:19 UTC
        (niced, load average 20 to 33), against 162 s for the largest bank bench in the same
        run; its C++ took 1,462 s more, and its three runs 160 CPU s each at ``-O0`` in the
-       integrated ``make test``. Why Verilator is that slow on it was not examined; it is the
-       longest chain among the unit benches of ``make test``.
+       integrated ``make test``. Run alone with ``--stats`` (the bench's own Verilator command
+       of the Makefile), Verilator took 236 s of wall time and 220 CPU s, 213 s of them in one
+       pass, ``V3Gate`` (gate-level wire elimination), and 0.3 GB. Whether ``-fno-gate`` for
+       this bench saves that without slowing its runs was not measured.
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each

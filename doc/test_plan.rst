@@ -1535,7 +1535,8 @@ Runs of ``.ci/run`` and of its parts:
   ``tb_axl_bank_ecc_smoke`` 849 s, ``tb_axl_bank_smoke`` 633 s, ``tb_axl_bank_gw`` 622 s,
   ``tb_axl_bank_ctl`` 496 s and ``tb_axl_pf_gw`` 290 s; their CPU seconds were not recorded.
   Verilator's 1,832 s on the register bench (three instances of ``axl_regs``) is longer than
-  its run on the whole Gateway testbench (144 CPU s, above); why was not examined.
+  its run on the whole Gateway testbench (144 CPU s, above): run alone with ``--stats`` it took
+  220 CPU s, 213 of them in its ``V3Gate`` pass (``known_issues.rst``).
 - No clean-clone ``.ci/run`` of this release was made: the machine stayed at a load average of
   20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
   0,1``) could be measured to its end before the release. Neither target is shown met.
