@@ -1,5 +1,5 @@
 # Axial-L2C build targets. Run from the repository root.
-#   make lint test elab coverage formal mutants   everything CI runs (.ci/run)
+#   make ci                                       everything CI runs, side by side (.ci/run)
 #   make BUILD=build/me test                      outputs under another folder
 # Outputs go to $(BUILD)/; nothing is written elsewhere.
 
@@ -10,8 +10,13 @@ SHELL := bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 # Parallel by default so that `make test` builds the configurations side by side; every
-# independent check runs to its end, so one run reports every failure.
-MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --keep-going --no-builtin-rules
+# independent check runs to its end, so one run reports every failure. A make started under
+# another make's job server (a step of make ci, a mutant copy's build, the coverage reruns)
+# takes its jobs from that server: JOBS sets the job count of the outermost make only.
+MAKEFLAGS += --output-sync=target --keep-going --no-builtin-rules
+ifeq ($(findstring --jobserver-auth,$(MAKEFLAGS)),)
+MAKEFLAGS += --jobs=$(JOBS)
+endif
 
 include cfg.mk
 
@@ -83,6 +88,7 @@ list_of = $(call unit_list,$(filter $(1):%,$(LINT_UNITS)))
 
 # ------------------------------------------------------------------------------------------
 .PHONY: help lint test elab formal test-bugs coverage mutants mutants-draw synth synth-units clean \
+    ci \
     tools design lint-sw lint-format lint-units lint-top elab-units elab-top cov-runs FORCE
 help:
 	@echo "Targets:"
@@ -100,6 +106,8 @@ help:
 	@echo "         that doc/known_issues.rst does not list (doc/coverage.rst)"
 	@echo "  mutants  one-line RTL faults of dv/mutants/mutants.tsv, each on a copy of rtl/"
 	@echo "         with its test (doc/test_plan.rst); mutants-draw draws the table's lines"
+	@echo "  ci     every step above (lint test elab coverage formal mutants test-bugs) side by"
+	@echo "         side under one job server, each step's output and time printed as it ends"
 	@echo "  synth  ASAP7 synthesis and OpenSTA of the whole top level, Controller then Gateway,"
 	@echo "         hierarchy kept for a per-unit table (syn/top/, outside CI; SYNTH_TOPS, NUM_CORES)"
 	@echo "  synth-units  ASAP7 synthesis and OpenSTA of each Gateway unit (syn/, outside CI;"
@@ -249,13 +257,17 @@ $(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f | tools
 # ------------------------------------------------------------------------------------------
 # Simulation builds: assertions on, X given random values, warnings kept in the build log; a
 # failed parameter check ($fatal at elaboration, USERFATAL) still stops the build.
-# A build has two steps. Verilator writes the C++ (VL_GEN_JOBS threads), one file per split
-# (--output-groups 0: no concatenation into one file per job, which left one compile of a
-# group of the largest files on the critical path); then Verilator's own makefile compiles it
-# as a sub-make of this make, so that the compiles of every build share the jobs of make -j
-# with the test runs. Each build prints its time (Verilator and C++ apart).
+# A build has two steps. Verilator writes the C++ (VL_GEN_JOBS threads); then Verilator's own
+# makefile compiles it as a sub-make of this make, so that the compiles of every build share the
+# jobs of make -j with the test runs. Each build prints its time (Verilator and C++ apart).
+# Verilator concatenates its small files into VL_OUTPUT_GROUPS compiles (--output-groups; its
+# large files, the design's splits, stay compiles of their own): every compile loads the
+# precompiled header (145 MB for Controller), about 1.8 CPU seconds each, so that one compile
+# per file (--output-groups 0, 405 on Controller) spent more CPU on loading it than on code
+# (doc/test_plan.rst, "CI time").
+VL_OUTPUT_GROUPS ?= 16
 VL_SIM := $(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal \
-    -Werror-USERFATAL --x-assign unique --x-initial unique --output-groups 0
+    -Werror-USERFATAL --x-assign unique --x-initial unique --output-groups $(VL_OUTPUT_GROUPS)
 VL_GEN_JOBS ?= 2
 # The test builds carry line, branch and covergroup coverage, and every run writes its data
 # beside its log (<run>.dat), so that one run of each test serves make test and make coverage
@@ -268,8 +280,11 @@ VL_EXTRA ?=
 # C++ optimization of the unit-test builds (variables of Verilator's makefile). The unit
 # benches are short runs of large generated C++ (the register bench holds three instances): at
 # -Os two of its files took over 18 CPU minutes each to compile, at -O0 a few; the run time of
-# a unit test is small at any level.
-VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# a unit test is small at any level. OPT_SLOW stays empty (gcc's default, -O0): with the same
+# flags for the model and the one-time code, the two precompiled-header compiles are one
+# command to the compiler cache, which then keeps one header for both, and every later build
+# of a copy misses on the other's files.
+VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_GLOBAL=-O0
 # C++ optimization of the top-level builds: -O1 for the model (Verilator's default is -Os),
 # none for the code that runs once; the mutant and test-bug copies build at -O0, since each
 # compiles once and runs one test. Measured on the Controller testbench (doc/test_plan.rst, "CI
@@ -426,6 +441,23 @@ mutants: design tools
 
 mutants-draw:
 	@dv/scripts/mutants_draw.sh $(MUTANT_TABLE)
+
+# ------------------------------------------------------------------------------------------
+# ci: the steps of .ci/run side by side under this make's job server (JOBS jobs in all): lint,
+# formal, mutants and test-bugs need nothing of make test, and coverage needs its runs. elab
+# needs nothing of it either, but starts after it: the Yosys elaboration of Gateway alone took
+# over 13 GB of memory (killed there by the kernel on the shared 23 GB machine), too much beside
+# make test's builds. Each step is a make of its own (.ci/step) whose output goes to
+# $(BUILD)/ci/<step>.log and is printed when the step ends, with its time and CPU seconds;
+# $(BUILD)/ci/<step>.status holds its verdict. make test is listed first, since the Gateway
+# testbench build is the longest chain; the mutant and test-bug tables next.
+# ------------------------------------------------------------------------------------------
+CI_STEPS := test mutants test-bugs elab formal lint coverage
+ci: $(addprefix ci-,$(CI_STEPS))
+ci-coverage: ci-test
+ci-elab: ci-test
+$(addprefix ci-,$(CI_STEPS)): ci-%: FORCE
+	+@MAKE='$(MAKE)' .ci/step $* $(BUILD)/ci
 
 # ------------------------------------------------------------------------------------------
 # synth-units: per-unit synthesis on ASAP7 (stock OpenROAD flow) and OpenSTA, outside CI;

@@ -355,18 +355,52 @@ Verification gaps
        error record of each of the first three sources on its own.
    * - CI time
      - Targets: at most 30 minutes on 8 cores and 100 minutes on 2 cores for ``.ci/run`` from a
-       clean clone with an empty HOME. Not shown met: the clean-clone run of this release
-       (``test_plan.rst``, "CI time", with its command) started beside seven other builds and
-       test runs on the 8-core machine (load average 33 to 57, free memory near zero) and passed
-       ``make lint`` in 247 s, but had not finished ``make test`` in the time; no 2-core run was
-       made. The previous release's clean-clone run took 63 minutes on 8 cores beside two
-       synthesis runs (lint 73 s, test 1,811 s, elab 210 s, coverage 7 s, formal 26 s, mutants
-       609 s, test-bugs 1,050 s) and 11,275 s of user and 432 s of system CPU time, which gives
-       at least 98 minutes on 2 cores (estimate). This release splits the builds into one
-       compile per file sharing the jobs of ``make -j`` (no compile of a group of files on the
-       critical path) and runs the mutant and test-bug rows side by side, to shorten the 8-core
-       time (not measured to the end); neither lowers the CPU time, and the models' optimization
-       level (``-Os``) is left as it was ("Build, optimization level of the models" below).
+       clean clone with an empty HOME. Not shown met: no clean-clone run of this release's
+       ``.ci/run`` finished in the time, and no 2-core run was made (``test_plan.rst``, "CI
+       time", with what was measured). The last clean-clone run that finished (main at the
+       previous release, the machine otherwise idle) took 6,052 s on 8 cores, run one step
+       after another. This release runs the steps side by side as one ``make ci`` under one
+       job server (the total is bounded by the CPU seconds over the cores and the Gateway
+       testbench chain, not by the sum of the steps), compiles each testbench's small files in
+       16 groups (the Controller testbench's C++ from about 1,130 to 375 CPU s), shares one
+       baseline between the mutant and test-bug tables, and no longer gives the model's and
+       the one-time code's precompiled headers the same compiler-cache key in the copies (the
+       first rows of a configuration compiled every model file again); ``elab`` starts after
+       ``test`` (its Gateway elaboration's memory, below). Of the testbench builds with groups
+       only Controller's and the smoke point's were measured; the unit benches and ``make
+       elab`` to its end were not.
+   * - CI, memory of the Gateway elaboration
+     - ``make elab``'s Yosys elaboration of Gateway reached 14.8 GB and was killed by the kernel
+       on the shared 23 GB machine (other builds beside it), in its ``opt_clean`` pass after
+       441 CPU s (``test_plan.rst``, "CI time"); whether it passes on this RTL was not seen.
+       ``make ci`` starts ``elab`` after ``make test`` for that reason, which puts the
+       elaboration's time after the test step's instead of beside it (not measured).
+   * - CI, Verilator on the register unit bench
+     - Verilator took 1,832 s of wall time to write the C++ of ``dv/unit/regs/tb_axl_regs.sv``
+       (three instances of ``axl_regs``) in the clean-clone run of main started at 04:19 UTC
+       (niced, load average 20 to 33), against 162 s for the largest bank bench in the same
+       run; its C++ took 1,462 s more, and its three runs 160 CPU s each at ``-O0`` in the
+       integrated ``make test``. Run alone with ``--stats`` (the bench's own Verilator command
+       of the Makefile), Verilator took 236 s of wall time and 220 CPU s, 213 s of them in one
+       pass, ``V3Gate`` (gate-level wire elimination), and 0.3 GB. Whether ``-fno-gate`` for
+       this bench saves that without slowing its runs was not measured.
+   * - CI, rows outside the job server
+     - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
+       ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each
+       row's make takes its compile jobs from the job server of ``make ci``, but runs one job
+       without a token, so that up to ``nproc - 2`` jobs more than ``nproc`` can run at once
+       on 8 cores (none more on 2); Verilator's generation step runs ``VL_GEN_JOBS`` (two)
+       threads in one job.
+   * - CI, a failing row runs to the test's end
+     - A mutant or test-bug row is decided by the first report of its checker, but the test
+       goes on to its end: the ``driver_byte_write`` row's run took 131 CPU s to 421 us of
+       simulated time after its first scoreboard mismatch at 9 us (its baseline run: 6 CPU s).
+       The testbench has no switch to stop a run at its first failure.
+   * - CI, build options are no dependency
+     - A testbench or unit-bench binary is rebuilt when a source changes, not when its options
+       change (``VL_TB_OPT``, ``VL_UNIT_OPT``, ``VL_OUTPUT_GROUPS``, ``COVERAGE``): after a
+       change of options, the build folder must be removed. A clean clone (``.ci/run``) is not
+       affected.
    * - Coverage
      - Figures in ``coverage.rst`` (``make coverage``).
    * - Mutants
@@ -911,11 +945,19 @@ Weaknesses found by review, probes or measurement
        ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) took 10, 5, 1 and
        2 s against 11, 6, 0 and 2 s. The longer Gateway runs were not compared at the two
        levels.
-   * - Build, one file per split
-     - With ``--output-groups 0`` every split file is its own compile (559 files for Gateway),
-       each loading the precompiled header: the CPU cost of that against the earlier groups was
-       not measured. Many large compiles side by side need memory: on the shared 23 GB machine
-       free memory reached zero during the clean-clone run of this release (other builds
+   * - Build, compile units of a testbench
+     - Verilator concatenates its small files into ``VL_OUTPUT_GROUPS`` (16) compiles; its large
+       files (the design's splits) stay compiles of their own. Every compile loads the
+       precompiled header (145 MB on Controller, about 1.8 CPU seconds a load), so that one
+       compile per file (``--output-groups 0``, 405 on Controller) spent more CPU on that than on
+       code: the Controller testbench's generated C++ (make test's options, ``-O1``, coverage,
+       compiler cache off) took 375 CPU s in 50 compiles with 16 groups against about 1,130 in
+       405 (115 files measured, the rest estimated from every fourth file;
+       ``test_plan.rst``, "CI time"). Measured on Controller only; the other configurations'
+       builds were not measured with groups. A group of small files is one compile: a change in
+       one of them recompiles its group (a test-bug row on a test class), about 10 CPU s at
+       ``-O1``. Many large compiles side by side need memory: on the shared 23 GB machine free
+       memory reached zero during the clean-clone run of the previous release (other builds
        beside it).
    * - Build recipe and ``make -n``
      - The testbench and unit-bench build recipes call Verilator's makefile through ``$(MAKE)``
