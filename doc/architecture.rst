@@ -659,31 +659,70 @@ Prefetch (90% of demand hits after each stream's first four lines, eight ascendi
 Record widths and where they are stored
 ---------------------------------------
 
-A record between units is as wide as the interface it crosses; what a unit stores of it is only
-what that unit uses. The widths that the throughput arguments above need:
+A record between units is as wide as the throughput through that interface needs; what a unit
+stores of it is only what that unit uses, and line-wide storage is RAM. This section fixes the
+widths, the records and the storage; where this release does not build them yet, the paragraph
+"State in this release" says so and ``known_issues.rst`` lists it.
+
+Response beat width
+  The response path (bank, crossbar, reorder buffer) moves beats of ``RspBeatBits = 256`` bits
+  (``axl_pkg``), half a line, two beats per line, on every configuration. The argument, per
+  configuration, from the three targets the width serves:
+
+  - Hit bandwidth. Gateway: four 128-bit ports drain at most 4 x 128 = 512 bits per cycle in
+    all (the target, 3.4 of 4 beats, is 435). Random lines spread over four banks, so a bank's
+    average share is a quarter of that, 128 bits per cycle; a bank that sends 256 bits per cycle
+    has twice its share, and a port's link from the crossbar into its reorder buffer (256 bits
+    per cycle) twice its R channel. Two ports reading one bank in the same cycles (the
+    collisions of random lines) need 256 bits per cycle of that bank: a 256-bit beat serves them
+    at their full rate, a 128-bit beat at half. Controller: two 64-bit ports, 128 bits per cycle
+    in all, share one bank; 256 bits per cycle is twice that, which leaves room for the
+    responses without data (write acknowledgements, atomics' acknowledgements, maintenance) and
+    for the miss responses that share the bank's response path. Smoke point: three 64-bit ports
+    (192 bits per cycle) over two banks (512). A whole line per transfer (512 bits) would be
+    four times Gateway's need and is not built.
+  - Hit latency (7 cycles from the AR handshake to the first R valid on Gateway, "Hit-latency
+    budget"). A port beat (64 or 128 bits, aligned) lies in one half of the line, so the first
+    R beat of any burst segment is in one response beat. The bank sends the half that holds the
+    request's first byte first (``addr[5]``; for a FILL or CRIT answer, the primary target's
+    address): the front end's bypass forwards the first R beat from that response beat as it
+    would from a whole line, and the budget's rows are unchanged. The other half follows on the
+    next transfer of the same path and is read from the reorder buffer's line RAM for the later
+    R beats.
+  - Miss bandwidth (0.9 beats per cycle per manager port, 115 bits per cycle of 128-bit
+    beats). Refill data reaches the MSHR as fill beats of ``MemDataW`` without passing the
+    response path; the response of a miss is two response beats, once per line, so the response
+    path is not the limit.
+
+Response interface
+  ``axl_rsp_t`` is one response beat: ``src``, ``tag``, ``op``, ``resp``, ``exokay``,
+  ``pf_drop`` (the same on every beat of a response), ``beat`` (which half of the line the
+  beat carries: bytes ``32 beat`` to ``32 beat + 31``), ``last`` (the response's last beat),
+  ``data`` (256 bits) and ``poison`` (four flags, one per 64-bit word of the beat). Valid/ready
+  per beat, from the bank through the crossbar to the requester named in ``src``. A response
+  to an operation with line data (READ, SPM_READ, ATOMIC) has two beats: the critical half
+  first (above), then the other, ``last`` on the second; every other response (writes,
+  prefetches, maintenance, SYNC) is one beat with ``last`` set and ``data`` and ``poison``
+  zero. A response whose ``resp`` is not OKAY keeps its beat count (its data is zero). The two
+  beats of a response are never interleaved with another response on the same path: the bank
+  sends them on consecutive transfers of its response output, and the crossbar's arbiter of a
+  requester moves to another bank only after a ``last`` beat, so a requester receives the
+  beats of one response back to back in transfer order.
 
 Requests
-  The command part of ``axl_req_t`` (operation, address, requester, tag, attributes, atomic
-  fields, ``need_words``; about 150 bits) crosses every hop. Write data, strobes and the atomic
-  compare value (640 bits) exist only for WRITE, ATOMIC and SPM_WRITE: the crossbar stores them
-  in a data slot per requester and bank only for such requests (``xbar.rst``), and the bank keeps
-  them from acceptance to their last use at S5 in its write data store, a RAM indexed by an entry
-  number that the request carries through the window, the pipeline and the wait table
-  (``bank.rst``, "Write data store"); the prefetcher and the maintenance engine store no write
-  data at all. One request per bank per cycle, with or without data, is what the hit-bandwidth
-  argument needs; nothing narrower than a line of write data per write is possible while a write
-  line request is one transfer.
-
-Responses
-  The read data of ``axl_rsp_t`` is one whole line per transfer. By the hit-bandwidth argument
-  the ports of Gateway drain four 128-bit beats per cycle in all, a quarter of what four banks
-  can answer at a line per cycle each; a response path of half a line per cycle (two transfers
-  per line) would still give each bank twice the average rate its share of the ports needs, and
-  each port link twice its R channel. The response path is not narrowed in this release: the
-  bank, the crossbar and the reorder buffer move a whole line per transfer, the bank's response
-  queue and the crossbar's response stages store whole lines (the response stages of the
-  prefetcher and the maintenance engine store no data), and the reorder buffer writes a line
-  into its RAM in one cycle (``known_issues.rst``).
+  The command of a request (operation, address, requester, tag, attributes, atomic fields,
+  ``need_words``; about 150 bits) crosses every hop as one record, ``axl_req_cmd_t``, declared
+  once in ``axl_pkg`` and used by the front end, the crossbar and the bank (no private copies).
+  Write data, strobes and the atomic compare value exist only for WRITE, ATOMIC and SPM_WRITE.
+  Specified: they travel beat-wide, as write beats of ``RspBeatBits`` data bits with their 32
+  strobes, from the front end's write assembler (which packs the port's W beats of one line
+  segment into a write beat, no line buffer) through a write data channel of the crossbar
+  (routed with the command's bank and order, stored in the crossbar only in a beat register
+  per bank) into the bank's write data store, written beat by beat under the store entry that
+  the command is given at acceptance; the request record then carries the command only. One
+  request per bank per cycle is what the hit-bandwidth argument needs; a line write takes two
+  write beats, so a bank takes at most one line write every two cycles, which is twice the rate
+  of four ports writing 128 bits per cycle into four banks.
 
 Storage
   Line-wide storage sits in RAM through ``axl_ram_1p``/``axl_ram_2p`` where its access pattern
@@ -691,7 +730,31 @@ Storage
   bank's write data store, queues built on ``axl_fifo_ram``); the rest is flops, with every
   register group that shares an enable clocked through one clock gate (``axl_cg_reg`` and the
   storage of the FIFOs, spill registers and flop RAMs, ``common_cells.rst``). Which array is on
-  which macro on ASAP7 is listed in ``synthesis.rst``.
+  which macro on ASAP7 is listed in ``synthesis.rst``. On the response path: the bank's
+  response queue holds each response's fields in flops and its line data in a RAM of two
+  halves, and sends beats from a beat-wide output register; the crossbar holds one
+  beat-wide register per requester; the reorder buffer writes each beat into the half of its
+  line RAM that the beat names (``RamParts = 2``, one array per half) and a slot counts as
+  arrived with its last beat. No line-wide register is on the response path.
+
+Depths from the configuration
+  Sizes that serve throughput follow the configuration: the crossbar builds its per-requester
+  bank queues only with more than one bank (with one bank a waiting request has nothing to
+  block and stays in its requester's request register), and its response register is a plain
+  register (every requester takes a response in the cycle it is valid); the reorder buffer's
+  bypass candidates are ``cfg_rob_cand`` (two per bank: Gateway 8, Controller 2, smoke point 4),
+  loaded from registered state only.
+
+State in this release
+  Built: the one command record ``axl_req_cmd_t``; the crossbar's depths from the
+  configuration and its plain response register; the bypass candidates from the configuration,
+  loaded from registered state. Not built yet (``known_issues.rst``): the response path still
+  moves a whole line per transfer (``axl_rsp_t`` holds the line in ``rdata`` with eight poison
+  flags; the bank's response queue, the crossbar's response registers and the reorder buffer's
+  first-beat paths are line-wide), and write data still travel with the request as one line
+  (``wdata``, ``wstrb``, ``amo_cmp`` in ``axl_req_t``), so the crossbar keeps a data slot per
+  requester and bank and a line-wide request register, and the front end's write assembler its
+  line buffer and payload entries.
 
 Unit documents
 --------------

@@ -567,12 +567,14 @@ one read port) of ``NumWds`` words of ``{wdata, wstrb, amo_cmp}`` (640 bits), an
 the window, the pipeline, the wait table and the replays carry only its index.
 
 Request record (``axl_bk_req_t``, ``axl_bank_pkg``)
-  Every field of ``axl_req_t`` except ``wdata``, ``wstrb`` and ``amo_cmp``, with the same names,
-  plus ``wd`` (the store entry, ``WdsIdxW`` = 4 bits at record width) and ``full_line`` (the
-  AND of the 64 strobes, computed at acceptance; the S3 decision's full-line test). 101 bits
-  against 736. ``bk_req()`` builds it from ``axl_req_t`` field by field; an elaboration check in
-  ``axl_bank`` ties its width to ``axl_req_t``'s, so a field added to one record and not to the
-  other stops the build. Used by the request window, the operation record
+  The request's command, ``axl_pkg::axl_req_cmd_t`` (declared once, for the front end, the
+  crossbar and the bank): every field of ``axl_req_t`` except ``wdata``, ``wstrb`` and
+  ``amo_cmp``, with the same names, plus ``wd`` (the store entry, ``WdsIdxW`` = 4 bits at
+  record width) and ``full_line`` (the AND of the 64 strobes; the S3 decision's full-line
+  test), which the bank fills in at acceptance (the requesters and the crossbar leave them
+  zero). 101 bits against 736. ``bk_req()`` builds it with ``axl_pkg::req_cmd``; an elaboration
+  check in ``axl_bank`` ties its width to ``axl_req_t``'s, so a field added to one record and
+  not to the other stops the build. The store word ``axl_bk_wd_t`` is ``axl_pkg::axl_req_data_t``. Used by the request window, the operation record
   (``axl_bk_op_t.req``), the wait table and ``axl_bank_ctl``.
 
 Allocation

@@ -251,8 +251,10 @@ R output FIFO and credit
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  Eight candidate registers each hold a reserved slot that waits for its response, with a copy
-  of its attributes. A response whose tag equals a candidate's slot (eight 5-bit compares)
+  ``cfg_rob_cand`` candidate registers (``axl_pkg``: two per bank, so eight on Gateway, two on
+  Controller and four at the smoke point) each hold a reserved slot that waits for its
+  response, with a copy of its attributes. A response whose tag equals a candidate's slot (one
+  5-bit compare per candidate)
   bypasses the line storage when the output path is idle (nothing picked or eligible, no read
   in flight, output FIFO empty) and the slot has no older unpicked slot of its ID: its first
   beat goes from ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the
@@ -270,9 +272,21 @@ Bypass (hit latency)
   that waits for its response, has no older unpicked slot of its ID and is no candidate (a
   priority encoder over registered state; its attributes by a select of the slot registers):
   the first free register, else the first one whose slot has an older unpicked slot of its ID
-  (that slot cannot bypass; it returns to the waiting set once it has none). The first free
-  register not taken so takes the slot allocated in this cycle (its attributes from the
-  allocation).
+  (that slot cannot bypass; it returns to the waiting set once it has none). A candidate is
+  loaded from registered state only: a slot allocated in a cycle joins the waiting set in the
+  next one, so no path runs from the AR inputs through the splitter's allocation into a
+  candidate register. A response comes at least six cycles after its slot's allocation
+  (request register, crossbar, bank S1 to S5), so a slot that finds a free register is a
+  candidate in time; a slot that finds none (every register holding a head slot still waiting,
+  such as a miss) takes the late bypass or the storage path.
+
+  Why two per bank: a port's head slots that wait for responses are spread over the banks,
+  whose responses return in any order among banks, while one bank answers a port's hits in
+  request order; two registers per bank cover the oldest waiting head slot of each bank and
+  one behind it. On Controller eight registers cost about 4,700 cells per port against two
+  (measured on the front end alone, ``syn/synth_unit.sh`` as ``synth.rst`` runs it), and the
+  hit figures of ``controller/perf_hit_latency``, ``perf_hit_bw`` and ``perf_hit_under_miss``
+  are those given in the performance table of ``known_issues.rst``.
 
 Late bypass
   A response that finds the output path idle but does not bypass (its slot is no candidate, or
@@ -346,8 +360,8 @@ W merge and line buffer
   address and size (from the address to the end of its aligned transfer); the beat's strobes,
   masked to those lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a
   segment (same segment rule as the read path) pushes the line request and clears the strobes: its
-  header (``axl_fe_pkg::req_hdr_t``, every field but the payload) into a two-entry header FIFO
-  toward the request multiplexer, its payload (``axl_fe_pkg::wr_pay_t``: the merged line, buffer
+  command (``axl_pkg::axl_req_cmd_t``, every field but the payload) into a two-entry header FIFO
+  toward the request multiplexer, its payload (``axl_pkg::axl_req_data_t``: the merged line, buffer
   plus this beat, its strobes and ``amo_cmp``) into the payload store. Write bursts to different
   lines therefore leave one line request per line, back to back, without waiting for
   acknowledgements.

@@ -19,10 +19,12 @@ Files and parameters
    * - File
      - Content
    * - ``rtl/xbar/axl_xbar_pkg.sv``
-     - the request record split into header and data part; the narrow request and response
-       records of the auxiliary requesters (private to the crossbar)
+     - the narrow request and response records of the auxiliary requesters (private to the
+       crossbar); the request's command and data part are ``axl_pkg::axl_req_cmd_t`` and
+       ``axl_pkg::axl_req_data_t``
    * - ``rtl/xbar/axl_xbar_voq.sv``
-     - input side of one requester: a header queue and a data slot per bank
+     - input side of one requester: a header queue and a data slot per bank (more than one
+       bank), or a pass-through (one bank)
    * - ``rtl/xbar/axl_xbar_stage.sv``
      - request register of one bank: a spill register of two entries, each a header register
        and a data register
@@ -36,8 +38,8 @@ Files and parameters
 
 Parameter ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``axl_pkg::CfgGateway``). Derived, as local
 parameters of the port list: ``NumReq = Cfg.NumPorts + 2`` and ``NumBanks = Cfg.NumBanks``.
-Local parameters: ``QueueDepth = 2`` (header entries per requester and bank), one data slot
-per port and bank, ``QosClassW = 2``
+Local parameters: ``QueueDepth = 2`` (header entries per requester and bank, built only with
+more than one bank), one data slot per port and bank (likewise), ``QosClassW = 2``
 (``AxQOS[3:2]`` is the QoS class). Common cells used: ``axl_qos_wrr_arb``, ``axl_rr_arb``,
 ``axl_spill_reg``, ``axl_fifo``, ``axl_cg_reg``. The data slots and the request registers' header
 and data registers are ``axl_cg_reg`` groups: one clock gate per entry and no enable
@@ -60,18 +62,19 @@ and ``axl_fifo`` build.
      - 1, 0
      - 2, 1
    * - Header queues of the ports (``NumPorts x NumBanks``, two entries of 96 header bits
-       each)
+       each; none with one bank)
      - 16
-     - 2
+     - 0
      - 6
    * - Header queues of the prefetcher and the maintenance engine (``2 x NumBanks``, two
-       entries of the 60 bits of ``xbar_aux_t`` each)
+       entries of the 60 bits of ``xbar_aux_t`` each; none with one bank)
      - 8
-     - 2
+     - 0
      - 4
-   * - Data slots per port, one per bank (640 bits: ``wdata``, ``wstrb``, ``amo_cmp``)
+   * - Data slots per port, one per bank (640 bits: ``wdata``, ``wstrb``, ``amo_cmp``; none
+       with one bank)
      - 4
-     - 1
+     - 0
      - 2
    * - Request registers (two entries of a 96-bit header and a 640-bit data part each)
      - 4
@@ -82,12 +85,12 @@ and ``axl_fifo`` build.
      - 2
      - 2
      - 2
-   * - Response registers of the ports (``axl_rsp_t``, 537 bits, two entries each)
+   * - Response registers of the ports (``axl_rsp_t``, 537 bits, one entry each)
      - 4
      - 2
      - 3
    * - Response registers of the prefetcher and the maintenance engine (every response field
-       but ``rdata`` and ``poison``: 17 bits, two entries each)
+       but ``rdata`` and ``poison``: 17 bits, one entry each)
      - 2
      - 2
      - 2
@@ -101,13 +104,14 @@ Storage of the request path in bits (payload flops; pointers, counts and busy bi
      - Gateway
      - Controller
      - Smoke point
-   * - header queues: ``NumPorts x NumBanks x 2 x 96 + 2 x NumBanks x 2 x 60``
+   * - header queues: ``NumPorts x NumBanks x 2 x 96 + 2 x NumBanks x 2 x 60`` (more than
+       one bank)
      - 4,032
-     - 624
+     - 0
      - 1,632
-   * - data slots: ``NumPorts x NumBanks x 640``
+   * - data slots: ``NumPorts x NumBanks x 640`` (more than one bank)
      - 10,240
-     - 1,280
+     - 0
      - 3,840
    * - input registers of the auxiliary requesters: ``2 x 2 x (60 + bank index)``
      - 248
@@ -119,11 +123,13 @@ Storage of the request path in bits (payload flops; pointers, counts and busy bi
      - 2,944
    * - total
      - 20,408
-     - 3,620
+     - 1,716
      - 8,660
 
-Response registers: ``NumPorts x 2 x 537 + 2 x 2 x 17`` bits, 4,364 on Gateway, 2,216 on
-Controller, 3,290 at the smoke point.
+Response registers: ``NumPorts x 537 + 2 x 17`` bits, 2,182 on Gateway, 1,108 on Controller,
+1,645 at the smoke point. (The header widths in these tables are those of the record before
+``axl_req_cmd_t`` took the bank's two fields ``wd`` and ``full_line``; the crossbar drives
+both zero, so they are constant bits of its registers.)
 
 The request registers of the crossbar before this structure were spill registers of the whole
 736-bit record (``NumBanks x 2 x 736``, 5,888 bits on Gateway), the auxiliary input registers
@@ -215,7 +221,13 @@ Input register of the auxiliary requesters
   one cycle later than a port's. Neither is on the hit-latency path.
 
 Queues per requester and bank (``axl_xbar_voq``)
-  Each requester ``r`` has one header queue per bank (``axl_fifo``, ``QueueDepth = 2``,
+  With one bank (Controller) no queue and no data slot is built: a request that waits for the
+  bank has no other bank's requests behind it to let pass, and it waits in its requester's own
+  request register (the front end's spill register, the auxiliary requesters' input register).
+  ``axl_xbar_voq`` then passes the request to the bank's arbiter, and ``req_ready_o[r]`` is the
+  arbiter's take: a path from the bank's request register state and the other requesters'
+  request registers through the arbiter into the requester's register enables, all from flops.
+  With more than one bank each requester ``r`` has one header queue per bank (``axl_fifo``, ``QueueDepth = 2``,
   fall-through) and, for a port, one data slot per bank. The queues of the prefetcher and the
   maintenance engine hold the 60 bits of ``xbar_aux_t`` per entry and rebuild the header at
   their output (``join_aux``, the requester's source as a parameter). A request is accepted
@@ -347,13 +359,17 @@ Destination
   ``NumPorts``) has no destination: the response is never taken and an assertion fires.
 
 Per-requester arbitration and register
-  Requester ``r`` has an ``axl_rr_arb`` over the banks holding a response for it, and an
-  ``axl_spill_reg``: ``rsp_valid_o[r]`` one cycle after the bank handshake (budget cycle 8).
+  Requester ``r`` has an ``axl_rr_arb`` over the banks holding a response for it, and a plain
+  response register: ``rsp_valid_o[r]`` one cycle after the bank handshake (budget cycle 8).
+  Every requester takes a response in the cycle it is valid (the front ends, the prefetcher
+  and the maintenance engine hold ``rsp_ready_o`` high), so a skid entry would never hold
+  anything: the register loads when it is empty or taken in this cycle, which makes
+  ``bank_rsp_ready_o`` depend on ``rsp_ready_i`` (a constant at the top level).
   A port's register holds the whole response; the prefetcher's and the maintenance engine's
   hold every field but ``rdata`` and ``poison`` (``xbar_rsp_meta_t``, 17 bits), and their
   ``rsp_o`` has those two fields zero.
   ``bank_rsp_ready_o[k]`` is the grant of ``k`` by its destination's arbiter and that
-  requester's register having room (a flop). A bank that loses arbitration holds its response
+  requester's register being empty or taken. A bank that loses arbitration holds its response
   (the bank's response queue absorbs it). Round robin bounds the wait of a bank at
   ``NumBanks - 1`` transfers to the requester.
 

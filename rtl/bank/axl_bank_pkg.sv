@@ -33,96 +33,42 @@ package axl_bank_pkg;
 
   // Write data store entries: one per request that can hold one at a time, the window's, S4's,
   // S5's and the wait table's (doc/bank.rst, "Write data store"): 14 on Gateway, 8 on Controller.
-  localparam int unsigned WdsIdxW = 4;  // write data store index width in records
+  localparam int unsigned WdsIdxW = ReqWdIdxW;  // write data store index width in records
   function automatic int unsigned wds_depth(int unsigned num_mshr);
     return WinDepth + 2 + wait_depth(num_mshr);
   endfunction
 
   // Operations whose request carries write data, strobes or a compare value.
   function automatic logic bk_has_data(axl_op_e op);
-    return (op == AXL_OP_WRITE) || (op == AXL_OP_ATOMIC) || (op == AXL_OP_SPM_WRITE);
+    return op_has_data(op);
   endfunction
 
-  // Request record inside the bank: every field of axl_req_t except wdata, wstrb and amo_cmp
-  // (kept in the write data store), in the same order and with the same names, plus the store
-  // entry and the full-line flag. axl_bank checks at elaboration that the widths agree.
-  typedef struct packed {
-    axl_op_e                 op;
-    logic [AddrW-1:0]        addr;
-    axl_src_e                src;
-    logic [ReqTagW-1:0]      tag;
-    logic [PartW-1:0]        part;
-    axl_pf_hint_e            pf_hint;
-    logic [QosW-1:0]         qos;
-    logic                    alloc;
-    logic                    setway;
-    logic                    part_match;
-    logic                    range_match;
-    logic                    bank_valid;
-    logic [BankW-1:0]        bank;
-    logic [WayW-1:0]         way;
-    axl_amo_op_e             amo_op;
-    logic [1:0]              amo_size;
-    logic                    amo_ret;
-    logic                    amo_be;
-    logic                    excl;
-    logic [ExclSlotW-1:0]    excl_slot;
-    logic [2:0]              prot;
-    logic [WordsPerLine-1:0] need_words;
-    logic [WdsIdxW-1:0]      wd;           // write data store entry (requests with data)
-    logic                    full_line;    // every byte strobe set (&wstrb)
-  } axl_bk_req_t;
+  // Request record inside the bank: the command of axl_pkg (axl_req_cmd_t), whose wd (the write
+  // data store entry) and full_line (every strobe set) the bank fills in at acceptance; the
+  // write data, strobes and compare value are kept in the write data store.
+  typedef axl_req_cmd_t axl_bk_req_t;
+
+  // Write data store word: the data part of the request.
+  typedef axl_req_data_t axl_bk_wd_t;
 
   // Bits of axl_req_t that axl_bk_req_t leaves in the write data store.
-  localparam int unsigned WdsDataW = LineBits + LineBytes + 64;
-
-  // Write data store word.
-  typedef struct packed {
-    logic [LineBits-1:0]  wdata;
-    logic [LineBytes-1:0] wstrb;
-    logic [63:0]          amo_cmp;
-  } axl_bk_wd_t;
+  localparam int unsigned WdsDataW = $bits(axl_req_data_t);
 
   // The bank's record of a request accepted on req_i with store entry wd.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic axl_bk_req_t bk_req(axl_req_t r, logic [WdsIdxW-1:0] wd);
     axl_bk_req_t b;
-    b.op          = r.op;
-    b.addr        = r.addr;
-    b.src         = r.src;
-    b.tag         = r.tag;
-    b.part        = r.part;
-    b.pf_hint     = r.pf_hint;
-    b.qos         = r.qos;
-    b.alloc       = r.alloc;
-    b.setway      = r.setway;
-    b.part_match  = r.part_match;
-    b.range_match = r.range_match;
-    b.bank_valid  = r.bank_valid;
-    b.bank        = r.bank;
-    b.way         = r.way;
-    b.amo_op      = r.amo_op;
-    b.amo_size    = r.amo_size;
-    b.amo_ret     = r.amo_ret;
-    b.amo_be      = r.amo_be;
-    b.excl        = r.excl;
-    b.excl_slot   = r.excl_slot;
-    b.prot        = r.prot;
-    b.need_words  = r.need_words;
-    b.wd          = wd;
-    b.full_line   = &r.wstrb;
+    b           = req_cmd(r);
+    b.wd        = wd;
+    b.full_line = &r.wstrb;
     return b;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The store word of a request.
   function automatic axl_bk_wd_t bk_wd(axl_req_t r);
-    axl_bk_wd_t d;
-    d.wdata   = r.wdata;
-    d.wstrb   = r.wstrb;
-    d.amo_cmp = r.amo_cmp;
-    return d;
+    return req_data(r);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Wake-up reason of a parked request: the events after which it is replayed (none: it only
   // waits for the older parked requests of its line).

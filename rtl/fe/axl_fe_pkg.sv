@@ -61,42 +61,6 @@ package axl_fe_pkg;
     logic [axl_pkg::UserW-1:0] user;
   } ar_rec_t;
 
-  // A line request without its write payload: what the request multiplexer registers. The
-  // fields are those of axl_pkg::axl_req_t other than wdata, wstrb and amo_cmp (req_hdr and
-  // req_join below convert).
-  typedef struct packed {
-    axl_pkg::axl_op_e                 op;
-    logic [axl_pkg::AddrW-1:0]        addr;
-    axl_pkg::axl_src_e                src;
-    logic [axl_pkg::ReqTagW-1:0]      tag;
-    logic [axl_pkg::PartW-1:0]        part;
-    axl_pkg::axl_pf_hint_e            pf_hint;
-    logic [axl_pkg::QosW-1:0]         qos;
-    logic                             alloc;
-    logic                             setway;
-    logic                             part_match;
-    logic                             range_match;
-    logic                             bank_valid;
-    logic [axl_pkg::BankW-1:0]        bank;
-    logic [axl_pkg::WayW-1:0]         way;
-    axl_pkg::axl_amo_op_e             amo_op;
-    logic [1:0]                       amo_size;
-    logic                             amo_ret;
-    logic                             amo_be;
-    logic                             excl;
-    logic [axl_pkg::ExclSlotW-1:0]    excl_slot;
-    logic [2:0]                       prot;
-    logic [axl_pkg::WordsPerLine-1:0] need_words;
-  } req_hdr_t;
-
-  // Write payload of a line request (write data, strobes, AtomicCompare compare value): held
-  // once, in the write assembler, until its request leaves the front end.
-  typedef struct packed {
-    logic [axl_pkg::LineBits-1:0]  wdata;
-    logic [axl_pkg::LineBytes-1:0] wstrb;
-    logic [63:0]                   amo_cmp;
-  } wr_pay_t;
-
   // Attributes of the write assembler's current burst, registered when the burst loads.
   typedef struct packed {
     logic                          spm;        // in the scratchpad window
@@ -132,75 +96,6 @@ package axl_fe_pkg;
   // ---------------------------------------------------------------------------------------------
   // Burst arithmetic
   // ---------------------------------------------------------------------------------------------
-  // Header of a line request (its payload is read by wr_pay); each of the two reads only part
-  // of the request.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic req_hdr_t req_hdr(axl_pkg::axl_req_t req);
-    return
-    '{
-        op: req.op,
-        addr: req.addr,
-        src: req.src,
-        tag: req.tag,
-        part: req.part,
-        pf_hint: req.pf_hint,
-        qos: req.qos,
-        alloc: req.alloc,
-        setway: req.setway,
-        part_match: req.part_match,
-        range_match: req.range_match,
-        bank_valid: req.bank_valid,
-        bank: req.bank,
-        way: req.way,
-        amo_op: req.amo_op,
-        amo_size: req.amo_size,
-        amo_ret: req.amo_ret,
-        amo_be: req.amo_be,
-        excl: req.excl,
-        excl_slot: req.excl_slot,
-        prot: req.prot,
-        need_words: req.need_words
-    }
-    ;
-  endfunction
-
-  // Write payload of a line request.
-  function automatic wr_pay_t wr_pay(axl_pkg::axl_req_t req);
-    return '{wdata: req.wdata, wstrb: req.wstrb, amo_cmp: req.amo_cmp};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // A line request from its header and its payload.
-  function automatic axl_pkg::axl_req_t req_join(req_hdr_t hdr, wr_pay_t pay);
-    axl_pkg::axl_req_t req;
-    req             = '0;
-    req.op          = hdr.op;
-    req.addr        = hdr.addr;
-    req.src         = hdr.src;
-    req.tag         = hdr.tag;
-    req.part        = hdr.part;
-    req.pf_hint     = hdr.pf_hint;
-    req.qos         = hdr.qos;
-    req.alloc       = hdr.alloc;
-    req.setway      = hdr.setway;
-    req.part_match  = hdr.part_match;
-    req.range_match = hdr.range_match;
-    req.bank_valid  = hdr.bank_valid;
-    req.bank        = hdr.bank;
-    req.way         = hdr.way;
-    req.wdata       = pay.wdata;
-    req.wstrb       = pay.wstrb;
-    req.amo_op      = hdr.amo_op;
-    req.amo_size    = hdr.amo_size;
-    req.amo_ret     = hdr.amo_ret;
-    req.amo_cmp     = pay.amo_cmp;
-    req.amo_be      = hdr.amo_be;
-    req.excl        = hdr.excl;
-    req.excl_slot   = hdr.excl_slot;
-    req.prot        = hdr.prot;
-    req.need_words  = hdr.need_words;
-    return req;
-  endfunction
 
   // Ones in the low `size` bits: the byte offset within one transfer.
   function automatic logic [PageW-1:0] size_mask(logic [2:0] size);

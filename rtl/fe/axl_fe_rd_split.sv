@@ -52,7 +52,7 @@ module axl_fe_rd_split #(
     // Line requests
     output logic req_valid_o,  // line request valid
     input logic req_ready_i,  // taken by the multiplexer
-    output axl_fe_pkg::req_hdr_t req_o,  // line request (no payload)
+    output axl_pkg::axl_req_cmd_t req_o,  // line request (no payload)
     // Exclusive slots
     output logic excl_set_valid_o,  // exclusive read issued
     output axl_fe_pkg::excl_rec_t excl_set_o,  // its attributes

@@ -20,37 +20,37 @@
 module axl_fe_req_mux #(
     parameter axl_pkg::axl_cfg_t Cfg = axl_pkg::CfgGateway  // configuration
 ) (
-    input  logic                                               clk_i,         // clock
-    input  logic                                               rst_ni,        // async reset, low
+    input  logic                                                 clk_i,         // clock
+    input  logic                                                 rst_ni,        // async reset, low
     // Bank hash masks (csr_i.hash_mask)
-    input  logic                 [1:0][axl_pkg::HashMaskW-1:0] hash_mask_i,   // hash masks
+    input  logic                   [1:0][axl_pkg::HashMaskW-1:0] hash_mask_i,   // hash masks
     // Read line requests
-    input  logic                                               rd_valid_i,    // read request
-    output logic                                               rd_ready_o,    // read taken
-    input  axl_fe_pkg::req_hdr_t                               rd_req_i,      // read request
+    input  logic                                                 rd_valid_i,    // read request
+    output logic                                                 rd_ready_o,    // read taken
+    input  axl_pkg::axl_req_cmd_t                                rd_req_i,      // read request
     // Write and atomic line requests
-    input  logic                                               wr_valid_i,    // write request
-    output logic                                               wr_ready_o,    // write taken
-    input  axl_fe_pkg::req_hdr_t                               wr_req_i,      // write request
-    input  axl_fe_pkg::wr_pay_t                                wr_pay_i,      // oldest payload
-    output logic                                               wr_pay_pop_o,  // its request taken
+    input  logic                                                 wr_valid_i,    // write request
+    output logic                                                 wr_ready_o,    // write taken
+    input  axl_pkg::axl_req_cmd_t                                wr_req_i,      // write request
+    input  axl_pkg::axl_req_data_t                               wr_pay_i,      // oldest payload
+    output logic                                                 wr_pay_pop_o,  // its request taken
     // Toward the crossbar
-    output logic                                               req_valid_o,   // request valid
-    input  logic                                               req_ready_i,   // request taken
-    output axl_pkg::axl_req_t                                  req_o          // request
+    output logic                                                 req_valid_o,   // request valid
+    input  logic                                                 req_ready_i,   // request taken
+    output axl_pkg::axl_req_t                                    req_o          // request
 );
 
   import axl_pkg::*;
 
   localparam int unsigned BankSelW = cfg_bank_sel_w(Cfg);  // hashed bank-select bits
-  localparam int unsigned EntW = 1 + $bits(axl_fe_pkg::req_hdr_t);  // request register entry
+  localparam int unsigned EntW = 1 + $bits(axl_pkg::axl_req_cmd_t);  // request register entry
 
   // Bank of a request (architecture, "Bank hash"): bank[i] = line[i] ^ ^(line[b+31:b] & mask[i])
   // with line = addr[AddrW-1:OffW]; one 32-bit AND and a five-level XOR tree per bit. A request
   // with bank_valid (scratchpad) keeps its bank.
-  function automatic axl_fe_pkg::req_hdr_t with_bank(axl_fe_pkg::req_hdr_t req,
-                                                     logic [1:0][HashMaskW-1:0] mask);
-    axl_fe_pkg::req_hdr_t out;
+  function automatic axl_pkg::axl_req_cmd_t with_bank(axl_pkg::axl_req_cmd_t req,
+                                                      logic [1:0][HashMaskW-1:0] mask);
+    axl_pkg::axl_req_cmd_t out;
     out = req;
     if (!req.bank_valid) begin
       out.bank = bank_hash(req.addr[AddrW-1:OffW], mask, BankSelW);
@@ -64,9 +64,9 @@ module axl_fe_req_mux #(
   logic wr_load;  // the write request enters the register
   logic gnt_valid;  // a request enters the register
   logic reg_ready;  // request register has room (a flop)
-  axl_fe_pkg::req_hdr_t rd_routed;
-  axl_fe_pkg::req_hdr_t wr_routed;
-  axl_fe_pkg::req_hdr_t reg_in;
+  axl_pkg::axl_req_cmd_t rd_routed;
+  axl_pkg::axl_req_cmd_t wr_routed;
+  axl_pkg::axl_req_cmd_t reg_in;
   logic reg_in_wr;  // the loaded request is a write (its payload is in the payload store)
 
   // Round robin of two: the source that did not load last wins when both request; the priority
@@ -114,7 +114,7 @@ module axl_fe_req_mux #(
   logic [EntW-1:0] a_q;
   logic [EntW-1:0] b_q;
   logic a_wr;
-  axl_fe_pkg::req_hdr_t a_hdr;
+  axl_pkg::axl_req_cmd_t a_hdr;
 
   assign reg_ready = !b_full_q;
   assign in_fire = gnt_valid && !b_full_q;
@@ -167,9 +167,9 @@ module axl_fe_req_mux #(
 
   // A read carries no payload (zero, as the sources set it).
   assign a_wr = a_q[EntW-1];
-  assign a_hdr = axl_fe_pkg::req_hdr_t'(a_q[EntW-2:0]);
+  assign a_hdr = axl_pkg::axl_req_cmd_t'(a_q[EntW-2:0]);
   assign req_valid_o = a_full_q;
-  assign req_o = axl_fe_pkg::req_join(a_hdr, a_wr ? wr_pay_i : '0);
+  assign req_o = axl_pkg::req_join(a_hdr, a_wr ? wr_pay_i : '0);
   assign wr_pay_pop_o = a_full_q && a_wr && req_ready_i;
 
   // ---------------------------------------------------------------------------------------------

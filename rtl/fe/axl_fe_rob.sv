@@ -81,7 +81,7 @@ module axl_fe_rob #(
   // Bank response of a slot: resp, exokay, poison bits.
   localparam int unsigned RspRecW = 2 + 1 + axl_pkg::WordsPerLine;
   // Bypass candidate registers (see "Bypass").
-  localparam int unsigned NumCand = 8;
+  localparam int unsigned NumCand = axl_pkg::cfg_rob_cand(Cfg);
   localparam int unsigned CandW = $clog2(NumCand);
   // Generator payload: slot, addr, size, wmask, id, resp, poison, last, nodata, rd, ctx.
   localparam int unsigned GenPoisonLsb = 4;
@@ -261,11 +261,8 @@ module axl_fe_rob #(
   logic [CandW:0] wait_k_idx;  // register for the waiting slot: free ones first, then evictable
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCand-1:0] cand_ld_wait;  // it takes the waiting slot wait_idx
-  logic [NumCand-1:0] cand_ld_alloc;  // it takes the slot allocated now
   logic [CandW-1:0] free_k;  // first free register
   logic free_k_any;
-  logic [CandW-1:0] free_k2;  // first free register after free_k
-  logic free_k2_any;
   logic [N-1:0] wait_vec;  // reserved head slots that wait for a response, no candidate
   logic [SlotW-1:0] wait_idx;
   logic wait_any;
@@ -425,8 +422,9 @@ module axl_fe_rob #(
   // A register is free when empty, or when its slot's response arrives, its atomic ends without
   // a request, or its slot is seen arrived (a response in the cycle it was chosen). Per cycle the
   // first free register takes the lowest reserved head slot that waits for its response and is
-  // no candidate (registered state; its attributes by a select of the slot registers), and the
-  // next free one the slot allocated now (not data-less).
+  // no candidate (registered state; its attributes by a select of the slot registers). A slot is
+  // loaded at the earliest in the cycle after its allocation, from registers only: no path from
+  // the AR inputs through the splitter's decision reaches a candidate register.
   always_comb begin : p_cand_state
     cand_slots = '0;
     for (int unsigned k = 0; k < NumCand; k++) begin
@@ -456,8 +454,7 @@ module axl_fe_rob #(
   );
 
   // The waiting slot takes a free register, else one whose slot has an older unpicked slot of
-  // its ID (that slot returns to the waiting set once it is a head slot); the allocated slot
-  // takes only a free register.
+  // its ID (that slot returns to the waiting set once it is a head slot).
   axl_prio_enc #(
       .N(2 * NumCand)
   ) u_cand_free_enc (
@@ -468,25 +465,11 @@ module axl_fe_rob #(
 
   assign free_k = wait_k_idx[CandW-1:0];
 
-  axl_prio_enc #(
-      .N(NumCand)
-  ) u_cand_free2_enc (
-      .in_i   (cand_free & ~(NumCand'(wait_any && free_k_any) << free_k)),
-      .idx_o  (free_k2),
-      .valid_o(free_k2_any)
-  );
-
   always_comb begin : p_cand
     for (int unsigned k = 0; k < NumCand; k++) begin
       cand_ld_wait[k] = wait_any && free_k_any && (free_k == CandW'(k));
-      cand_ld_alloc[k] = alloc_fire && !alloc_meta.no_data && free_k2_any && (free_k2 == CandW'(k));
-      cand_valid_d[k] = (cand_valid_q[k] && !cand_clear[k]) || cand_ld_wait[k] || cand_ld_alloc[k];
-      cand_slot_d[k] = cand_slot_q[k];
-      if (cand_ld_wait[k]) begin
-        cand_slot_d[k] = wait_idx;
-      end else if (cand_ld_alloc[k]) begin
-        cand_slot_d[k] = free_slot_q;
-      end
+      cand_valid_d[k] = (cand_valid_q[k] && !cand_clear[k]) || cand_ld_wait[k];
+      cand_slot_d[k]  = cand_ld_wait[k] ? wait_idx : cand_slot_q[k];
     end
   end
 
@@ -495,8 +478,8 @@ module axl_fe_rob #(
         .Width($bits(rob_meta_t))
     ) u_cand_meta (
         .clk_i(clk_i),
-        .en_i (cand_ld_wait[k] || cand_ld_alloc[k]),
-        .d_i  (cand_ld_wait[k] ? meta_q[wait_idx] : alloc_meta),
+        .en_i (cand_ld_wait[k]),
+        .d_i  (meta_q[wait_idx]),
         .q_o  (cand_meta_q[k])
     );
   end

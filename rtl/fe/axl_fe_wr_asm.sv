@@ -79,8 +79,8 @@ module axl_fe_wr_asm #(
     // the request leaves the front end
     output logic req_valid_o,  // line request valid
     input logic req_ready_i,  // taken by the mux
-    output axl_fe_pkg::req_hdr_t req_o,  // line request header
-    output axl_fe_pkg::wr_pay_t pay_o,  // payload of the oldest request not yet on req_o
+    output axl_pkg::axl_req_cmd_t req_o,  // line request header
+    output axl_pkg::axl_req_data_t pay_o,  // payload of the oldest request not yet on req_o
     input logic pay_pop_i  // that request leaves the front end
 );
 
@@ -227,7 +227,7 @@ module axl_fe_wr_asm #(
   logic [PayPtrW-1:0] pay_wr_d, pay_wr_q;  // entry of the next push
   logic [PayPtrW-1:0] pay_rd_d, pay_rd_q;  // entry of the oldest request not yet sent
   logic [PayCntW-1:0] pay_cnt_d, pay_cnt_q;  // entries in use
-  axl_fe_pkg::wr_pay_t pay_q[PayDepth];
+  axl_pkg::axl_req_data_t pay_q[PayDepth];
 
   // ---------------------------------------------------------------------------------------------
   // AW queue
@@ -579,7 +579,7 @@ module axl_fe_wr_asm #(
   // multiplexer's register. A push needs a free payload entry and room in the header FIFO
   // (both from flops).
   axl_fifo #(
-      .Width      ($bits(axl_fe_pkg::req_hdr_t)),
+      .Width      ($bits(axl_pkg::axl_req_cmd_t)),
       .Depth      (ReqQueueDepth),
       .FallThrough(1'b0)
   ) u_req_queue (
@@ -588,7 +588,7 @@ module axl_fe_wr_asm #(
       .flush_i    (1'b0),
       .in_valid_i (lreq_push),
       .in_ready_o (hdr_in_ready),
-      .in_data_i  (axl_fe_pkg::req_hdr(lreq)),
+      .in_data_i  (axl_pkg::req_cmd(lreq)),
       .out_valid_o(req_valid_o),
       .out_ready_i(req_ready_i),
       .out_data_o (req_o),
@@ -613,11 +613,11 @@ module axl_fe_wr_asm #(
   // One clock-gated group per payload entry, written only by its push.
   for (genvar e = 0; e < PayDepth; e++) begin : gen_pay
     axl_cg_reg #(
-        .Width($bits(axl_fe_pkg::wr_pay_t))
+        .Width($bits(axl_pkg::axl_req_data_t))
     ) u_pay (
         .clk_i(clk_i),
         .en_i (lreq_push && (pay_wr_q == PayPtrW'(unsigned'(e)))),
-        .d_i  (axl_fe_pkg::wr_pay(lreq)),
+        .d_i  (axl_pkg::req_data(lreq)),
         .q_o  (pay_q[e])
     );
   end

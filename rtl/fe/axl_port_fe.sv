@@ -82,7 +82,7 @@ module axl_port_fe #(
   logic rd_rel_last;
   logic rd_req_valid;
   logic rd_req_ready;
-  axl_fe_pkg::req_hdr_t rd_req;
+  axl_pkg::axl_req_cmd_t rd_req;
 
   // Write assembler <-> entries, reorder buffer and multiplexer
   logic ent_avail;
@@ -104,8 +104,8 @@ module axl_port_fe #(
   logic [SlotW-1:0] nd_arrive_slot;
   logic wr_req_valid;
   logic wr_req_ready;
-  axl_fe_pkg::req_hdr_t wr_req;
-  axl_fe_pkg::wr_pay_t wr_pay;
+  axl_pkg::axl_req_cmd_t wr_req;
+  axl_pkg::axl_req_data_t wr_pay;
   logic wr_pay_pop;
 
   // Exclusive monitor

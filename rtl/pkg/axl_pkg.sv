@@ -186,6 +186,15 @@ package axl_pkg;
     return LineBits / c.MemDataW;
   endfunction
 
+  // Bypass candidates of a port's reorder buffer: registers that each hold a reserved slot whose
+  // response is due, so that its response may pass to R in its own cycle (doc/fe.rst, "Bypass").
+  // Two per bank: a port's oldest waiting slots are spread over the banks, whose responses
+  // return in any order among banks; with one bank (Controller) two suffice. Gateway 8,
+  // Controller 2, smoke point 4.
+  function automatic int unsigned cfg_rob_cand(axl_cfg_t c);
+    return 2 * c.NumBanks;
+  endfunction
+
   // Write-backs outstanding per bank: acknowledgement records of the write-back buffer, each
   // held from the push to the write's B. A data entry (NumWb of them) is held only until the
   // line is handed to the memory-side manager. With every victim dirty there is one write-back
@@ -380,6 +389,125 @@ package axl_pkg;
                                            // (prefetcher, maintenance engine); a read miss is
                                            // answered once these words have arrived
   } axl_req_t;
+
+  // Command of a line request: axl_req_t without its write data, strobes and compare value,
+  // in the record's order, plus two fields that the bank fills in at acceptance (zero in the
+  // requesters and the crossbar). Declared once: the front end, the crossbar and the bank store
+  // and carry requests in this form, and the data part (axl_req_data_t) only for WRITE, ATOMIC
+  // and SPM_WRITE (architecture, "Record widths and where they are stored").
+  localparam int unsigned ReqWdIdxW = 4;  // write data store entry width in the command
+
+  typedef struct packed {
+    axl_op_e                 op;
+    logic [AddrW-1:0]        addr;
+    axl_src_e                src;
+    logic [ReqTagW-1:0]      tag;
+    logic [PartW-1:0]        part;
+    axl_pf_hint_e            pf_hint;
+    logic [QosW-1:0]         qos;
+    logic                    alloc;
+    logic                    setway;
+    logic                    part_match;
+    logic                    range_match;
+    logic                    bank_valid;
+    logic [BankW-1:0]        bank;
+    logic [WayW-1:0]         way;
+    axl_amo_op_e             amo_op;
+    logic [1:0]              amo_size;
+    logic                    amo_ret;
+    logic                    amo_be;
+    logic                    excl;
+    logic [ExclSlotW-1:0]    excl_slot;
+    logic [2:0]              prot;
+    logic [WordsPerLine-1:0] need_words;
+    logic [ReqWdIdxW-1:0]    wd;           // bank: entry of the write data store holding the data
+    logic                    full_line;    // bank: every byte strobe of the line is set
+  } axl_req_cmd_t;
+
+  // Data part of a line request (WRITE, ATOMIC, SPM_WRITE; zero for every other operation).
+  typedef struct packed {
+    logic [LineBits-1:0]  wdata;
+    logic [LineBytes-1:0] wstrb;
+    logic [63:0]          amo_cmp;
+  } axl_req_data_t;
+
+  // Bits of the command that axl_req_t does not carry (filled in by the bank).
+  localparam int unsigned ReqCmdLocalW = ReqWdIdxW + 1;
+
+  // The command and the data part of a request, and the request from the two (wd and full_line
+  // are not part of axl_req_t). Each split function reads only its part of the record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic axl_req_cmd_t req_cmd(axl_req_t r);
+    axl_req_cmd_t c;
+    c             = '0;
+    c.op          = r.op;
+    c.addr        = r.addr;
+    c.src         = r.src;
+    c.tag         = r.tag;
+    c.part        = r.part;
+    c.pf_hint     = r.pf_hint;
+    c.qos         = r.qos;
+    c.alloc       = r.alloc;
+    c.setway      = r.setway;
+    c.part_match  = r.part_match;
+    c.range_match = r.range_match;
+    c.bank_valid  = r.bank_valid;
+    c.bank        = r.bank;
+    c.way         = r.way;
+    c.amo_op      = r.amo_op;
+    c.amo_size    = r.amo_size;
+    c.amo_ret     = r.amo_ret;
+    c.amo_be      = r.amo_be;
+    c.excl        = r.excl;
+    c.excl_slot   = r.excl_slot;
+    c.prot        = r.prot;
+    c.need_words  = r.need_words;
+    return c;
+  endfunction
+
+  function automatic axl_req_data_t req_data(axl_req_t r);
+    axl_req_data_t d;
+    d.wdata   = r.wdata;
+    d.wstrb   = r.wstrb;
+    d.amo_cmp = r.amo_cmp;
+    return d;
+  endfunction
+
+  function automatic axl_req_t req_join(axl_req_cmd_t c, axl_req_data_t d);
+    axl_req_t r;
+    r.op          = c.op;
+    r.addr        = c.addr;
+    r.src         = c.src;
+    r.tag         = c.tag;
+    r.part        = c.part;
+    r.pf_hint     = c.pf_hint;
+    r.qos         = c.qos;
+    r.alloc       = c.alloc;
+    r.setway      = c.setway;
+    r.part_match  = c.part_match;
+    r.range_match = c.range_match;
+    r.bank_valid  = c.bank_valid;
+    r.bank        = c.bank;
+    r.way         = c.way;
+    r.wdata       = d.wdata;
+    r.wstrb       = d.wstrb;
+    r.amo_op      = c.amo_op;
+    r.amo_size    = c.amo_size;
+    r.amo_ret     = c.amo_ret;
+    r.amo_cmp     = d.amo_cmp;
+    r.amo_be      = c.amo_be;
+    r.excl        = c.excl;
+    r.excl_slot   = c.excl_slot;
+    r.prot        = c.prot;
+    r.need_words  = c.need_words;
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Operations whose request carries the data part.
+  function automatic logic op_has_data(axl_op_e op);
+    return (op == AXL_OP_WRITE) || (op == AXL_OP_ATOMIC) || (op == AXL_OP_SPM_WRITE);
+  endfunction
 
   // Response from a bank to the requester named in `src`.
   typedef struct packed {

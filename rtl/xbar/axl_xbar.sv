@@ -11,11 +11,12 @@
 // Latency: one cycle from a port's request handshake to bank_req_valid_o (empty queues pass the
 // request through), two for the prefetcher and the maintenance engine; one request per bank per
 // cycle on every bank at once. Response path: per requester a round-robin arbiter over the banks
-// whose response names it and a spill register (without rdata and poison for the prefetcher and
-// the maintenance engine); one cycle from the bank handshake to rsp_valid_o. Order: requests of
+// whose response names it and a response register (without rdata and poison for the prefetcher
+// and the maintenance engine); one cycle from the bank handshake to rsp_valid_o. Order: requests of
 // one requester to one bank and responses of one bank to one requester keep their order.
-// Handshakes: valid/ready; req_ready_o depends on flops and on the request's bank and operation,
-// bank_rsp_ready_o on the valids and flops only.
+// Handshakes: valid/ready; req_ready_o depends on flops and on the request's bank and operation
+// (with one bank: on the bank's arbiter and request register, since no queue is built),
+// bank_rsp_ready_o on the valids, flops and rsp_ready_i (held high by every requester).
 `include "axl_assert.svh"
 
 module axl_xbar #(
@@ -114,20 +115,20 @@ module axl_xbar #(
 
   logic [NumReq-1:0] in_valid;  // request at the queues
   logic [NumReq-1:0] in_ready;
-  axl_xbar_pkg::xbar_hdr_t [NumReq-1:0] in_hdr;
-  axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0] in_data;  // data part of the ports' requests
+  axl_pkg::axl_req_cmd_t [NumReq-1:0] in_hdr;
+  axl_pkg::axl_req_data_t [Cfg.NumPorts-1:0] in_data;  // data part of the ports' requests
   logic [NumReq-1:0][BankIdxW-1:0] in_bank;  // its bank
   logic [NumReq-1:0][NumBanks-1:0] voq_valid;  // head of queue (r, k)
   logic [NumReq-1:0][NumBanks-1:0] voq_ready;  // taken by bank k
-  axl_xbar_pkg::xbar_hdr_t [NumReq-1:0][NumBanks-1:0] voq_hdr;
-  axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0][NumBanks-1:0] voq_data;
+  axl_pkg::axl_req_cmd_t [NumReq-1:0][NumBanks-1:0] voq_hdr;
+  axl_pkg::axl_req_data_t [Cfg.NumPorts-1:0][NumBanks-1:0] voq_data;
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_in
     if (r < Cfg.NumPorts) begin : gen_port
       assign in_valid[r]    = req_valid_i[r];
       assign req_ready_o[r] = in_ready[r];
-      assign in_hdr[r]      = axl_xbar_pkg::split_hdr(req_i[r]);
-      assign in_data[r]     = axl_xbar_pkg::split_data(req_i[r]);
+      assign in_hdr[r]      = axl_pkg::req_cmd(req_i[r]);
+      assign in_data[r]     = axl_pkg::req_data(req_i[r]);
       if (NumBanks == 1) begin : gen_one_bank
         assign in_bank[r] = '0;
       end else begin : gen_banks
@@ -158,7 +159,7 @@ module axl_xbar #(
       // The auxiliary requesters send no data: the data port of their queues is not read, and
       // their queues' data output is zero.
       /* verilator lint_off UNUSEDSIGNAL */
-      axl_xbar_pkg::xbar_data_t [NumBanks-1:0] aux_voq_data;
+      axl_pkg::axl_req_data_t [NumBanks-1:0] aux_voq_data;
       /* verilator lint_on UNUSEDSIGNAL */
       assign aux_in = {req_bank_of(req_i[r], csr_i.hash_mask), axl_xbar_pkg::split_aux(req_i[r])};
       axl_spill_reg #(
@@ -221,8 +222,8 @@ module axl_xbar #(
 
   for (genvar k = 0; k < NumBanks; k++) begin : gen_bank
     logic [NumReq-1:0][QosW-1:0] head_qos;  // QoS of each requester's head for this bank
-    axl_xbar_pkg::xbar_hdr_t [NumReq-1:0] head_hdr;  // each requester's head for this bank
-    axl_xbar_pkg::xbar_data_t [Cfg.NumPorts-1:0] head_data;  // each port's data for this bank
+    axl_pkg::axl_req_cmd_t [NumReq-1:0] head_hdr;  // each requester's head for this bank
+    axl_pkg::axl_req_data_t [Cfg.NumPorts-1:0] head_data;  // each port's data for this bank
     logic [ReqIdxW-1:0] gnt_idx;  // index of the granted requester, for the checks only
 
     for (genvar r = 0; r < NumReq; r++) begin : gen_req
@@ -317,34 +318,46 @@ module axl_xbar #(
 
     assign rsp_take[r] = rsp_stage_ready[r] ? rsp_gnt[r] : '0;
 
-    // A port reads the line; the prefetcher and the maintenance engine read no response data,
-    // so their registers hold every field but rdata and poison, which they drive zero.
+    // A plain response register: every requester takes each response in the cycle it is
+    // valid (the front ends, the prefetcher and the maintenance engine hold rsp_ready_o high),
+    // so a skid entry would never be used. The register loads when it is empty or emptied in
+    // this cycle. A port reads the line; the prefetcher and the maintenance engine read no
+    // response data, so their registers hold every field but rdata and poison, which they
+    // drive zero.
+    logic rsp_valid_q;
+    logic rsp_load;
+
+    assign rsp_stage_ready[r] = !rsp_valid_q || rsp_ready_i[r];
+    assign rsp_load = rsp_gnt_valid[r] && rsp_stage_ready[r];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_rsp_valid
+      if (!rst_ni) begin
+        rsp_valid_q <= 1'b0;
+      end else if (rsp_stage_ready[r]) begin
+        rsp_valid_q <= rsp_gnt_valid[r];
+      end
+    end
+
+    assign rsp_valid_o[r] = rsp_valid_q;
+
     if (r < Cfg.NumPorts) begin : gen_port_rsp
-      axl_spill_reg #(
+      axl_cg_reg #(
           .Width(RspW)
       ) u_rsp_stage (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .in_valid_i (rsp_gnt_valid[r]),
-          .in_ready_o (rsp_stage_ready[r]),
-          .in_data_i  (bank_rsp_i[gnt_idx]),
-          .out_valid_o(rsp_valid_o[r]),
-          .out_ready_i(rsp_ready_i[r]),
-          .out_data_o (rsp_o[r])
+          .clk_i(clk_i),
+          .en_i (rsp_load),
+          .d_i  (bank_rsp_i[gnt_idx]),
+          .q_o  (rsp_o[r])
       );
     end else begin : gen_aux_rsp
       axl_xbar_pkg::xbar_rsp_meta_t rsp_meta;
-      axl_spill_reg #(
+      axl_cg_reg #(
           .Width(RspMetaW)
       ) u_rsp_stage (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .in_valid_i (rsp_gnt_valid[r]),
-          .in_ready_o (rsp_stage_ready[r]),
-          .in_data_i  (axl_xbar_pkg::split_rsp_meta(bank_rsp_i[gnt_idx])),
-          .out_valid_o(rsp_valid_o[r]),
-          .out_ready_i(rsp_ready_i[r]),
-          .out_data_o (rsp_meta)
+          .clk_i(clk_i),
+          .en_i (rsp_load),
+          .d_i  (axl_xbar_pkg::split_rsp_meta(bank_rsp_i[gnt_idx])),
+          .q_o  (rsp_meta)
       );
       assign rsp_o[r] = axl_xbar_pkg::join_rsp_meta(rsp_meta);
     end
@@ -396,7 +409,7 @@ module axl_xbar #(
           req_valid_i[r] && cacheable |-> req_bank_of(req_hashed, csr_i.hash_mask) == in_bank[r])
     end else begin : gen_chk_aux
       axl_req_t req_rebuilt;  // the request as the crossbar rebuilds it from its input register
-      assign req_rebuilt = axl_xbar_pkg::join_req(
+      assign req_rebuilt = axl_pkg::req_join(
           axl_xbar_pkg::join_aux(axl_xbar_pkg::split_aux(req_i[r]), req_i[r].src), '0
       );
       // An auxiliary request drives only the fields of its input register; the rest are the

@@ -17,47 +17,47 @@ module axl_xbar_stage #(
     parameter int unsigned NumReq   = 6,  // requesters
     parameter int unsigned NumPorts = 4   // requesters 0 .. NumPorts-1 may send data
 ) (
-    input  logic                                    clk_i,        // clock
-    input  logic                                    rst_ni,       // asynchronous reset, low
+    input  logic                                  clk_i,        // clock
+    input  logic                                  rst_ni,       // asynchronous reset, low
     // Arbiter side
-    input  logic                                    in_valid_i,   // a grant is present
-    output logic                                    in_ready_o,   // skid entry free
-    input  logic                     [  NumReq-1:0] in_gnt_i,     // one-hot grant
-    input  axl_xbar_pkg::xbar_hdr_t  [  NumReq-1:0] in_hdr_i,     // queue heads
-    input  axl_xbar_pkg::xbar_data_t [NumPorts-1:0] in_data_i,    // ports' head data
+    input  logic                                  in_valid_i,   // a grant is present
+    output logic                                  in_ready_o,   // skid entry free
+    input  logic                   [  NumReq-1:0] in_gnt_i,     // one-hot grant
+    input  axl_pkg::axl_req_cmd_t  [  NumReq-1:0] in_hdr_i,     // queue heads
+    input  axl_pkg::axl_req_data_t [NumPorts-1:0] in_data_i,    // ports' head data
     // Bank side
-    output logic                                    out_valid_o,  // request valid
-    input  logic                                    out_ready_i,  // bank takes the request
-    output axl_pkg::axl_req_t                       out_req_o     // request
+    output logic                                  out_valid_o,  // request valid
+    input  logic                                  out_ready_i,  // bank takes the request
+    output axl_pkg::axl_req_t                     out_req_o     // request
 );
 
-  import axl_xbar_pkg::*;
+  import axl_pkg::*;
 
-  localparam int unsigned HdrW = $bits(xbar_hdr_t);
-  localparam int unsigned DataW = $bits(xbar_data_t);
+  localparam int unsigned HdrW = $bits(axl_req_cmd_t);
+  localparam int unsigned DataW = $bits(axl_req_data_t);
 
   logic a_full_d, a_full_q;  // output entry occupied
   logic b_full_d, b_full_q;  // skid entry occupied
-  logic                     in_fire;
-  logic                     a_free;  // output entry empty or emptied in this cycle
-  logic                     a_load;  // output entry takes a new request
-  logic                     a_from_b;  // the new output request comes from the skid entry
-  logic                     b_load;  // skid entry takes the granted request
-  logic      [    HdrW-1:0] gnt_hdr;  // header of the granted request
-  logic                     gnt_data_op;  // it carries data
-  logic      [NumPorts-1:0] head_data_op;  // port's head carries data
-  logic      [NumPorts-1:0] gnt_data_src;  // port whose data the granted request carries
-  logic      [   DataW-1:0] gnt_data;  // data of the granted request, zero for one without
-  logic      [   DataW-1:0] a_data_d;
-  logic      [   DataW-1:0] a_data_q;
-  logic      [   DataW-1:0] b_data_q;
-  logic      [    HdrW-1:0] a_hdr_d;
-  logic      [    HdrW-1:0] a_hdr_q;
-  logic      [    HdrW-1:0] b_hdr_q;
+  logic                        in_fire;
+  logic                        a_free;  // output entry empty or emptied in this cycle
+  logic                        a_load;  // output entry takes a new request
+  logic                        a_from_b;  // the new output request comes from the skid entry
+  logic                        b_load;  // skid entry takes the granted request
+  logic         [    HdrW-1:0] gnt_hdr;  // header of the granted request
+  logic                        gnt_data_op;  // it carries data
+  logic         [NumPorts-1:0] head_data_op;  // port's head carries data
+  logic         [NumPorts-1:0] gnt_data_src;  // port whose data the granted request carries
+  logic         [   DataW-1:0] gnt_data;  // data of the granted request, zero for one without
+  logic         [   DataW-1:0] a_data_d;
+  logic         [   DataW-1:0] a_data_q;
+  logic         [   DataW-1:0] b_data_q;
+  logic         [    HdrW-1:0] a_hdr_d;
+  logic         [    HdrW-1:0] a_hdr_q;
+  logic         [    HdrW-1:0] b_hdr_q;
   // Records of the selected and the skid entry's headers; only their operation is read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  xbar_hdr_t                gnt_hdr_s;
-  xbar_hdr_t                b_hdr_s;
+  axl_req_cmd_t                gnt_hdr_s;
+  axl_req_cmd_t                b_hdr_s;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_fire  = in_valid_i && !b_full_q;
@@ -74,8 +74,8 @@ module axl_xbar_stage #(
     end
   end
 
-  assign gnt_hdr_s   = xbar_hdr_t'(gnt_hdr);
-  assign b_hdr_s     = xbar_hdr_t'(b_hdr_q);
+  assign gnt_hdr_s   = axl_req_cmd_t'(gnt_hdr);
+  assign b_hdr_s     = axl_req_cmd_t'(b_hdr_q);
   assign gnt_data_op = op_has_data(gnt_hdr_s.op);
 
   // Which heads carry data is decoded per port before the grant, so that the data selection
@@ -162,7 +162,7 @@ module axl_xbar_stage #(
 
   assign in_ready_o  = !b_full_q;
   assign out_valid_o = a_full_q;
-  assign out_req_o   = join_req(xbar_hdr_t'(a_hdr_q), xbar_data_t'(a_data_q));
+  assign out_req_o   = req_join(axl_req_cmd_t'(a_hdr_q), axl_req_data_t'(a_data_q));
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -182,7 +182,7 @@ module axl_xbar_stage #(
   // A request without data has a zero data part, in the skid entry and at the output.
   `AXL_ASSERT(a_b_no_data, b_full_q && !op_has_data(b_hdr_s.op) |-> (b_data_q == '0))
   `AXL_ASSERT(a_out_no_data, out_valid_o && !op_has_data(out_req_o.op
-                             ) |-> (xbar_data_t'(a_data_q) == '0))
+                             ) |-> (axl_req_data_t'(a_data_q) == '0))
   `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o, out_ready_i, out_req_o)
   `AXL_ASSERT_KNOWN(a_known_ctrl, {in_ready_o, out_valid_o})
 
