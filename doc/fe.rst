@@ -283,10 +283,8 @@ Bypass (hit latency)
   Why two per bank: a port's head slots that wait for responses are spread over the banks,
   whose responses return in any order among banks, while one bank answers a port's hits in
   request order; two registers per bank cover the oldest waiting head slot of each bank and
-  one behind it. On Controller eight registers cost about 4,700 cells per port against two
-  (measured on the front end alone, ``syn/synth_unit.sh`` as ``synth.rst`` runs it), and the
-  hit figures of ``controller/perf_hit_latency``, ``perf_hit_bw`` and ``perf_hit_under_miss``
-  are those given in the performance table of ``known_issues.rst``.
+  one behind it. The Controller figures with two are under "Verification status"; the front
+  end's cell count with two candidates has not been measured on this RTL.
 
 Late bypass
   A response that finds the output path idle but does not bypass (its slot is no candidate, or
@@ -908,6 +906,19 @@ Limitations
 
 Verification status
 -------------------
+
+Bypass candidates from the configuration (two per bank, loaded from registered state), with
+the crossbar's depths from the configuration: every line of ``dv/tests/tests_controller.list``
+(53 runs) passed on a Controller build (``dv/scripts/run_test.sh`` on the testbench as ``make
+test`` builds it, ``COVERAGE=1``) of that RTL before the request command records were merged
+into ``axl_req_cmd_t`` (a change of types only; ``make lint-top`` on the three configurations
+and the unit lint of the front end, crossbar, bank, prefetcher and maintenance engine passed
+after it). Controller figures, seed 1, against the RTL before the change: ``perf_hit_latency``
+7 cycles (7), ``perf_hit_bw`` 1.999 (1.999), ``perf_hit_under_miss`` 0.806 (0.787),
+``perf_miss_bw`` 0.270 (0.270), ``perf_miss_bw_dirty`` 0.272 (0.272), ``perf_miss_latency`` 119
+(119), ``perf_atomic`` 2.000 (2.000). Not run on it: the smoke point's and Gateway's lists and
+performance tests, and the unit tests (the machine's load did not let those testbenches build
+in time); Gateway keeps eight candidates.
 
 The front end described here (clock-gated groups, eight bypass candidates, late bypass, AR
 queue without fall-through, write payload store, AW head register) was run on ``COVERAGE=0``

@@ -30,9 +30,23 @@ Features not built
        write-back data and the response queue use 8 and 4 of a ``fakeregfile_32x46``'s 32
        words; the MSHR line buffer 16 of 32 on Gateway, 4 on Controller, each RAM 12 macros).
    * - Response path narrower than a line
-     - Not built: the bank, the crossbar and the reorder buffer move a whole line per response
-       transfer, though half a line per cycle would meet the hit-bandwidth argument
-       (``architecture.rst``, "Record widths and where they are stored").
+     - Specified, not built: ``architecture.rst`` ("Record widths and where they are stored")
+       gives 256-bit response beats, two per line, critical half first, and the beat
+       interface; the bank, the crossbar and the reorder buffer still move a whole line per
+       response transfer (``axl_rsp_t`` with a 512-bit ``rdata``), so the bank's response
+       queue head registers, the crossbar's response registers and the reorder buffer's
+       first-beat, late-bypass and in-flight registers stay line-wide or select from a line.
+   * - Write data beat-wide, request record with the command only
+     - Specified, not built: the write data still travel with the request as one line
+       (``wdata``, ``wstrb``, ``amo_cmp`` of ``axl_req_t``), so the write assembler keeps its
+       line buffer and three payload entries and the crossbar its data slots (more than one
+       bank) and line-wide request registers. The command part is one record
+       (``axl_req_cmd_t``); ``axl_req_t`` lists its fields once more beside the data part
+       (``req_join`` and the elaboration checks in ``axl_xbar_voq`` and ``axl_bank`` tie the
+       two).
+   * - Reorder buffer and write assembler split below 600 lines
+     - Not done: ``axl_fe_rob`` and ``axl_fe_wr_asm`` are each one module past the 600 lines
+       of logic at which a module is split.
    * - Bank timing fixes
      - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
        write register (the tag macros' inputs come from flops); the data macros' request, write
@@ -835,6 +849,30 @@ Weaknesses found by review, probes or measurement
        exclusive slot room check, has at least +103.7 ps of setup slack at ``WC`` before layout.
        On Gateway these paths are timed only in the per-unit runs of the units' documents, not on
        the whole top of this RTL.
+   * - Crossbar with one bank, request ready
+     - With one bank no queue is built (``xbar.rst``, "Queues per requester and bank"), so a
+       requester's ``req_ready_o`` is the bank arbiter's take: a path from the bank's request
+       register state and the requesters' request registers through ``axl_qos_wrr_arb`` into
+       the front end's request register enables and payload-store pop. It starts and ends at
+       flops but crosses two units; not timed on a whole top of this RTL.
+   * - Crossbar response register
+     - The response register is a plain register, so ``bank_rsp_ready_o`` depends on the
+       requester's ``rsp_ready_i`` in the same cycle. Every requester holds it high (the front
+       ends, the prefetcher, the maintenance engine); a requester that lowered it would stall
+       its banks' response queues directly, with no skid entry between.
+   * - Reorder buffer, bypass candidates
+     - ``cfg_rob_cand`` registers (two per bank: two on Controller) take a waiting head slot
+       one cycle after its allocation, from registered state only. When every register holds a
+       head slot that still waits (a miss, say), a hit response of another ID does not bypass:
+       it takes the late bypass (one cycle more) or the storage path. The Controller figures of
+       the tree with two candidates are in ``fe.rst`` ("Verification status"); Gateway keeps
+       eight candidates but also lost the load of a slot in its allocation cycle, and its
+       performance tests were not run on this tree (the machine's load did not let the Gateway
+       testbench build in time).
+   * - Request command record
+     - ``axl_req_cmd_t`` carries the bank's ``wd`` and ``full_line`` (5 bits) through the front
+       end and the crossbar as constant zeros: they cost no logic only where synthesis
+       propagates the constants into the registers that hold them.
    * - Maintenance engine, filtered walk
      - A filtered (range larger than the cache) set/way request that meets a way reserved by an
        MSHR waits for the install even when the incoming line lies outside the range.

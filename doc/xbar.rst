@@ -227,8 +227,8 @@ Queues per requester and bank (``axl_xbar_voq``)
   ``axl_xbar_voq`` then passes the request to the bank's arbiter, and ``req_ready_o[r]`` is the
   arbiter's take: a path from the bank's request register state and the other requesters'
   request registers through the arbiter into the requester's register enables, all from flops.
-  With more than one bank each requester ``r`` has one header queue per bank (``axl_fifo``, ``QueueDepth = 2``,
-  fall-through) and, for a port, one data slot per bank. The queues of the prefetcher and the
+  With more than one bank each requester ``r`` has one header queue per bank (``axl_fifo``,
+  ``QueueDepth = 2``, fall-through) and, for a port, one data slot per bank. The queues of the prefetcher and the
   maintenance engine hold the 60 bits of ``xbar_aux_t`` per entry and rebuild the header at
   their output (``join_aux``, the requester's source as a parameter). A request is accepted
   (``req_ready_o[r]``) when the queue of its bank is not full and, for an operation with data,

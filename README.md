@@ -45,8 +45,8 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   outbound data on 64-bit and 128-bit ports.
 - AxUSER carries a 3-bit partition ID and a prefetch hint; the scratchpad window is decoded per
   line.
-- Request crossbar with a programmable XOR bank hash, a queue per requester and bank (no
-  head-of-line blocking across banks), write data carried only for operations with data, and a
+- Request crossbar with a programmable XOR bank hash, a queue per requester and bank with more
+  than one bank (no head-of-line blocking across banks), write data carried only for operations with data, and a
   credit-based weighted round-robin per bank whose credits are `max(1, weight) << AxQOS[3:2]`,
   with a starvation bound.
 - Banks with a five-stage pipeline (arbitrate, tag read, ECC check and compare, data access,
