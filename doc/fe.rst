@@ -56,8 +56,8 @@ Structure
      - read acceptance counter, AR queue, two split contexts, AXI checks, per-line scratchpad
        decode, split into line requests
    * - ``axl_fe_rob``
-     - 32-slot read reorder buffer: allocation, ordering matrix, pick, line storage, poison,
-       R beats, slot releases
+     - 32-slot read reorder buffer: allocation, per-ID predecessor pointers, pick, line storage,
+       poison, R beats, slot releases
    * - ``axl_fe_wr_asm``
      - AW queue, checks, atomic decode, exclusive slot, W merge, WLAST check, per-line
        scratchpad decode, line request header FIFO and write payload store
@@ -110,7 +110,7 @@ Split contexts and the slot allocation rule
   - the older context offers, unless it holds 16 or more slots (half the reorder buffer) while
     the younger context has a segment to offer: then the younger one offers;
   - the younger context never offers while the older one holds a burst of the same ID, so the
-    slots of one ID are allocated in AR order (the reorder buffer's ordering matrix relies on
+    slots of one ID are allocated in AR order (the reorder buffer's predecessor pointers rely on
     that);
   - a context whose segment was offered and refused by the request multiplexer keeps offering
     it (stable tag and address) until it is taken.
@@ -189,26 +189,34 @@ Read reorder buffer
 -------------------
 
 State per slot (32): ``valid`` (reserved), ``arrived`` (line or error present), ``picked``
-(committed to the output), a row of the ordering matrix, the attributes written at allocation
-(``rob_meta_t``: ID, first offset, beats, size, wrap mask, last-of-burst, data-less flag and
-response, exclusive flag, atomic flag and write entry, read flag and split context) and the bank
+(committed to the output), a predecessor pointer with its valid bit and a tail bit, the
+attributes written at allocation (``rob_meta_t``: ID, first offset, beats, size, wrap mask,
+last-of-burst, data-less flag and response, exclusive flag, atomic flag and write entry, read flag and split context) and the bank
 response written at arrival (``resp``, ``exokay``, the eight ``poison`` bits). The attributes
 and the bank response of each slot are two clock-gated register groups (``axl_cg_reg``),
 enabled by the slot's allocation and by its response, so each of those events drives one gate
 enable per slot. An atomic's slot that ends without a request (``nd_arrive``) is marked in a
 separate flag per slot, which turns the stored attributes into a data-less SLVERR slot.
 
-Ordering matrix
-  ``dep[s][j]`` is set when slot ``j`` is an older, not yet picked slot of the same ID as ``s``.
-  At allocation the new row is the set of valid, unpicked slots whose ID equals the new one (32
-  parallel 6-bit compares against the registered IDs); picking a slot clears its column. The
-  row of the free slot is written in every cycle with the row of the request being presented,
-  so that its write enable is the registered free-slot index, not the allocation decision; a
-  row is read only while its slot is reserved, and the row written in the allocation cycle is
-  the one kept. A slot
-  is eligible when it is valid, arrived, not picked and its row is zero. Responses therefore
-  leave in request order within an ID, while any ID whose oldest slot is ready goes ahead of
-  the others: no ID waits behind another ID's oldest slot.
+Per-ID order (predecessor pointers)
+  Each slot holds a pointer to its predecessor, the next older slot of its ID that was not yet
+  picked when it was allocated, with a valid bit, and a tail bit: the slot is its ID's youngest
+  allocated slot. At allocation the predecessor is the one valid, unpicked slot whose ID equals
+  the new one (32 parallel 6-bit compares against the registered IDs) and whose tail bit is
+  set, encoded from one-hot (``axl_onehot_enc``); that slot's tail bit clears and the new
+  slot's sets. A predecessor that is picked in the allocation cycle counts as none. The
+  pointer of the free slot is written in every cycle with the predecessor of the request being
+  presented, so that its write enable is the registered free-slot index, not the allocation
+  decision; a pointer is read only while its slot is reserved, and the one written in the
+  allocation cycle is kept. Each cycle a slot whose predecessor is picked (by the select
+  register, the bypass or the late bypass: one per cycle) clears its valid bit. Slots of one ID
+  are picked oldest first, so a slot whose predecessor has been picked has no older unpicked
+  slot of its ID. A slot is eligible when it is valid, arrived, not picked and has no
+  predecessor. Responses therefore leave in request order within an ID, while any ID whose
+  oldest slot is ready goes ahead of the others: no ID waits behind another ID's oldest slot.
+  Storage: 32 x (5 + 2) bits against the 32 x 32 bits of an ordering matrix; an assertion
+  checks every pointer (``a_pred_slot``) and the in-order check per ID below is independent of
+  the pointers.
 
 Pick and select register
   An ``axl_rr_arb`` over the 32 eligible bits picks one slot per cycle into the select
@@ -800,10 +808,10 @@ delay have not been run.
 
 Other stages:
 
-- Pick: the OR of each ordering row, the 32-input round-robin arbiter (prefix-OR, logarithmic
-  depth) and a 32:1 select of the attributes into the select register; the column clear of the
-  matrix is one AND per bit. The pick depends on ``r_ready_i`` through the credit and
-  ``gen_final``.
+- Pick: each slot's predecessor valid bit, the 32-input round-robin arbiter (prefix-OR,
+  logarithmic depth) and a 32:1 select of the attributes into the select register; the
+  predecessor clear is a 32:1 select of the picked slots by each pointer. The pick depends on
+  ``r_ready_i`` through the credit and ``gen_final``.
 - Beat response: two bit selects of the slot's eight poison bits by the beat address, one OR,
   into the in-flight register.
 - Write path: a W beat's lane mask and the byte merge (one 2:1 select per byte) into the line
@@ -844,7 +852,7 @@ Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASS
   register, a response only to a reserved slot without data yet and not data-less, one-hot picks
   and releases, no pick of a slot with an older unpicked slot of its ID, no release of an
   unpicked slot, no output FIFO overflow and no collision of bypass and RAM data, and an
-  in-order check per ID independent of the matrix (allocation sequence numbers: a released slot
+  in-order check per ID independent of the pointers (allocation sequence numbers: a released slot
   has no older reserved slot of the same ID);
 - write entries: allocation into a free entry, issue, done and error events only for live
   entries, no acknowledgement without a pending request (no counter underflow), no counter

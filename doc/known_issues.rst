@@ -509,7 +509,7 @@ Weaknesses found by review, probes or measurement
    * - Front end
      - Area: the reorder buffer's line storage (16,384 bits per port) is on 12
        ``fakeregfile_32x46`` per port on ASAP7 and the AR queue on two; the slot attributes, the
-       ordering matrix and the write response table are gated flops.
+       predecessor pointers and the write response table are gated flops.
    * - Front end
      - A third AR waits behind the two split contexts in AR order: a long burst followed by a
        second burst of its own ID holds up the ARs of other IDs behind them until the long burst

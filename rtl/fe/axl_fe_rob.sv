@@ -132,7 +132,10 @@ module axl_fe_rob #(
   logic [N-1:0] valid_d, valid_q;  // slot reserved
   logic [N-1:0] arrived_d, arrived_q;  // line (or error) present, beats may be sent
   logic [N-1:0] picked_d, picked_q;  // slot committed to the output (select or generator)
-  logic [N-1:0][N-1:0] dep_d, dep_q;  // dep[s][j]: j is an older unpicked slot of s's ID
+  logic [N-1:0] pred_valid_d, pred_valid_q;  // the slot has an older unpicked slot of its ID
+  logic [SlotW-1:0] pred_d[N];  // that slot: the next older slot of the same ID
+  logic [SlotW-1:0] pred_q[N];
+  logic [N-1:0] tail_d, tail_q;  // the slot is the youngest allocated slot of its ID
   rob_meta_t meta_raw[N];  // attributes as written at allocation
   rob_meta_t meta_q  [N];  // the same, with the data-less marking of nd_q applied
   logic [N-1:0] nd_d, nd_q;  // atomic's slot ended without a request: SLVERR, no data
@@ -337,7 +340,7 @@ module axl_fe_rob #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Slot vectors and the ordering matrix
+  // Slot vectors and the per-ID order (predecessor pointers)
   // ---------------------------------------------------------------------------------------------
   // A splitter slot without data (error burst) may send at once; an atomic's data-less slot
   // waits for the atomic's write data (nd_arrive).
@@ -352,22 +355,46 @@ module axl_fe_rob #(
     end
   end
 
-  // A slot's row holds the older slots of its ID that are not yet picked; picking a slot clears
-  // its column, so the next slot of the same ID becomes eligible in the following cycle. The row
-  // of the free slot is written in every cycle, not only in the cycle it is allocated: the row
-  // of a slot that is not reserved is read by nothing (eligible and the bypass need a reserved
-  // slot), so the write enable is the registered free-slot decode and does not wait for the
-  // allocation decision.
-  always_comb begin : p_dep
+  // Per-ID order by predecessor pointers: each slot points to the next older slot of its ID
+  // that was not yet picked when it was allocated (pred_q, valid in pred_valid_q), found as the
+  // one valid unpicked slot of the ID that is its ID's youngest (tail_q). Slots of one ID are
+  // picked oldest first (only a head slot is eligible or bypasses), so when a slot's
+  // predecessor is picked every older slot of its ID is, and the slot becomes a head in the
+  // next cycle. The pointer of the free slot is written in every cycle, not only in the cycle it
+  // is allocated: the pointer of a slot that is not reserved is read by nothing (eligible and
+  // the bypass need a reserved slot), so the write enable is the registered free-slot decode
+  // and does not wait for the allocation decision. A predecessor picked in this cycle is none.
+  logic [N-1:0] pick_now;  // slots picked in this cycle (select, bypass, late bypass)
+  logic [N-1:0] pred_oh;  // the free slot's predecessor, one-hot
+  logic [SlotW-1:0] pred_enc;
+
+  assign pick_now = pick_oh | byp_oh | lb_oh;
+  assign pred_oh  = same_id & tail_q & ~pick_now;
+
+  axl_onehot_enc #(
+      .N(N)
+  ) u_pred_enc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(pred_oh),
+      .idx_o   (pred_enc)
+  );
+
+  always_comb begin : p_pred
     for (int unsigned s = 0; s < N; s++) begin
       if (free_oh[s]) begin
-        dep_d[s] = same_id & ~pick_oh & ~byp_oh & ~lb_oh;
+        pred_valid_d[s] = (pred_oh != '0);
+        pred_d[s] = pred_enc;
       end else begin
-        dep_d[s] = dep_q[s] & ~pick_oh & ~byp_oh & ~lb_oh;
+        pred_valid_d[s] = pred_valid_q[s] && !pick_now[pred_q[s]];
+        pred_d[s] = pred_q[s];
       end
-      head[s] = (dep_q[s] == '0);
+      head[s] = !pred_valid_q[s];
     end
   end
+
+  // The allocated slot becomes its ID's youngest; the previous youngest of that ID no longer is.
+  assign tail_d   = (tail_q & ~(same_id &{N{alloc_fire}})) | alloc_oh;
 
   assign eligible = valid_q & arrived_q & ~picked_q & head;
 
@@ -824,7 +851,11 @@ module axl_fe_rob #(
       valid_q      <= '0;
       arrived_q    <= '0;
       picked_q     <= '0;
-      dep_q        <= '0;
+      pred_valid_q <= '0;
+      tail_q       <= '0;
+      for (int unsigned s = 0; s < N; s++) begin
+        pred_q[s] <= '0;
+      end
       nd_q         <= '0;
       free_valid_q <= 1'b0;
       free_slot_q  <= '0;
@@ -844,7 +875,11 @@ module axl_fe_rob #(
       valid_q      <= valid_d;
       arrived_q    <= arrived_d;
       picked_q     <= picked_d;
-      dep_q        <= dep_d;
+      pred_valid_q <= pred_valid_d;
+      tail_q       <= tail_d;
+      for (int unsigned s = 0; s < N; s++) begin
+        pred_q[s] <= pred_d[s];
+      end
       nd_q         <= nd_d;
       free_valid_q <= free_valid_d;
       free_slot_q  <= free_slot_d;
@@ -1038,6 +1073,12 @@ module axl_fe_rob #(
   `AXL_ASSERT(a_lb_arrived,
               lb_q |-> valid_q[lb_slot_q] && arrived_q[lb_slot_q] && !picked_q[lb_slot_q])
   `AXL_ASSERT_NEVER(a_pick_dep, (pick_oh & ~head) != '0)
+  // A reserved slot's predecessor is a reserved, unpicked slot of the same ID.
+  for (genvar s = 0; s < N; s++) begin : gen_chk_pred
+    `AXL_ASSERT(a_pred_slot,
+                valid_q[s] && pred_valid_q[s] |-> valid_q[pred_q[s]] &&
+                !picked_q[pred_q[s]] && (meta_q[pred_q[s]].id == meta_q[s].id))
+  end
   `AXL_ASSERT_NEVER(a_rel_unpicked, (rel_oh & ~(picked_q | byp_oh | lb_oh)) != '0)
   `AXL_ASSERT_NEVER(a_picked_invalid, (picked_q & ~valid_q) != '0)
   // The output FIFO never overflows: the credit rule covers the read in flight.
