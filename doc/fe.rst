@@ -279,8 +279,11 @@ Bypass (hit latency)
   cycle it was chosen). In each cycle one register takes the lowest-numbered reserved slot
   that waits for its response, has no older unpicked slot of its ID and is no candidate (a
   priority encoder over registered state; its attributes by a select of the slot registers):
-  the first free register, else the first one whose slot has an older unpicked slot of its ID
-  (that slot cannot bypass; it returns to the waiting set once it has none). A candidate is
+  the first free register. A candidate's slot is therefore always a head slot (a slot with no
+  older unpicked slot of its ID stays one until it is picked, since a predecessor pointer is
+  only ever cleared, and a candidate frees with its response), so no register is ever evicted
+  for a slot behind an older one and the bypass condition needs no per-candidate select of the
+  head bits through the 32 slots (``a_cand_head`` checks this). A candidate is
   loaded from registered state only: a slot allocated in a cycle joins the waiting set in the
   next one, so no path runs from the AR inputs through the splitter's allocation into a
   candidate register. A response comes at least six cycles after its slot's allocation

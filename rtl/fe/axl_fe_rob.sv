@@ -256,13 +256,8 @@ module axl_fe_rob #(
   rob_meta_t cand_meta_q[NumCand];
   logic [N-1:0] cand_slots;  // slots held by a candidate register
   logic [NumCand-1:0] cand_hit;  // this cycle's response is the candidate's
-  logic [NumCand-1:0] cand_ready;  // the candidate has no older unpicked slot of its ID
   logic [NumCand-1:0] cand_clear;  // its response arrives, or its slot will get none
   logic [NumCand-1:0] cand_free;  // the register may take a new candidate
-  logic [NumCand-1:0] cand_evict;  // it holds a slot with an older unpicked slot of its ID
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CandW:0] wait_k_idx;  // register for the waiting slot: free ones first, then evictable
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCand-1:0] cand_ld_wait;  // it takes the waiting slot wait_idx
   logic [CandW-1:0] free_k;  // first free register
   logic free_k_any;
@@ -456,12 +451,10 @@ module axl_fe_rob #(
     cand_slots = '0;
     for (int unsigned k = 0; k < NumCand; k++) begin
       cand_hit[k] = rsp_valid_i && cand_valid_q[k] && (rsp_slot_i == cand_slot_q[k]);
-      cand_ready[k] = cand_valid_q[k] && head[cand_slot_q[k]];
       cand_clear[k] = cand_valid_q[k] && (cand_hit[k] || arrived_q[cand_slot_q[k]] ||
                                           (nd_arrive_valid_i && (nd_arrive_slot_i ==
                                                                  cand_slot_q[k])));
       cand_free[k] = !cand_valid_q[k] || cand_clear[k];
-      cand_evict[k] = cand_valid_q[k] && !cand_clear[k] && !head[cand_slot_q[k]];
       if (cand_valid_q[k]) cand_slots[cand_slot_q[k]] = 1'b1;
     end
   end
@@ -480,17 +473,16 @@ module axl_fe_rob #(
       .valid_o(wait_any)
   );
 
-  // The waiting slot takes a free register, else one whose slot has an older unpicked slot of
-  // its ID (that slot returns to the waiting set once it is a head slot).
+  // The waiting slot takes the first free register. A candidate never needs to be evicted: it
+  // is loaded only while its slot is a head slot, and a head slot stays one until it is picked
+  // (a predecessor pointer is only ever cleared), which is after its response clears it.
   axl_prio_enc #(
-      .N(2 * NumCand)
+      .N(NumCand)
   ) u_cand_free_enc (
-      .in_i   ({cand_evict, cand_free}),
-      .idx_o  (wait_k_idx),
+      .in_i   (cand_free),
+      .idx_o  (free_k),
       .valid_o(free_k_any)
   );
-
-  assign free_k = wait_k_idx[CandW-1:0];
 
   always_comb begin : p_cand
     for (int unsigned k = 0; k < NumCand; k++) begin
@@ -524,7 +516,7 @@ module axl_fe_rob #(
 
   assign byp_idle = !gen_active_q && !sel_valid_q && (eligible == '0) && !infl_q &&
       (out_count == '0);
-  assign byp_fire = ((cand_hit & cand_ready) != '0) && byp_idle;
+  assign byp_fire = (cand_hit != '0) && byp_idle;
   assign byp_more = (byp_meta.beats != OneBeat);
   assign byp_gen = byp_more && (byp_meta.beats != OneBeat + OneBeat);
   assign byp_addr1 = axl_fe_pkg::next_beat(
@@ -579,7 +571,7 @@ module axl_fe_rob #(
   // first beat goes through the output FIFO's fall-through to R, its second beat into the
   // in-flight register, and the generator continues from the third beat, as for the bypass.
   // Every field comes from registers (the slot's attributes and bank response by lb_slot_q).
-  assign lb_cap = rsp_valid_i && byp_idle && ((cand_hit & cand_ready) == '0);
+  assign lb_cap = rsp_valid_i && byp_idle && (cand_hit == '0);
   assign rsp_meta = meta_q[rsp_slot_i];
   assign rsp_addr1 = axl_fe_pkg::next_beat(
       axl_fe_pkg::PageW'(rsp_meta.offset), rsp_meta.size, axl_fe_pkg::PageW'(rsp_meta.wrap_mask)
@@ -1086,6 +1078,12 @@ module axl_fe_rob #(
   `AXL_ASSERT_NEVER(a_out_collide, (byp_fire || lb_fire) && infl_q)
   // A slot is held by at most one candidate register, and a response matches at most one.
   `AXL_ASSERT_ONEHOT0(a_cand_hit, cand_hit)
+  // A candidate's slot is reserved, unpicked and a head slot (so a hit may bypass at once).
+  for (genvar k = 0; k < NumCand; k++) begin : gen_chk_cand
+    `AXL_ASSERT(a_cand_head,
+                cand_valid_q[k] |-> valid_q[cand_slot_q[k]] && !picked_q[cand_slot_q[k]] &&
+                head[cand_slot_q[k]])
+  end
   `AXL_ASSERT(a_gen_left, gen_active_q |-> gen_left_q != '0)
   `AXL_ASSERT_HANDSHAKE(a_r_hs, r_valid_o, r_ready_i, {r_o, r_data_o})
   `AXL_ASSERT_KNOWN(a_r_known, {r_valid_o, amo_ack_valid_o, rd_alloc_avail_o, amo_alloc_gnt_o})
