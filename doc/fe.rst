@@ -56,11 +56,23 @@ Structure
      - read acceptance counter, AR queue, two split contexts, AXI checks, per-line scratchpad
        decode, split into line requests
    * - ``axl_fe_rob``
-     - 32-slot read reorder buffer: allocation, per-ID predecessor pointers, pick, line storage,
-       poison, R beats, slot releases
+     - 32-slot read reorder buffer, slot control: allocation, per-ID predecessor pointers, pick
+       and select register, slot attributes and bank responses, slot releases, atomic
+       acknowledgements; holds the two modules below
+   * - ``axl_fe_rob_byp``
+     - the reorder buffer's bypass: candidate registers, the bypass and the late bypass (first
+       and second beat, the generator's continuation)
+   * - ``axl_fe_rob_rgen``
+     - the reorder buffer's R generation: line storage (two RAMs), beat generator, read in
+       flight, per-beat poison response, R output FIFO
+   * - ``axl_fe_aw_dec``
+     - AW queue (head register and FIFO) and the decode of its head: AXI and atomic checks,
+       atomic fields, scratchpad window, exclusive-write check, the burst's mode and response
    * - ``axl_fe_wr_asm``
-     - AW queue, checks, atomic decode, exclusive slot, W merge, WLAST check, per-line
-       scratchpad decode, line request header FIFO and write payload store
+     - burst load, exclusive slot, W merge, WLAST check, atomic operand, per-line scratchpad
+       decode, line request; holds ``axl_fe_aw_dec`` and ``axl_fe_wr_req_queue``
+   * - ``axl_fe_wr_req_queue``
+     - line request header FIFO (two) and write payload store (three)
    * - ``axl_fe_wr_resp``
      - 16 write entries: acknowledgement counts, B ordering per ID, B register
    * - ``axl_fe_excl``
@@ -220,9 +232,11 @@ Per-ID order (predecessor pointers)
 
 Pick and select register
   An ``axl_rr_arb`` over the 32 eligible bits picks one slot per cycle into the select
-  register, which holds the slot number, its attributes, its poison bits and its response (bank
-  error, else EXOKAY for an exclusive read whose bank answered ``exokay``, else OKAY; the stored
-  error for a data-less slot). Picking is the ordering point: the select register and the beat
+  register, which holds the generator's load of the slot (``rob_gen_t``: slot number, first
+  offset, beats, size, wrap mask, ID, last-of-burst, data-less flag, read flag and context),
+  its poison bits and its response (bank error, else EXOKAY for an exclusive read whose bank
+  answered ``exokay``, else OKAY; the stored error for a data-less slot). The bypass hands
+  the generator the same record for the beats after its second. Picking is the ordering point: the select register and the beat
   generator are in order, so the next slot of an ID may be picked while the previous one is
   still being read out, and a burst of several lines streams without a gap.
 
@@ -907,9 +921,10 @@ Limitations
   Controller run is at +153.2 ps, under the +200 ps target (table above: the allocation into
   the candidate registers, and ``rsp_i`` through the eight tag compares to the R outputs).
   The flat run of the make target meets the target (+222.4 ps).
-- ``axl_fe_rob`` holds about 710 lines that are not comments (declarations, logic and the
-  assertion block), past the 600 lines of logic at which a module is split; ``axl_fe_wr_asm``
-  about 600.
+- Every module of the front end is under 600 lines: the reorder buffer is split into its slot
+  control (``axl_fe_rob``), bypass (``axl_fe_rob_byp``) and R generation (``axl_fe_rob_rgen``),
+  the write assembler into the AW queue and decode (``axl_fe_aw_dec``), the assembler itself
+  (``axl_fe_wr_asm``) and the line request queue (``axl_fe_wr_req_queue``).
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.

@@ -45,8 +45,14 @@ Features not built
        (``req_join`` and the elaboration checks in ``axl_xbar_voq`` and ``axl_bank`` tie the
        two).
    * - Reorder buffer and write assembler split below 600 lines
-     - Not done: ``axl_fe_rob`` and ``axl_fe_wr_asm`` are each one module past the 600 lines
-       of logic at which a module is split.
+     - Done: the reorder buffer is its slot control ``axl_fe_rob``, bypass ``axl_fe_rob_byp``
+       and R generation ``axl_fe_rob_rgen``; the write assembler is ``axl_fe_aw_dec`` (AW queue
+       and decode), ``axl_fe_wr_asm`` and ``axl_fe_wr_req_queue``; each under 600 lines. Not
+       done with the split: the reorder buffer's slot attributes are still flops (not in RAM
+       behind the wrappers), and R is still driven through the R FIFO's fall-through, not from
+       a register (the bypass's first beat passes from the crossbar's response register to
+       ``r_data_o`` through the candidates' beat select; a registered R needs the response one
+       cycle earlier, from the bank side of the crossbar, to keep the hit latency of 7).
    * - Bank timing fixes
      - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
        write register (the tag macros' inputs come from flops); the data macros' request, write
@@ -317,6 +323,15 @@ Verification gaps
 
    * - Fault
      - State
+   * - Mutant rows on the crossbar's request split
+     - ``m12`` and ``m19`` of ``dv/mutants/mutants.tsv`` name lines 60 and 112 of
+       ``rtl/xbar/axl_xbar_pkg.sv`` (``h.alloc = r.alloc`` in the crossbar's header split and
+       ``r.excl_slot = h.excl_slot`` in its join). Those functions moved into the one command
+       record of ``axl_pkg`` (``req_cmd``, ``req_join``), which the front end, the crossbar and
+       the bank all call, so the rows' old text is no longer on their lines and ``make
+       mutants`` cannot apply them; a fault in the shared function is not the same mutant (a
+       read request passes it twice). Not redrawn here (the table is drawn by the verification
+       side); ``make mutants`` was not run.
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
        point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the
@@ -829,7 +844,7 @@ Weaknesses found by review, probes or measurement
        write data store (``axl_bank_wds``) moved into modules of their own; most of the rest is
        instances, declarations and assertions, but the stage registers, S4 control and the fill
        and critical-beat paths are still in it: over the standard's "about 600 lines of logic"
-       by line count. ``rtl/fe/axl_fe_rob.sv`` has about 710 lines without comments; not split.
+       by line count.
    * - Simulation time of the clock gates
      - Every gated register group is a clock of its own in Verilator: with the gates of the
        common cells only, ``gateway/perf_hit_bw`` took about 24% and ``gateway/random`` about

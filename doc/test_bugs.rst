@@ -66,8 +66,8 @@ Bugs
      - a dropped write strobe in the bank: byte 0 of a line keeps its old value on a write hit
      - random, smoke point, seed 1
    * - ``wrong_rid``
-     - ``rtl/fe/axl_fe_rob.sv``, metadata of beats read from the reorder buffer's line storage:
-       ``id: gen_id_q`` becomes ``id: gen_id_q ^ 1'b1``
+     - ``rtl/fe/axl_fe_rob_rgen.sv``, metadata of beats read from the reorder buffer's line
+       storage: ``id: gen_q.id`` becomes ``id: gen_q.id ^ 1'b1``
      - a wrong RID: those R beats carry another ID
      - smoke, smoke point, seed 1
    * - ``skip_writeback``
@@ -77,7 +77,7 @@ Bugs
        pushed into the write-back buffer
      - smoke, smoke point, seed 1
    * - ``reorder_same_id``
-     - ``rtl/fe/axl_fe_rob.sv``, ordering matrix: ``head[s] = (dep_q[s] == '0)`` becomes
+     - ``rtl/fe/axl_fe_rob.sv``, per-ID order: ``head[s] = !pred_valid_q[s]`` becomes
        ``head[s] = 1'b1``
      - a reordered response within an ID: a younger read of an ID may return before an older
        one
@@ -138,7 +138,7 @@ Bugs
        met in the last release (``dv/tests/perf_release.tsv``)
      - perf_prefetch, Gateway, seed 1
    * - ``poison_line_wide``
-     - ``rtl/fe/axl_fe_rob.sv``, poison of a beat: ``poison[lo_word] || poison[hi_word]``
+     - ``rtl/fe/axl_fe_pkg.sv``, poison of a beat: ``poison[lo_word] || poison[hi_word]``
        becomes ``... || (|poison)``
      - a read beat answers SLVERR when any word of its line is poisoned; ``inj_random`` must
        reject the SLVERR on the words no injection reached

@@ -85,6 +85,29 @@ package axl_fe_pkg;
     logic                          be;         // big-endian atomic
   } wr_burst_t;
 
+  // How the write assembler treats a burst.
+  typedef enum logic [1:0] {
+    WrModeDrop = 2'd0,  // consume the data, issue nothing
+    WrModeLine = 2'd1,  // write (or scratchpad write) line requests
+    WrModeAmo  = 2'd2   // one atomic request
+  } wr_mode_e;
+
+  // Decode of the AW queue head (axl_fe_aw_dec): checks, atomic fields, mode and response.
+  typedef struct packed {
+    logic                 is_atomic;  // AWATOP names an atomic
+    axl_pkg::axl_amo_op_e amo_op;     // its ALU operation
+    logic                 amo_cmp2;   // 16-byte AtomicCompare in two beats of a 64-bit port
+    logic                 amo_be;     // big-endian AtomicStore or AtomicLoad
+    logic [2:0]           opnd_log;   // log2 of the atomic operand bytes
+    logic                 amo_err;    // the atomic fails its checks
+    logic                 needs_rob;  // atomic with an R response: needs a reorder slot
+    logic [BeatCntW-1:0]  ret_beats;  // R beats of a failed atomic
+    logic                 in_window;  // in the scratchpad window
+    logic                 excl_try;   // legal one-line exclusive write
+    wr_mode_e             mode;       // how the burst is treated
+    axl_pkg::axl_resp_e   resp;       // B response decided at the head
+  } aw_dec_t;
+
   // Exclusive access attributes: a reservation, or the attributes of an exclusive write.
   typedef struct packed {
     logic [axl_pkg::IdW-1:0]   id;
@@ -92,6 +115,24 @@ package axl_fe_pkg;
     logic [2:0]                size;
     logic [ExclLenW-1:0]       len;
   } excl_rec_t;
+
+  // Beat generator load of a reorder slot: what the reorder buffer's R generation needs to send
+  // a slot's beats from a given beat on. The select register holds one for the picked slot; the
+  // bypass gives one for the beats after its second.
+  typedef struct packed {
+    logic [RobSlotW-1:0]              slot;    // the slot, released after its last beat
+    logic [axl_pkg::OffW-1:0]         addr;    // byte offset in the line of the next beat
+    logic [BeatCntW-1:0]              left;    // beats left in the slot
+    logic [2:0]                       size;    // AxSIZE
+    logic [axl_pkg::OffW-1:0]         wmask;   // offset bits that advance (rob_meta_t)
+    logic [axl_pkg::IdW-1:0]          id;      // RID
+    axl_pkg::axl_resp_e               resp;    // the slot's response before poison
+    logic [axl_pkg::WordsPerLine-1:0] poison;  // poisoned 64-bit words of the line
+    logic                             last;    // the slot's last beat is the burst's last
+    logic                             nodata;  // no line stored: zero data
+    logic                             rd;      // a read burst's slot
+    logic                             ctx;     // its split context
+  } rob_gen_t;
 
   // ---------------------------------------------------------------------------------------------
   // Burst arithmetic
@@ -222,6 +263,32 @@ package axl_fe_pkg;
       m[i] = (4'(i) >= lo) && (4'(i) <= hi);
     end
     return m;
+  endfunction
+
+  // Per-beat response of the reorder buffer. A beat answers SLVERR when a poisoned 64-bit word
+  // overlaps its bytes: the words from the beat's address to the end of its aligned transfer
+  // (one word, two for a 16-byte beat).
+  function automatic logic beat_poisoned(logic [axl_pkg::WordsPerLine-1:0] poison,
+                                         logic [axl_pkg::OffW-1:0] addr, logic [2:0] size);
+    logic [axl_pkg::OffW-4:0] lo_word;
+    logic [axl_pkg::OffW-4:0] hi_word;
+    logic [axl_pkg::OffW-1:0] unused_addr;
+    unused_addr = addr;
+    lo_word = unused_addr[axl_pkg::OffW-1:3];
+    hi_word = lo_word | size_mask(size) [axl_pkg::OffW-1:3];
+    return poison[lo_word] || poison[hi_word];
+  endfunction
+
+  // Response of a beat: SLVERR when poisoned, else the slot's response.
+  function automatic axl_pkg::axl_resp_e poison_resp(axl_pkg::axl_resp_e resp, logic poisoned);
+    return poisoned ? axl_pkg::AXL_RESP_SLVERR : resp;
+  endfunction
+
+  // Response of a slot: a bank error wins; an exclusive read whose bank set the reservation
+  // turns OKAY into EXOKAY.
+  function automatic axl_pkg::axl_resp_e beat_resp(axl_pkg::axl_resp_e bank, logic excl);
+    if (bank != axl_pkg::AXL_RESP_OKAY) return bank;
+    return excl ? axl_pkg::AXL_RESP_EXOKAY : axl_pkg::AXL_RESP_OKAY;
   endfunction
 
   // Partition ID from AxUSER; an ID at or above the configured number of partitions is

@@ -1,5 +1,6 @@
-// Write burst assembler of the port front end: AW queue, AXI and atomic checks, exclusive slot,
-// W beat collection into a line buffer and one write line request per line touched.
+// Write burst assembler of the port front end: the AW queue and its checks (axl_fe_aw_dec),
+// exclusive slot, W beat collection into a line buffer and one write line request per line
+// touched, queued with its payload (axl_fe_wr_req_queue).
 // An AW is loaded into the current-burst register when a write entry is free (and, for an
 // atomic that returns data, a reorder slot is granted). W beats follow AW order; each beat is
 // merged under its strobes, masked to the lanes of its address and size, into the line buffer.
@@ -86,18 +87,6 @@ module axl_fe_wr_asm #(
 
   import axl_pkg::*;
 
-  localparam int unsigned AwQueueDepth = 4;  // AWs waiting behind the current burst
-  localparam int unsigned QCntW = $clog2(AwQueueDepth + 1);
-  localparam int unsigned ReqQueueDepth = 2;  // assembled line request headers
-  // Payloads of requests pushed and not yet sent to the crossbar: those in the header queue and
-  // those in the request multiplexer's register. A payload lives three cycles at least (push,
-  // request register load, req_o), so three entries sustain one line request per cycle.
-  localparam int unsigned PayDepth = 3;
-  localparam int unsigned PayPtrW = idx_w(PayDepth);
-  localparam int unsigned PayCntW = $clog2(PayDepth + 1);
-  localparam logic [PayPtrW-1:0] PayLast = PayPtrW'(PayDepth - 1);
-  localparam logic [PayPtrW-1:0] PayPtrOne = 1;
-  localparam logic [PayCntW-1:0] PayCntOne = PayCntW'(1'b1);
   localparam int unsigned PageW = axl_fe_pkg::PageW;
   localparam int unsigned CntW = axl_fe_pkg::BeatCntW;
   localparam int unsigned BeatBytes = DataW / 8;
@@ -112,50 +101,19 @@ module axl_fe_wr_asm #(
   localparam logic [CntW-1:0] OneBeat = CntW'(1'b1);
   localparam logic [BeatLog-1:0] LaneOne = BeatLog'(1'b1);
 
-  typedef enum logic [1:0] {
-    ModeDrop = 2'd0,  // consume the data, issue nothing
-    ModeLine = 2'd1,  // write (or scratchpad write) line requests
-    ModeAmo  = 2'd2   // one atomic request
-  } mode_e;
+  typedef axl_fe_pkg::wr_mode_e mode_e;
+  localparam mode_e ModeDrop = axl_fe_pkg::WrModeDrop;  // consume the data, issue nothing
+  localparam mode_e ModeLine = axl_fe_pkg::WrModeLine;  // write (or scratchpad write) lines
+  localparam mode_e ModeAmo = axl_fe_pkg::WrModeAmo;  // one atomic request
 
-  // AW queue
-  logic q_in_valid;
-  logic q_in_ready;
-  logic q_out_valid;
-  logic q_out_ready;
+  // AW queue head and its decode
   // The AWCACHE bits other than write-allocate do not change a write.
   /* verilator lint_off UNUSEDSIGNAL */
   axl_ax_t hd;  // queue head
+  axl_fe_pkg::aw_dec_t dec;  // its decode
   /* verilator lint_on UNUSEDSIGNAL */
+  logic hd_valid;
   logic [BankW-1:0] cur_bank;  // scratchpad bank of the current line
-  logic [QCntW-1:0] q_count;  // AWs held: the head register and the FIFO behind it
-  logic [QCntW-1:0] fifo_count;
-  logic fifo_push;
-  logic fifo_valid;
-  logic fifo_pop;
-  axl_ax_t fifo_hd;
-  logic hd_load;  // the head register takes the next AW
-  logic hd_valid_d;
-
-  // Decode of the queue head
-  logic is_atomic;
-  axl_atop_kind_e amo_kind;
-  logic amo_is_cmp;
-  logic amo_is_arith;
-  logic amo_cmp2;  // 16-byte AtomicCompare in two beats of a 64-bit port
-  logic amo_be;  // big-endian AtomicStore or AtomicLoad
-  axl_amo_op_e amo_op;
-  logic [2:0] opnd_log;  // log2 of the atomic operand bytes
-  logic amo_err;
-  logic needs_rob;  // atomic with an R response
-  logic [CntW-1:0] ret_beats;  // R beats of a failed atomic
-  logic proto_err;
-  logic in_window;
-  logic [SpmSlotW-1:0] spm_slot;
-  logic spm_decerr;
-  logic excl_try;  // legal exclusive write
-  mode_e hd_mode;
-  axl_resp_e hd_resp;
 
   // Current burst
   logic cur_valid_d, cur_valid_q;
@@ -218,116 +176,30 @@ module axl_fe_wr_asm #(
   logic [63:0] cmp_word;
   logic [7:0] cmp_lanes;
 
-  // Request header FIFO and payload store
+  // Line request toward the request queue
   logic lreq_push;
   logic lreq_in_ready;  // a payload entry is free and the header FIFO has room
-  logic hdr_in_ready;
-  logic [$clog2(ReqQueueDepth+1)-1:0] lreq_count;  // entries in the header FIFO
   axl_req_t lreq;
-  logic [PayPtrW-1:0] pay_wr_d, pay_wr_q;  // entry of the next push
-  logic [PayPtrW-1:0] pay_rd_d, pay_rd_q;  // entry of the oldest request not yet sent
-  logic [PayCntW-1:0] pay_cnt_d, pay_cnt_q;  // entries in use
-  axl_pkg::axl_req_data_t pay_q[PayDepth];
 
   // ---------------------------------------------------------------------------------------------
-  // AW queue
+  // AW queue and head decode
   // ---------------------------------------------------------------------------------------------
-  // AW is refused during reset and in the first cycle after it: the queue count reads zero
-  // while the top level's reset synchronizer still holds this unit in reset, and a handshake then
-  // would be lost (the manager sees its own reset released earlier).
-  logic ready_en_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ready_en
-    if (!rst_ni) begin
-      ready_en_q <= 1'b0;
-    end else begin
-      ready_en_q <= 1'b1;
-    end
-  end
-
-  assign aw_ready_o = ready_en_q && (q_count != QCntW'(AwQueueDepth));
-  assign q_in_valid = aw_valid_i && aw_ready_o;
-
-  // The queue's head is a register of its own (the head decode, the exclusive check and the
-  // burst load start from flops, not from a read pointer's select), with a FIFO of the other
-  // entries behind it. An AW is visible at the head one cycle after its handshake, as with a
-  // registered FIFO; the head refills from the FIFO, or from the AW input when the FIFO is
-  // empty, in the cycle the head is taken.
-  assign hd_load = (!q_out_valid || q_out_ready) && (fifo_valid || q_in_valid);
-  assign fifo_pop = (!q_out_valid || q_out_ready) && fifo_valid;
-  assign fifo_push = q_in_valid && !(hd_load && !fifo_valid);
-  assign hd_valid_d = hd_load || (q_out_valid && !q_out_ready);
-  assign q_count = fifo_count + QCntW'(q_out_valid);
-
-  axl_fifo #(
-      .Width      ($bits(axl_ax_t)),
-      .Depth      (AwQueueDepth - 1),
-      .FallThrough(1'b0)
-  ) u_aw_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fifo_push),
-      .in_ready_o (q_in_ready),
-      .in_data_i  (aw_i),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_hd),
-      .count_o    (fifo_count[QCntW-2:0])
+  axl_fe_aw_dec #(
+      .Cfg(Cfg)
+  ) u_aw_dec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .aw_valid_i     (aw_valid_i),
+      .aw_ready_o     (aw_ready_o),
+      .aw_i           (aw_i),
+      .spm_base_i     (spm_base_i),
+      .spm_num_ways_i (spm_num_ways_i),
+      .excl_chk_pass_i(excl_chk_pass_i),
+      .hd_valid_o     (hd_valid),
+      .hd_ready_i     (load),
+      .hd_o           (hd),
+      .dec_o          (dec)
   );
-
-  assign fifo_count[QCntW-1] = 1'b0;
-
-  axl_cg_reg #(
-      .Width($bits(axl_ax_t))
-  ) u_aw_head (
-      .clk_i(clk_i),
-      .en_i (hd_load),
-      .d_i  (fifo_valid ? fifo_hd : aw_i),
-      .q_o  (hd)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Decode of the queue head
-  // ---------------------------------------------------------------------------------------------
-  // Atomic rules: INCR or WRAP, no AWLOCK, outside the scratchpad window, at most 8 bytes
-  // (Store, Load, Swap) or 16 bytes outbound (Compare, two halves of 1 to 8 bytes), aligned to
-  // the operand (half the outbound size for Compare); one beat, except a 16-byte Compare on a
-  // 64-bit port (AWSIZE 3, AWLEN 1: INCR from the 16-byte aligned address, or WRAP from either
-  // half). Both endiannesses are supported (AWATOP[3] of Store and Load; amo_be).
-  always_comb begin : p_amo_decode
-    is_atomic = (hd.atop != '0);
-    amo_kind = axl_atop_kind_e'(hd.atop[5:4]);
-    amo_is_arith = (amo_kind == AXL_ATOP_STORE) || (amo_kind == AXL_ATOP_LOAD);
-    amo_is_cmp = (amo_kind == AXL_ATOP_SWCMP) && (hd.atop[3:0] == 4'b0001);
-    if (amo_is_arith) begin
-      amo_op = axl_amo_op_e'({1'b0, hd.atop[2:0]});
-    end else begin
-      amo_op = amo_is_cmp ? AXL_AMO_CMP : AXL_AMO_SWAP;
-    end
-    amo_be   = amo_is_arith && hd.atop[3];
-    amo_cmp2 = amo_is_cmp && (BeatLog == 3) && (hd.size == 3'd3) && (hd.len == 8'd1);
-    if (amo_is_cmp) begin
-      opnd_log = amo_cmp2 ? 3'd3 : (hd.size - 3'd1);
-    end else begin
-      opnd_log = hd.size;
-    end
-    amo_err = 1'b0;
-    if ((amo_kind == AXL_ATOP_SWCMP) && (hd.atop[3:1] != '0)) amo_err = 1'b1;
-    if (amo_is_cmp ? ((hd.size == 3'd0) || (hd.size > 3'd4)) : (hd.size > 3'd3)) amo_err = 1'b1;
-    if (hd.size > 3'(BeatLog)) amo_err = 1'b1;
-    if ((hd.addr[3:0] & axl_fe_pkg::size_mask(opnd_log) [3:0]) != '0) amo_err = 1'b1;
-    if (amo_cmp2 && (hd.burst == AXL_BURST_INCR) && hd.addr[3]) amo_err = 1'b1;
-    if (!((hd.burst == AXL_BURST_INCR) || (hd.burst == AXL_BURST_WRAP))) amo_err = 1'b1;
-    if (((hd.len != '0) && !amo_cmp2) || hd.lock || in_window) amo_err = 1'b1;
-    needs_rob = is_atomic && ((amo_kind == AXL_ATOP_LOAD) || (amo_kind == AXL_ATOP_SWCMP));
-    // A failed atomic still returns its inbound beats (half the outbound ones for Compare).
-    if (amo_is_cmp && (hd.len != '0)) begin
-      ret_beats = (CntW'(hd.len) + OneBeat) >> 1;
-    end else begin
-      ret_beats = CntW'(hd.len) + OneBeat;
-    end
-  end
 
   // The bank bits are the low line-address bits: they change from line to line of a burst.
   if (BankSelW == BankW) begin : gen_spm_bank
@@ -336,35 +208,6 @@ module axl_fe_wr_asm #(
     assign cur_bank = {{(BankW - BankSelW) {1'b0}}, cur_addr_q[OffW+:BankSelW]};
   end else begin : gen_spm_bank_one
     assign cur_bank = '0;
-  end
-
-  always_comb begin : p_decode
-    proto_err = axl_fe_pkg::burst_illegal(hd, 3'(BeatLog));
-    in_window = (hd.addr[AddrW-1:WinLog] == spm_base_i[AddrW-1:WinLog]);
-    spm_slot = hd.addr[SlotLsb+:SpmSlotW];
-    spm_decerr = in_window && (WayCntW'(spm_slot) >= spm_num_ways_i);
-    excl_try = hd.lock && !is_atomic && !proto_err && !spm_decerr && axl_fe_pkg::excl_legal(hd) &&
-        axl_fe_pkg::excl_one_line(hd);
-    // A normal burst decodes the scratchpad slot per line (line_decerr); an exclusive write is
-    // one line, decided here.
-    if (is_atomic) begin
-      hd_mode = amo_err ? ModeDrop : ModeAmo;
-      hd_resp = amo_err ? AXL_RESP_SLVERR : AXL_RESP_OKAY;
-    end else if (proto_err) begin
-      hd_mode = ModeDrop;
-      hd_resp = AXL_RESP_SLVERR;
-    end else if (hd.lock && spm_decerr && axl_fe_pkg::excl_one_line(hd)) begin
-      hd_mode = ModeDrop;
-      hd_resp = AXL_RESP_DECERR;
-    end else if (hd.lock) begin
-      // An exclusive write with a slot goes to its bank, which decides (EXOKAY comes with the
-      // acknowledgement); one without a slot, or illegal, or over one line, fails here.
-      hd_mode = (excl_try && excl_chk_pass_i) ? ModeLine : ModeDrop;
-      hd_resp = AXL_RESP_OKAY;
-    end else begin
-      hd_mode = ModeLine;
-      hd_resp = AXL_RESP_OKAY;
-    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -384,16 +227,15 @@ module axl_fe_wr_asm #(
   assign cur_finish = w_fire && exp_last;
   // The flag ends with its burst (the last beat clears it, also when the next burst loads).
   assign cur_fault_d = cur_finish ? 1'b0 : (cur_fault_q || wl_bad);
-  assign amo_alloc_req_o = q_out_valid && needs_rob && !cur_valid_q && ent_avail_i;
+  assign amo_alloc_req_o = hd_valid && dec.needs_rob && !cur_valid_q && ent_avail_i;
   // An exclusive write whose slot cannot be pinned now waits at the head (axl_fe_excl).
-  assign load = q_out_valid && ent_avail_i && (!excl_try || excl_chk_room_i) &&
-      (needs_rob ? amo_alloc_gnt_i : (!cur_valid_q || cur_finish));
-  assign q_out_ready = load;
+  assign load = hd_valid && ent_avail_i && (!dec.excl_try || excl_chk_room_i) &&
+      (dec.needs_rob ? amo_alloc_gnt_i : (!cur_valid_q || cur_finish));
   assign ent_alloc_o = load;
   assign ent_alloc_id_o = hd.id;
-  assign ent_alloc_resp_o = hd_resp;
-  assign excl_chk_try_o = q_out_valid && excl_try;
-  assign excl_chk_valid_o = load && excl_try;
+  assign ent_alloc_resp_o = dec.resp;
+  assign excl_chk_try_o = hd_valid && dec.excl_try;
+  assign excl_chk_valid_o = load && dec.excl_try;
   assign excl_chk_o = '{
           id: hd.id,
           addr: hd.addr,
@@ -405,13 +247,13 @@ module axl_fe_wr_asm #(
     amo_alloc_meta_o = '0;
     amo_alloc_meta_o.id = hd.id;
     amo_alloc_meta_o.offset = hd.addr[OffW-1:0];
-    amo_alloc_meta_o.beats = amo_err ? ret_beats : OneBeat;
-    amo_alloc_meta_o.size = opnd_log;
+    amo_alloc_meta_o.beats = dec.amo_err ? dec.ret_beats : OneBeat;
+    amo_alloc_meta_o.size = dec.opnd_log;
     amo_alloc_meta_o.wrap_mask = '1;
     amo_alloc_meta_o.last = 1'b1;
-    amo_alloc_meta_o.no_data = amo_err;
+    amo_alloc_meta_o.no_data = dec.amo_err;
     amo_alloc_meta_o.err_resp = AXL_RESP_SLVERR;
-    amo_alloc_meta_o.atomic = !amo_err;
+    amo_alloc_meta_o.atomic = !dec.amo_err;
     amo_alloc_meta_o.wr_entry = ent_idx_i;
   end
 
@@ -574,55 +416,19 @@ module axl_fe_wr_asm #(
   end
 
   // The header goes through a FIFO to the request multiplexer; the payload is written once,
-  // into the payload store, and read from there onto req_o while its request leaves. Requests
-  // leave in push order, so the oldest payload entry is that of the oldest write request in the
-  // multiplexer's register. A push needs a free payload entry and room in the header FIFO
-  // (both from flops).
-  axl_fifo #(
-      .Width      ($bits(axl_pkg::axl_req_cmd_t)),
-      .Depth      (ReqQueueDepth),
-      .FallThrough(1'b0)
-  ) u_req_queue (
+  // into the payload store, and read from there onto req_o while its request leaves.
+  axl_fe_wr_req_queue u_req_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (lreq_push),
-      .in_ready_o (hdr_in_ready),
-      .in_data_i  (axl_pkg::req_cmd(lreq)),
-      .out_valid_o(req_valid_o),
-      .out_ready_i(req_ready_i),
-      .out_data_o (req_o),
-      .count_o    (lreq_count)
+      .in_ready_o (lreq_in_ready),
+      .push_i     (lreq_push),
+      .req_i      (lreq),
+      .req_valid_o(req_valid_o),
+      .req_ready_i(req_ready_i),
+      .req_o      (req_o),
+      .pay_o      (pay_o),
+      .pay_pop_i  (pay_pop_i)
   );
-
-  assign lreq_in_ready = (pay_cnt_q != PayCntW'(PayDepth)) && hdr_in_ready;
-
-  always_comb begin : p_pay_ptr
-    pay_wr_d  = pay_wr_q;
-    pay_rd_d  = pay_rd_q;
-    pay_cnt_d = pay_cnt_q;
-    if (lreq_push) pay_wr_d = (pay_wr_q == PayLast) ? '0 : pay_wr_q + PayPtrOne;
-    if (pay_pop_i) pay_rd_d = (pay_rd_q == PayLast) ? '0 : pay_rd_q + PayPtrOne;
-    if (lreq_push && !pay_pop_i) begin
-      pay_cnt_d = pay_cnt_q + PayCntOne;
-    end else if (pay_pop_i && !lreq_push) begin
-      pay_cnt_d = pay_cnt_q - PayCntOne;
-    end
-  end
-
-  // One clock-gated group per payload entry, written only by its push.
-  for (genvar e = 0; e < PayDepth; e++) begin : gen_pay
-    axl_cg_reg #(
-        .Width($bits(axl_pkg::axl_req_data_t))
-    ) u_pay (
-        .clk_i(clk_i),
-        .en_i (lreq_push && (pay_wr_q == PayPtrW'(unsigned'(e)))),
-        .d_i  (axl_pkg::req_data(lreq)),
-        .q_o  (pay_q[e])
-    );
-  end
-
-  assign pay_o = pay_q[pay_rd_q];
 
   // ---------------------------------------------------------------------------------------------
   // Write entry events
@@ -654,21 +460,13 @@ module axl_fe_wr_asm #(
       cur_mode_q  <= ModeDrop;
       cur_fault_q <= 1'b0;
       lb_strb_q   <= '0;
-      q_out_valid <= 1'b0;
-      pay_wr_q    <= '0;
-      pay_rd_q    <= '0;
-      pay_cnt_q   <= '0;
     end else begin
       cur_valid_q <= cur_valid_d;
       cur_fault_q <= cur_fault_d;
       cur_left_q  <= cur_left_d;
       cur_last_q  <= cur_last_d;
       lb_strb_q   <= lb_strb_d;
-      q_out_valid <= hd_valid_d;
-      pay_wr_q    <= pay_wr_d;
-      pay_rd_q    <= pay_rd_d;
-      pay_cnt_q   <= pay_cnt_d;
-      if (load) cur_mode_q <= hd_mode;
+      if (load) cur_mode_q <= dec.mode;
     end
   end
 
@@ -686,8 +484,8 @@ module axl_fe_wr_asm #(
 
   always_comb begin : p_cur_attr
     cur_d = '{
-        spm: in_window,
-        ret: needs_rob,
+        spm: dec.in_window,
+        ret: dec.needs_rob,
         slot: amo_alloc_slot_i,
         entry: ent_idx_i,
         addr_hi: hd.addr[AddrW-1:PageW],
@@ -702,15 +500,15 @@ module axl_fe_wr_asm #(
         part: axl_fe_pkg::user_part(hd.user, Cfg.NumParts),
         hint: axl_fe_pkg::user_pf_hint(hd.user),
         qos: hd.qos,
-        alloc: is_atomic || hd.cache[3],
-        amo_op: amo_op,
-        amo_size: opnd_log[1:0],
-        excl: excl_try && excl_chk_pass_i,
+        alloc: dec.is_atomic || hd.cache[3],
+        amo_op: dec.amo_op,
+        amo_size: dec.opnd_log[1:0],
+        excl: dec.excl_try && excl_chk_pass_i,
         excl_slot: excl_chk_slot_i,
         prot: hd.prot,
         amo_off: hd.addr[OffW-1:0],
-        cmp2: amo_cmp2,
-        be: amo_be
+        cmp2: dec.amo_cmp2,
+        be: dec.amo_be
     };
   end
 
@@ -759,15 +557,6 @@ module axl_fe_wr_asm #(
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_port, PortIdx < Cfg.NumPorts, "PortIdx beyond NumPorts")
   `AXL_ELAB_CHECK(gen_chk_width, (DataW == 64) || (DataW == 128), "PortDataW must be 64 or 128")
-  `AXL_ASSERT_NEVER(a_aw_overflow, fifo_push && !q_in_ready)
-  // Entries wait in the FIFO only behind a valid head.
-  `AXL_ASSERT(a_aw_head, !q_out_valid |-> (fifo_count == '0))
-  `AXL_ASSERT_NEVER(a_req_overflow, lreq_push && !hdr_in_ready)
-  // Every header in the FIFO has its payload entry; a payload leaves only with its request.
-  `AXL_ASSERT(a_pay_hdr, 32'(lreq_count) <= 32'(pay_cnt_q))
-  `AXL_ASSERT(a_pay_bound, 32'(pay_cnt_q) <= PayDepth)
-  `AXL_ASSERT_NEVER(a_pay_underflow, pay_pop_i && (pay_cnt_q == '0))
-  `AXL_ASSERT_HANDSHAKE(a_req_hs, req_valid_o, req_ready_i, req_o)
   // A wrong WLAST is the requester's protocol error, flagged (cur_fault_q, B SLVERR) and never
   // asserted on here. No request leaves from the faulty beat on; the fault flag lives only
   // inside a burst; a burst ends on its counted last beat.
@@ -781,7 +570,7 @@ module axl_fe_wr_asm #(
   logic amo_beats_ok;  // an atomic burst has one beat left, or two for the two-beat Compare
   assign amo_beats_ok = (cur_left_q == OneBeat) || (cur_cmp2_q && (cur_left_q == 2 * OneBeat));
   `AXL_ASSERT(a_amo_beats, cur_valid_q && (cur_mode_q == ModeAmo) |-> amo_beats_ok)
-  `AXL_ASSERT_KNOWN(a_known, {aw_ready_o, w_ready_o, req_valid_o, ent_alloc_o, amo_alloc_req_o})
+  `AXL_ASSERT_KNOWN(a_known, {w_ready_o, req_valid_o, ent_alloc_o, amo_alloc_req_o})
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
