@@ -49,7 +49,11 @@ Features not built
        and R generation ``axl_fe_rob_rgen``; the write assembler is ``axl_fe_aw_dec`` (AW queue
        and decode), ``axl_fe_wr_asm`` and ``axl_fe_wr_req_queue``; each under 600 lines. Not
        done with the split: the reorder buffer's slot attributes are still flops (not in RAM
-       behind the wrappers), and R is still driven through the R FIFO's fall-through, not from
+       behind the wrappers): besides the searched fields (the ID for the predecessor search,
+       the data-less flag for the candidates' waiting set) they are read at up to four slot
+       indices in one cycle (the pick into the select register, the candidate load, the
+       response's slot for the late-bypass capture and the atomic acknowledgement, and the
+       late bypass's slot), so a one-read RAM needs those reads moved apart first; and R is still driven through the R FIFO's fall-through, not from
        a register (the bypass's first beat passes from the crossbar's response register to
        ``r_data_o`` through the candidates' beat select; a registered R needs the response one
        cycle earlier, from the bank side of the crossbar, to keep the hit latency of 7).

@@ -46,9 +46,9 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
 - AxUSER carries a 3-bit partition ID and a prefetch hint; the scratchpad window is decoded per
   line.
 - Request crossbar with a programmable XOR bank hash, a queue per requester and bank with more
-  than one bank (no head-of-line blocking across banks), write data carried only for operations with data, and a
-  credit-based weighted round-robin per bank whose credits are `max(1, weight) << AxQOS[3:2]`,
-  with a starvation bound.
+  than one bank (no head-of-line blocking across banks), write data carried only for
+  operations with data, and a credit-based weighted round-robin per bank whose credits are
+  `max(1, weight) << AxQOS[3:2]`, with a starvation bound.
 - Banks with a five-stage pipeline (arbitrate, tag read, ECC check and compare, data access,
   respond), same-set hazard replay, a wait table in which requests that wait for an event park
   while requests to other lines pass (order kept per line), write merge buffer with forwarding,
