@@ -933,18 +933,28 @@ Limitations
 Verification status
 -------------------
 
-Bypass candidates from the configuration (two per bank, loaded from registered state), with
-the crossbar's depths from the configuration: every line of ``dv/tests/tests_controller.list``
-(53 runs) passed on a Controller build (``dv/scripts/run_test.sh`` on the testbench as ``make
-test`` builds it, ``COVERAGE=1``) of that RTL before the request command records were merged
-into ``axl_req_cmd_t`` (a change of types only; ``make lint-top`` on the three configurations
-and the unit lint of the front end, crossbar, bank, prefetcher and maintenance engine passed
-after it). Controller figures, seed 1, against the RTL before the change: ``perf_hit_latency``
-7 cycles (7), ``perf_hit_bw`` 1.999 (1.999), ``perf_hit_under_miss`` 0.806 (0.787),
-``perf_miss_bw`` 0.270 (0.270), ``perf_miss_bw_dirty`` 0.272 (0.272), ``perf_miss_latency`` 119
-(119), ``perf_atomic`` 2.000 (2.000). Not run on it: the smoke point's and Gateway's lists and
-performance tests, and the unit tests (the machine's load did not let those testbenches build
-in time); Gateway keeps eight candidates.
+Bypass candidates from the configuration (two per bank, loaded from registered state), the
+crossbar's depths from the configuration, the one request command record and the per-ID
+predecessor pointers, on the integrated RTL of this release (rebased; commits up to the
+predecessor pointers): every line of ``dv/tests/tests_controller.list`` (62 runs, ``make
+BUILD=... build/.../test/controller/<test>.<seed>.res``, ``COVERAGE=1``) passed except
+``port_user``, which fails as ``dv/tests/known_failures.list`` says ("PMU_OCC0 11 after 12
+lines of port 0"). Controller figures, seed 1: ``perf_hit_latency`` 7 cycles,
+``perf_hit_bw`` 1.999, ``perf_hit_under_miss`` 0.806, ``perf_miss_bw`` 0.270,
+``perf_miss_bw_dirty`` 0.272, ``perf_miss_latency`` 119, ``perf_atomic`` 2.000. On a Gateway
+build of the same RTL plus the removal of the candidate eviction (``COVERAGE=1``), seed 1:
+``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 3.995, ``perf_miss_bw`` 0.980,
+``perf_hit_under_miss`` 0.994, ``perf_miss_bw_dirty`` 0.958, ``perf_atomic`` 2.000,
+``perf_prefetch`` 92.292%, each equal to the figure of the last release
+(``dv/tests/perf_release.tsv``); 25 of the 61 lines of ``dv/tests/tests_gateway.list`` were
+run and passed (``smoke``, ``random`` seeds 1 to 3, ``backpressure`` seeds 1 and 2, ``reset``,
+``errors``, ``rand_init``, ``races``, ``atomics``, ``exclusives``, ``spm``, ``selftest``,
+``random_amo``, ``id_order``, ``excl_race_id``, ``pf_table`` and the seven performance tests
+above); the other 36 were not run (time). With the reorder buffer
+and the write assembler split into their modules (``COVERAGE=0`` build): every line of the
+Controller list passed except ``port_user`` (the same check), and every ``PERF`` line of the
+Controller's performance tests equals that of the build before the split. ``make lint`` and
+``make elab`` of the front end, the crossbar and the Controller top passed on the split RTL.
 
 The front end described here (clock-gated groups, eight bypass candidates, late bypass, AR
 queue without fall-through, write payload store, AW head register) was run on ``COVERAGE=0``

@@ -885,9 +885,8 @@ Weaknesses found by review, probes or measurement
        head slot that still waits (a miss, say), a hit response of another ID does not bypass:
        it takes the late bypass (one cycle more) or the storage path. The Controller figures of
        the tree with two candidates are in ``fe.rst`` ("Verification status"); Gateway keeps
-       eight candidates but also lost the load of a slot in its allocation cycle, and its
-       performance tests were not run on this tree (the machine's load did not let the Gateway
-       testbench build in time).
+       eight candidates and also lost the load of a slot in its allocation cycle; its
+       performance figures on this tree equal those of the last release (``fe.rst``).
    * - Request command record
      - ``axl_req_cmd_t`` carries the bank's ``wd`` and ``full_line`` (5 bits) through the front
        end and the crossbar as constant zeros: they cost no logic only where synthesis
