@@ -953,7 +953,13 @@ run and passed (``smoke``, ``random`` seeds 1 to 3, ``backpressure`` seeds 1 and
 above); the other 36 were not run (time). With the reorder buffer
 and the write assembler split into their modules (``COVERAGE=0`` build): every line of the
 Controller list passed except ``port_user`` (the same check), and every ``PERF`` line of the
-Controller's performance tests equals that of the build before the split. ``make lint`` and
+Controller's performance tests equals that of the build before the split; every line of
+``dv/tests/tests_smoke.list`` (63 runs) passed except the four that
+``dv/tests/known_failures.list`` names for the smoke point (``port_user``, ``maint_clean_wb``
+"case 2 never reached", ``sw_driver`` "PMU read misses 6, expected 16", ``pf_age`` "16
+prefetches issued, expected 2"), with ``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 2.999,
+``perf_hit_under_miss`` 0.981, ``perf_miss_bw`` 0.542 and ``perf_miss_bw_dirty`` 0.530. The
+smoke list was not run before the split, and the Gateway lists not after it. ``make lint`` and
 ``make elab`` of the front end, the crossbar and the Controller top passed on the split RTL.
 
 The front end described here (clock-gated groups, eight bypass candidates, late bypass, AR
