@@ -56,11 +56,23 @@ Structure
      - read acceptance counter, AR queue, two split contexts, AXI checks, per-line scratchpad
        decode, split into line requests
    * - ``axl_fe_rob``
-     - 32-slot read reorder buffer: allocation, ordering matrix, pick, line storage, poison,
-       R beats, slot releases
+     - 32-slot read reorder buffer, slot control: allocation, per-ID predecessor pointers, pick
+       and select register, slot attributes and bank responses, slot releases, atomic
+       acknowledgements; holds the two modules below
+   * - ``axl_fe_rob_byp``
+     - the reorder buffer's bypass: candidate registers, the bypass and the late bypass (first
+       and second beat, the generator's continuation)
+   * - ``axl_fe_rob_rgen``
+     - the reorder buffer's R generation: line storage (two RAMs), beat generator, read in
+       flight, per-beat poison response, R output FIFO
+   * - ``axl_fe_aw_dec``
+     - AW queue (head register and FIFO) and the decode of its head: AXI and atomic checks,
+       atomic fields, scratchpad window, exclusive-write check, the burst's mode and response
    * - ``axl_fe_wr_asm``
-     - AW queue, checks, atomic decode, exclusive slot, W merge, WLAST check, per-line
-       scratchpad decode, line request header FIFO and write payload store
+     - burst load, exclusive slot, W merge, WLAST check, atomic operand, per-line scratchpad
+       decode, line request; holds ``axl_fe_aw_dec`` and ``axl_fe_wr_req_queue``
+   * - ``axl_fe_wr_req_queue``
+     - line request header FIFO (two) and write payload store (three)
    * - ``axl_fe_wr_resp``
      - 16 write entries: acknowledgement counts, B ordering per ID, B register
    * - ``axl_fe_excl``
@@ -110,7 +122,7 @@ Split contexts and the slot allocation rule
   - the older context offers, unless it holds 16 or more slots (half the reorder buffer) while
     the younger context has a segment to offer: then the younger one offers;
   - the younger context never offers while the older one holds a burst of the same ID, so the
-    slots of one ID are allocated in AR order (the reorder buffer's ordering matrix relies on
+    slots of one ID are allocated in AR order (the reorder buffer's predecessor pointers rely on
     that);
   - a context whose segment was offered and refused by the request multiplexer keeps offering
     it (stable tag and address) until it is taken.
@@ -189,32 +201,42 @@ Read reorder buffer
 -------------------
 
 State per slot (32): ``valid`` (reserved), ``arrived`` (line or error present), ``picked``
-(committed to the output), a row of the ordering matrix, the attributes written at allocation
-(``rob_meta_t``: ID, first offset, beats, size, wrap mask, last-of-burst, data-less flag and
-response, exclusive flag, atomic flag and write entry, read flag and split context) and the bank
+(committed to the output), a predecessor pointer with its valid bit and a tail bit, the
+attributes written at allocation (``rob_meta_t``: ID, first offset, beats, size, wrap mask,
+last-of-burst, data-less flag and response, exclusive flag, atomic flag and write entry, read flag and split context) and the bank
 response written at arrival (``resp``, ``exokay``, the eight ``poison`` bits). The attributes
 and the bank response of each slot are two clock-gated register groups (``axl_cg_reg``),
 enabled by the slot's allocation and by its response, so each of those events drives one gate
 enable per slot. An atomic's slot that ends without a request (``nd_arrive``) is marked in a
 separate flag per slot, which turns the stored attributes into a data-less SLVERR slot.
 
-Ordering matrix
-  ``dep[s][j]`` is set when slot ``j`` is an older, not yet picked slot of the same ID as ``s``.
-  At allocation the new row is the set of valid, unpicked slots whose ID equals the new one (32
-  parallel 6-bit compares against the registered IDs); picking a slot clears its column. The
-  row of the free slot is written in every cycle with the row of the request being presented,
-  so that its write enable is the registered free-slot index, not the allocation decision; a
-  row is read only while its slot is reserved, and the row written in the allocation cycle is
-  the one kept. A slot
-  is eligible when it is valid, arrived, not picked and its row is zero. Responses therefore
-  leave in request order within an ID, while any ID whose oldest slot is ready goes ahead of
-  the others: no ID waits behind another ID's oldest slot.
+Per-ID order (predecessor pointers)
+  Each slot holds a pointer to its predecessor, the next older slot of its ID that was not yet
+  picked when it was allocated, with a valid bit, and a tail bit: the slot is its ID's youngest
+  allocated slot. At allocation the predecessor is the one valid, unpicked slot whose ID equals
+  the new one (32 parallel 6-bit compares against the registered IDs) and whose tail bit is
+  set, encoded from one-hot (``axl_onehot_enc``); that slot's tail bit clears and the new
+  slot's sets. A predecessor that is picked in the allocation cycle counts as none. The
+  pointer of the free slot is written in every cycle with the predecessor of the request being
+  presented, so that its write enable is the registered free-slot index, not the allocation
+  decision; a pointer is read only while its slot is reserved, and the one written in the
+  allocation cycle is kept. Each cycle a slot whose predecessor is picked (by the select
+  register, the bypass or the late bypass: one per cycle) clears its valid bit. Slots of one ID
+  are picked oldest first, so a slot whose predecessor has been picked has no older unpicked
+  slot of its ID. A slot is eligible when it is valid, arrived, not picked and has no
+  predecessor. Responses therefore leave in request order within an ID, while any ID whose
+  oldest slot is ready goes ahead of the others: no ID waits behind another ID's oldest slot.
+  Storage: 32 x (5 + 2) bits against the 32 x 32 bits of an ordering matrix; an assertion
+  checks every pointer (``a_pred_slot``) and the in-order check per ID below is independent of
+  the pointers.
 
 Pick and select register
   An ``axl_rr_arb`` over the 32 eligible bits picks one slot per cycle into the select
-  register, which holds the slot number, its attributes, its poison bits and its response (bank
-  error, else EXOKAY for an exclusive read whose bank answered ``exokay``, else OKAY; the stored
-  error for a data-less slot). Picking is the ordering point: the select register and the beat
+  register, which holds the generator's load of the slot (``rob_gen_t``: slot number, first
+  offset, beats, size, wrap mask, ID, last-of-burst, data-less flag, read flag and context),
+  its poison bits and its response (bank error, else EXOKAY for an exclusive read whose bank
+  answered ``exokay``, else OKAY; the stored error for a data-less slot). The bypass hands
+  the generator the same record for the beats after its second. Picking is the ordering point: the select register and the beat
   generator are in order, so the next slot of an ID may be picked while the previous one is
   still being read out, and a burst of several lines streams without a gap.
 
@@ -251,8 +273,10 @@ R output FIFO and credit
   ``r_valid_o`` never depends on ``r_ready_i`` in the same cycle.
 
 Bypass (hit latency)
-  Eight candidate registers each hold a reserved slot that waits for its response, with a copy
-  of its attributes. A response whose tag equals a candidate's slot (eight 5-bit compares)
+  ``cfg_rob_cand`` candidate registers (``axl_pkg``: two per bank, so eight on Gateway, two on
+  Controller and four at the smoke point) each hold a reserved slot that waits for its
+  response, with a copy of its attributes. A response whose tag equals a candidate's slot (one
+  5-bit compare per candidate)
   bypasses the line storage when the output path is idle (nothing picked or eligible, no read
   in flight, output FIFO empty) and the slot has no older unpicked slot of its ID: its first
   beat goes from ``rsp_i.rdata`` through the FIFO's fall-through to the R channel in the
@@ -269,10 +293,23 @@ Bypass (hit latency)
   cycle it was chosen). In each cycle one register takes the lowest-numbered reserved slot
   that waits for its response, has no older unpicked slot of its ID and is no candidate (a
   priority encoder over registered state; its attributes by a select of the slot registers):
-  the first free register, else the first one whose slot has an older unpicked slot of its ID
-  (that slot cannot bypass; it returns to the waiting set once it has none). The first free
-  register not taken so takes the slot allocated in this cycle (its attributes from the
-  allocation).
+  the first free register. A candidate's slot is therefore always a head slot (a slot with no
+  older unpicked slot of its ID stays one until it is picked, since a predecessor pointer is
+  only ever cleared, and a candidate frees with its response), so no register is ever evicted
+  for a slot behind an older one and the bypass condition needs no per-candidate select of the
+  head bits through the 32 slots (``a_cand_head`` checks this). A candidate is
+  loaded from registered state only: a slot allocated in a cycle joins the waiting set in the
+  next one, so no path runs from the AR inputs through the splitter's allocation into a
+  candidate register. A response comes at least six cycles after its slot's allocation
+  (request register, crossbar, bank S1 to S5), so a slot that finds a free register is a
+  candidate in time; a slot that finds none (every register holding a head slot still waiting,
+  such as a miss) takes the late bypass or the storage path.
+
+  Why two per bank: a port's head slots that wait for responses are spread over the banks,
+  whose responses return in any order among banks, while one bank answers a port's hits in
+  request order; two registers per bank cover the oldest waiting head slot of each bank and
+  one behind it. The Controller figures with two are under "Verification status"; the front
+  end's cell count with two candidates has not been measured on this RTL.
 
 Late bypass
   A response that finds the output path idle but does not bypass (its slot is no candidate, or
@@ -346,8 +383,8 @@ W merge and line buffer
   address and size (from the address to the end of its aligned transfer); the beat's strobes,
   masked to those lanes, merge it into a 64-byte line buffer with byte strobes. The last beat of a
   segment (same segment rule as the read path) pushes the line request and clears the strobes: its
-  header (``axl_fe_pkg::req_hdr_t``, every field but the payload) into a two-entry header FIFO
-  toward the request multiplexer, its payload (``axl_fe_pkg::wr_pay_t``: the merged line, buffer
+  command (``axl_pkg::axl_req_cmd_t``, every field but the payload) into a two-entry header FIFO
+  toward the request multiplexer, its payload (``axl_pkg::axl_req_data_t``: the merged line, buffer
   plus this beat, its strobes and ``amo_cmp``) into the payload store. Write bursts to different
   lines therefore leave one line request per line, back to back, without waiting for
   acknowledgements.
@@ -788,10 +825,10 @@ delay have not been run.
 
 Other stages:
 
-- Pick: the OR of each ordering row, the 32-input round-robin arbiter (prefix-OR, logarithmic
-  depth) and a 32:1 select of the attributes into the select register; the column clear of the
-  matrix is one AND per bit. The pick depends on ``r_ready_i`` through the credit and
-  ``gen_final``.
+- Pick: each slot's predecessor valid bit, the 32-input round-robin arbiter (prefix-OR,
+  logarithmic depth) and a 32:1 select of the attributes into the select register; the
+  predecessor clear is a 32:1 select of the picked slots by each pointer. The pick depends on
+  ``r_ready_i`` through the credit and ``gen_final``.
 - Beat response: two bit selects of the slot's eight poison bits by the beat address, one OR,
   into the in-flight register.
 - Write path: a W beat's lane mask and the byte merge (one 2:1 select per byte) into the line
@@ -832,7 +869,7 @@ Every module ends with its assertions (disabled under ``SYNTHESIS`` or ``AXL_ASS
   register, a response only to a reserved slot without data yet and not data-less, one-hot picks
   and releases, no pick of a slot with an older unpicked slot of its ID, no release of an
   unpicked slot, no output FIFO overflow and no collision of bypass and RAM data, and an
-  in-order check per ID independent of the matrix (allocation sequence numbers: a released slot
+  in-order check per ID independent of the pointers (allocation sequence numbers: a released slot
   has no older reserved slot of the same ID);
 - write entries: allocation into a free entry, issue, done and error events only for live
   entries, no acknowledgement without a pending request (no counter underflow), no counter
@@ -884,9 +921,10 @@ Limitations
   Controller run is at +153.2 ps, under the +200 ps target (table above: the allocation into
   the candidate registers, and ``rsp_i`` through the eight tag compares to the R outputs).
   The flat run of the make target meets the target (+222.4 ps).
-- ``axl_fe_rob`` holds about 710 lines that are not comments (declarations, logic and the
-  assertion block), past the 600 lines of logic at which a module is split; ``axl_fe_wr_asm``
-  about 600.
+- Every module of the front end is under 600 lines: the reorder buffer is split into its slot
+  control (``axl_fe_rob``), bypass (``axl_fe_rob_byp``) and R generation (``axl_fe_rob_rgen``),
+  the write assembler into the AW queue and decode (``axl_fe_aw_dec``), the assembler itself
+  (``axl_fe_wr_asm``) and the line request queue (``axl_fe_wr_req_queue``).
 - A third AR waits behind the two split contexts in AR order (see "Split contexts").
 - The AR-to-request path starts at the port's AR inputs and the R channel falls through from
   ``rsp_i``: both meet 500 MHz in synthesis before placement (above), with no layout run.
@@ -894,6 +932,35 @@ Limitations
 
 Verification status
 -------------------
+
+Bypass candidates from the configuration (two per bank, loaded from registered state), the
+crossbar's depths from the configuration, the one request command record and the per-ID
+predecessor pointers, on the integrated RTL of this release (rebased; commits up to the
+predecessor pointers): every line of ``dv/tests/tests_controller.list`` (62 runs, ``make
+BUILD=... build/.../test/controller/<test>.<seed>.res``, ``COVERAGE=1``) passed except
+``port_user``, which fails as ``dv/tests/known_failures.list`` says ("PMU_OCC0 11 after 12
+lines of port 0"). Controller figures, seed 1: ``perf_hit_latency`` 7 cycles,
+``perf_hit_bw`` 1.999, ``perf_hit_under_miss`` 0.806, ``perf_miss_bw`` 0.270,
+``perf_miss_bw_dirty`` 0.272, ``perf_miss_latency`` 119, ``perf_atomic`` 2.000. On a Gateway
+build of the same RTL plus the removal of the candidate eviction (``COVERAGE=1``), seed 1:
+``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 3.995, ``perf_miss_bw`` 0.980,
+``perf_hit_under_miss`` 0.994, ``perf_miss_bw_dirty`` 0.958, ``perf_atomic`` 2.000,
+``perf_prefetch`` 92.292%, each equal to the figure of the last release
+(``dv/tests/perf_release.tsv``); 25 of the 61 lines of ``dv/tests/tests_gateway.list`` were
+run and passed (``smoke``, ``random`` seeds 1 to 3, ``backpressure`` seeds 1 and 2, ``reset``,
+``errors``, ``rand_init``, ``races``, ``atomics``, ``exclusives``, ``spm``, ``selftest``,
+``random_amo``, ``id_order``, ``excl_race_id``, ``pf_table`` and the seven performance tests
+above); the other 36 were not run (time). With the reorder buffer
+and the write assembler split into their modules (``COVERAGE=0`` build): every line of the
+Controller list passed except ``port_user`` (the same check), and every ``PERF`` line of the
+Controller's performance tests equals that of the build before the split; every line of
+``dv/tests/tests_smoke.list`` (63 runs) passed except the four that
+``dv/tests/known_failures.list`` names for the smoke point (``port_user``, ``maint_clean_wb``
+"case 2 never reached", ``sw_driver`` "PMU read misses 6, expected 16", ``pf_age`` "16
+prefetches issued, expected 2"), with ``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 2.999,
+``perf_hit_under_miss`` 0.981, ``perf_miss_bw`` 0.542 and ``perf_miss_bw_dirty`` 0.530. The
+smoke list was not run before the split, and the Gateway lists not after it. ``make lint`` and
+``make elab`` of the front end, the crossbar and the Controller top passed on the split RTL.
 
 The front end described here (clock-gated groups, eight bypass candidates, late bypass, AR
 queue without fall-through, write payload store, AW head register) was run on ``COVERAGE=0``

@@ -30,9 +30,33 @@ Features not built
        write-back data and the response queue use 8 and 4 of a ``fakeregfile_32x46``'s 32
        words; the MSHR line buffer 16 of 32 on Gateway, 4 on Controller, each RAM 12 macros).
    * - Response path narrower than a line
-     - Not built: the bank, the crossbar and the reorder buffer move a whole line per response
-       transfer, though half a line per cycle would meet the hit-bandwidth argument
-       (``architecture.rst``, "Record widths and where they are stored").
+     - Specified, not built: ``architecture.rst`` ("Record widths and where they are stored")
+       gives 256-bit response beats, two per line, critical half first, and the beat
+       interface; the bank, the crossbar and the reorder buffer still move a whole line per
+       response transfer (``axl_rsp_t`` with a 512-bit ``rdata``), so the bank's response
+       queue head registers, the crossbar's response registers and the reorder buffer's
+       first-beat, late-bypass and in-flight registers stay line-wide or select from a line.
+   * - Write data beat-wide, request record with the command only
+     - Specified, not built: the write data still travel with the request as one line
+       (``wdata``, ``wstrb``, ``amo_cmp`` of ``axl_req_t``), so the write assembler keeps its
+       line buffer and three payload entries and the crossbar its data slots (more than one
+       bank) and line-wide request registers. The command part is one record
+       (``axl_req_cmd_t``); ``axl_req_t`` lists its fields once more beside the data part
+       (``req_join`` and the elaboration checks in ``axl_xbar_voq`` and ``axl_bank`` tie the
+       two).
+   * - Reorder buffer and write assembler split below 600 lines
+     - Done: the reorder buffer is its slot control ``axl_fe_rob``, bypass ``axl_fe_rob_byp``
+       and R generation ``axl_fe_rob_rgen``; the write assembler is ``axl_fe_aw_dec`` (AW queue
+       and decode), ``axl_fe_wr_asm`` and ``axl_fe_wr_req_queue``; each under 600 lines. Not
+       done with the split: the reorder buffer's slot attributes are still flops (not in RAM
+       behind the wrappers): besides the searched fields (the ID for the predecessor search,
+       the data-less flag for the candidates' waiting set) they are read at up to four slot
+       indices in one cycle (the pick into the select register, the candidate load, the
+       response's slot for the late-bypass capture and the atomic acknowledgement, and the
+       late bypass's slot), so a one-read RAM needs those reads moved apart first; and R is still driven through the R FIFO's fall-through, not from
+       a register (the bypass's first beat passes from the crossbar's response register to
+       ``r_data_o`` through the candidates' beat select; a registered R needs the response one
+       cycle earlier, from the bank side of the crossbar, to keep the hit latency of 7).
    * - Bank timing fixes
      - Built: the S4 tag write takes a FILL's line from its S4 record and goes through the tag
        write register (the tag macros' inputs come from flops); the data macros' request, write
@@ -303,6 +327,15 @@ Verification gaps
 
    * - Fault
      - State
+   * - Mutant rows on the crossbar's request split
+     - ``m12`` and ``m19`` of ``dv/mutants/mutants.tsv`` name lines 60 and 112 of
+       ``rtl/xbar/axl_xbar_pkg.sv`` (``h.alloc = r.alloc`` in the crossbar's header split and
+       ``r.excl_slot = h.excl_slot`` in its join). Those functions moved into the one command
+       record of ``axl_pkg`` (``req_cmd``, ``req_join``), which the front end, the crossbar and
+       the bank all call, so the rows' old text is no longer on their lines and ``make
+       mutants`` cannot apply them; a fault in the shared function is not the same mutant (a
+       read request passes it twice). Not redrawn here (the table is drawn by the verification
+       side); ``make mutants`` was not run.
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
        point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the
@@ -529,7 +562,7 @@ Weaknesses found by review, probes or measurement
    * - Front end
      - Area: the reorder buffer's line storage (16,384 bits per port) is on 12
        ``fakeregfile_32x46`` per port on ASAP7 and the AR queue on two; the slot attributes, the
-       ordering matrix and the write response table are gated flops.
+       predecessor pointers and the write response table are gated flops.
    * - Front end
      - A third AR waits behind the two split contexts in AR order: a long burst followed by a
        second burst of its own ID holds up the ARs of other IDs behind them until the long burst
@@ -849,7 +882,7 @@ Weaknesses found by review, probes or measurement
        write data store (``axl_bank_wds``) moved into modules of their own; most of the rest is
        instances, declarations and assertions, but the stage registers, S4 control and the fill
        and critical-beat paths are still in it: over the standard's "about 600 lines of logic"
-       by line count. ``rtl/fe/axl_fe_rob.sv`` has about 710 lines without comments; not split.
+       by line count.
    * - Simulation time of the clock gates
      - Every gated register group is a clock of its own in Verilator: with the gates of the
        common cells only, ``gateway/perf_hit_bw`` took about 24% and ``gateway/random`` about
@@ -869,6 +902,29 @@ Weaknesses found by review, probes or measurement
        exclusive slot room check, has at least +103.7 ps of setup slack at ``WC`` before layout.
        On Gateway these paths are timed only in the per-unit runs of the units' documents, not on
        the whole top of this RTL.
+   * - Crossbar with one bank, request ready
+     - With one bank no queue is built (``xbar.rst``, "Queues per requester and bank"), so a
+       requester's ``req_ready_o`` is the bank arbiter's take: a path from the bank's request
+       register state and the requesters' request registers through ``axl_qos_wrr_arb`` into
+       the front end's request register enables and payload-store pop. It starts and ends at
+       flops but crosses two units; not timed on a whole top of this RTL.
+   * - Crossbar response register
+     - The response register is a plain register, so ``bank_rsp_ready_o`` depends on the
+       requester's ``rsp_ready_i`` in the same cycle. Every requester holds it high (the front
+       ends, the prefetcher, the maintenance engine); a requester that lowered it would stall
+       its banks' response queues directly, with no skid entry between.
+   * - Reorder buffer, bypass candidates
+     - ``cfg_rob_cand`` registers (two per bank: two on Controller) take a waiting head slot
+       one cycle after its allocation, from registered state only. When every register holds a
+       head slot that still waits (a miss, say), a hit response of another ID does not bypass:
+       it takes the late bypass (one cycle more) or the storage path. The Controller figures of
+       the tree with two candidates are in ``fe.rst`` ("Verification status"); Gateway keeps
+       eight candidates and also lost the load of a slot in its allocation cycle; its
+       performance figures on this tree equal those of the last release (``fe.rst``).
+   * - Request command record
+     - ``axl_req_cmd_t`` carries the bank's ``wd`` and ``full_line`` (5 bits) through the front
+       end and the crossbar as constant zeros: they cost no logic only where synthesis
+       propagates the constants into the registers that hold them.
    * - Maintenance engine, filtered walk
      - A filtered (range larger than the cache) set/way request that meets a way reserved by an
        MSHR waits for the install even when the incoming line lies outside the range.

@@ -61,42 +61,6 @@ package axl_fe_pkg;
     logic [axl_pkg::UserW-1:0] user;
   } ar_rec_t;
 
-  // A line request without its write payload: what the request multiplexer registers. The
-  // fields are those of axl_pkg::axl_req_t other than wdata, wstrb and amo_cmp (req_hdr and
-  // req_join below convert).
-  typedef struct packed {
-    axl_pkg::axl_op_e                 op;
-    logic [axl_pkg::AddrW-1:0]        addr;
-    axl_pkg::axl_src_e                src;
-    logic [axl_pkg::ReqTagW-1:0]      tag;
-    logic [axl_pkg::PartW-1:0]        part;
-    axl_pkg::axl_pf_hint_e            pf_hint;
-    logic [axl_pkg::QosW-1:0]         qos;
-    logic                             alloc;
-    logic                             setway;
-    logic                             part_match;
-    logic                             range_match;
-    logic                             bank_valid;
-    logic [axl_pkg::BankW-1:0]        bank;
-    logic [axl_pkg::WayW-1:0]         way;
-    axl_pkg::axl_amo_op_e             amo_op;
-    logic [1:0]                       amo_size;
-    logic                             amo_ret;
-    logic                             amo_be;
-    logic                             excl;
-    logic [axl_pkg::ExclSlotW-1:0]    excl_slot;
-    logic [2:0]                       prot;
-    logic [axl_pkg::WordsPerLine-1:0] need_words;
-  } req_hdr_t;
-
-  // Write payload of a line request (write data, strobes, AtomicCompare compare value): held
-  // once, in the write assembler, until its request leaves the front end.
-  typedef struct packed {
-    logic [axl_pkg::LineBits-1:0]  wdata;
-    logic [axl_pkg::LineBytes-1:0] wstrb;
-    logic [63:0]                   amo_cmp;
-  } wr_pay_t;
-
   // Attributes of the write assembler's current burst, registered when the burst loads.
   typedef struct packed {
     logic                          spm;        // in the scratchpad window
@@ -121,6 +85,29 @@ package axl_fe_pkg;
     logic                          be;         // big-endian atomic
   } wr_burst_t;
 
+  // How the write assembler treats a burst.
+  typedef enum logic [1:0] {
+    WrModeDrop = 2'd0,  // consume the data, issue nothing
+    WrModeLine = 2'd1,  // write (or scratchpad write) line requests
+    WrModeAmo  = 2'd2   // one atomic request
+  } wr_mode_e;
+
+  // Decode of the AW queue head (axl_fe_aw_dec): checks, atomic fields, mode and response.
+  typedef struct packed {
+    logic                 is_atomic;  // AWATOP names an atomic
+    axl_pkg::axl_amo_op_e amo_op;     // its ALU operation
+    logic                 amo_cmp2;   // 16-byte AtomicCompare in two beats of a 64-bit port
+    logic                 amo_be;     // big-endian AtomicStore or AtomicLoad
+    logic [2:0]           opnd_log;   // log2 of the atomic operand bytes
+    logic                 amo_err;    // the atomic fails its checks
+    logic                 needs_rob;  // atomic with an R response: needs a reorder slot
+    logic [BeatCntW-1:0]  ret_beats;  // R beats of a failed atomic
+    logic                 in_window;  // in the scratchpad window
+    logic                 excl_try;   // legal one-line exclusive write
+    wr_mode_e             mode;       // how the burst is treated
+    axl_pkg::axl_resp_e   resp;       // B response decided at the head
+  } aw_dec_t;
+
   // Exclusive access attributes: a reservation, or the attributes of an exclusive write.
   typedef struct packed {
     logic [axl_pkg::IdW-1:0]   id;
@@ -129,78 +116,27 @@ package axl_fe_pkg;
     logic [ExclLenW-1:0]       len;
   } excl_rec_t;
 
+  // Beat generator load of a reorder slot: what the reorder buffer's R generation needs to send
+  // a slot's beats from a given beat on. The select register holds one for the picked slot; the
+  // bypass gives one for the beats after its second.
+  typedef struct packed {
+    logic [RobSlotW-1:0]              slot;    // the slot, released after its last beat
+    logic [axl_pkg::OffW-1:0]         addr;    // byte offset in the line of the next beat
+    logic [BeatCntW-1:0]              left;    // beats left in the slot
+    logic [2:0]                       size;    // AxSIZE
+    logic [axl_pkg::OffW-1:0]         wmask;   // offset bits that advance (rob_meta_t)
+    logic [axl_pkg::IdW-1:0]          id;      // RID
+    axl_pkg::axl_resp_e               resp;    // the slot's response before poison
+    logic [axl_pkg::WordsPerLine-1:0] poison;  // poisoned 64-bit words of the line
+    logic                             last;    // the slot's last beat is the burst's last
+    logic                             nodata;  // no line stored: zero data
+    logic                             rd;      // a read burst's slot
+    logic                             ctx;     // its split context
+  } rob_gen_t;
+
   // ---------------------------------------------------------------------------------------------
   // Burst arithmetic
   // ---------------------------------------------------------------------------------------------
-  // Header of a line request (its payload is read by wr_pay); each of the two reads only part
-  // of the request.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic req_hdr_t req_hdr(axl_pkg::axl_req_t req);
-    return
-    '{
-        op: req.op,
-        addr: req.addr,
-        src: req.src,
-        tag: req.tag,
-        part: req.part,
-        pf_hint: req.pf_hint,
-        qos: req.qos,
-        alloc: req.alloc,
-        setway: req.setway,
-        part_match: req.part_match,
-        range_match: req.range_match,
-        bank_valid: req.bank_valid,
-        bank: req.bank,
-        way: req.way,
-        amo_op: req.amo_op,
-        amo_size: req.amo_size,
-        amo_ret: req.amo_ret,
-        amo_be: req.amo_be,
-        excl: req.excl,
-        excl_slot: req.excl_slot,
-        prot: req.prot,
-        need_words: req.need_words
-    }
-    ;
-  endfunction
-
-  // Write payload of a line request.
-  function automatic wr_pay_t wr_pay(axl_pkg::axl_req_t req);
-    return '{wdata: req.wdata, wstrb: req.wstrb, amo_cmp: req.amo_cmp};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // A line request from its header and its payload.
-  function automatic axl_pkg::axl_req_t req_join(req_hdr_t hdr, wr_pay_t pay);
-    axl_pkg::axl_req_t req;
-    req             = '0;
-    req.op          = hdr.op;
-    req.addr        = hdr.addr;
-    req.src         = hdr.src;
-    req.tag         = hdr.tag;
-    req.part        = hdr.part;
-    req.pf_hint     = hdr.pf_hint;
-    req.qos         = hdr.qos;
-    req.alloc       = hdr.alloc;
-    req.setway      = hdr.setway;
-    req.part_match  = hdr.part_match;
-    req.range_match = hdr.range_match;
-    req.bank_valid  = hdr.bank_valid;
-    req.bank        = hdr.bank;
-    req.way         = hdr.way;
-    req.wdata       = pay.wdata;
-    req.wstrb       = pay.wstrb;
-    req.amo_op      = hdr.amo_op;
-    req.amo_size    = hdr.amo_size;
-    req.amo_ret     = hdr.amo_ret;
-    req.amo_cmp     = pay.amo_cmp;
-    req.amo_be      = hdr.amo_be;
-    req.excl        = hdr.excl;
-    req.excl_slot   = hdr.excl_slot;
-    req.prot        = hdr.prot;
-    req.need_words  = hdr.need_words;
-    return req;
-  endfunction
 
   // Ones in the low `size` bits: the byte offset within one transfer.
   function automatic logic [PageW-1:0] size_mask(logic [2:0] size);
@@ -327,6 +263,32 @@ package axl_fe_pkg;
       m[i] = (4'(i) >= lo) && (4'(i) <= hi);
     end
     return m;
+  endfunction
+
+  // Per-beat response of the reorder buffer. A beat answers SLVERR when a poisoned 64-bit word
+  // overlaps its bytes: the words from the beat's address to the end of its aligned transfer
+  // (one word, two for a 16-byte beat).
+  function automatic logic beat_poisoned(logic [axl_pkg::WordsPerLine-1:0] poison,
+                                         logic [axl_pkg::OffW-1:0] addr, logic [2:0] size);
+    logic [axl_pkg::OffW-4:0] lo_word;
+    logic [axl_pkg::OffW-4:0] hi_word;
+    logic [axl_pkg::OffW-1:0] unused_addr;
+    unused_addr = addr;
+    lo_word = unused_addr[axl_pkg::OffW-1:3];
+    hi_word = lo_word | size_mask(size) [axl_pkg::OffW-1:3];
+    return poison[lo_word] || poison[hi_word];
+  endfunction
+
+  // Response of a beat: SLVERR when poisoned, else the slot's response.
+  function automatic axl_pkg::axl_resp_e poison_resp(axl_pkg::axl_resp_e resp, logic poisoned);
+    return poisoned ? axl_pkg::AXL_RESP_SLVERR : resp;
+  endfunction
+
+  // Response of a slot: a bank error wins; an exclusive read whose bank set the reservation
+  // turns OKAY into EXOKAY.
+  function automatic axl_pkg::axl_resp_e beat_resp(axl_pkg::axl_resp_e bank, logic excl);
+    if (bank != axl_pkg::AXL_RESP_OKAY) return bank;
+    return excl ? axl_pkg::AXL_RESP_EXOKAY : axl_pkg::AXL_RESP_OKAY;
   endfunction
 
   // Partition ID from AxUSER; an ID at or above the configured number of partitions is
