@@ -10,6 +10,15 @@ written only under an enable. In ``axl_fifo``, ``axl_spill_reg`` and the flop fo
 ``axl_ram_2p`` that enable gates the storage's clock (``axl_cg_reg``, ``axl_clk_gate``) instead
 of feeding a multiplexer per bit.
 
+Test mode: every cell that holds a clock gate or a reset synchronizer (``axl_clk_gate`` through
+its pin ``test_en_i``; ``axl_cg_reg``, ``axl_fifo``, ``axl_fifo_ram``, ``axl_spill_reg``,
+``axl_ram_1p``, ``axl_ram_2p``, ``axl_ram_2p_be``, ``axl_rst_sync`` through a port
+``test_mode_i``) takes the block's scan test mode. With ``test_mode_i = 1`` every clock gate
+passes every clock edge and every reset synchronizer passes its input straight to its output;
+with 0 the cells behave as described below. What changes, cell by cell, is specified in the
+integration guide, "Test and DFT". ``test_mode_i`` is static (set before a test, never
+synchronized) and 0 in functional operation.
+
 Valid/ready handshake rule used throughout: a transfer happens in a cycle in which both
 ``valid`` and ``ready`` are high; a valid that is not accepted stays high with a stable payload;
 ``valid`` never depends combinationally on ``ready`` of the same interface.
@@ -84,7 +93,8 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        only place where a bit crosses between clock domains.
    * - ``axl_rst_sync``
      - Reset synchronizer: asynchronous assertion, synchronous deassertion after ``Stages``
-       (default 2) rising edges. Ports ``clk_i``, ``rst_ni``, ``rst_no``.
+       (default 2) rising edges. Ports ``clk_i``, ``rst_ni``, ``test_mode_i``, ``rst_no``.
+       With ``test_mode_i`` high, ``rst_no = rst_ni`` (bypass for scan, no clock needed).
    * - ``axl_cdc_handshake``
      - Four-phase request/acknowledge crossing of a payload. Parameter ``Width``. Source side
        ``src_clk_i``, ``src_rst_ni``, ``src_valid_i``, ``src_ready_o``, ``src_data_i``;
@@ -117,13 +127,17 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        fakeregfile macros' per-bit ``wmask_in``; the flop form is a flop array with a per-byte
        enable (no clock gate per word). Used by the MSHR line buffer.
    * - ``axl_clk_gate``
-     - Clock gate wrapper (latch-based in the behavioural model, kept as a black box in
-       Yosys elaboration). Ports ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
+     - Clock gate wrapper (latch-based in the behavioural model, the platform's
+       ``ICGx1_ASAP7_75t_R`` with ``AXL_ASAP7`` in synthesis, kept as a black box in plain
+       Yosys elaboration). Ports ``clk_i``, ``en_i``, ``test_en_i`` (test enable: forces the
+       clock on; the ICG's ``SE`` pin), ``clk_o``. Every user drives ``test_en_i`` from its
+       ``test_mode_i``.
    * - ``axl_cg_reg``
      - Clock-gated register group for datapath storage with one common enable. Parameters
        ``Width``, ``MinGateW`` (default 4; narrower groups are enable flops). Ports ``clk_i``,
-       ``en_i``, ``d_i[Width]``, ``q_o[Width]``. ``q_o`` takes ``d_i`` at a rising edge with
-       ``en_i`` high and holds otherwise. No reset: never for control state.
+       ``en_i``, ``test_mode_i``, ``d_i[Width]``, ``q_o[Width]``. ``q_o`` takes ``d_i`` at a
+       rising edge with ``en_i`` high and holds otherwise; in the gated form, with
+       ``test_mode_i`` high, at every rising edge. No reset: never for control state.
 
 Implementation notes
 --------------------
@@ -321,12 +335,11 @@ checks are ``gen_chk_*`` blocks.
 
 ``axl_clk_gate``
   Simulation: latch on the low phase of ``clk_i``, ``clk_o = clk_i & latched (en_i | test_en_i)``.
-  Under ``SYNTHESIS`` with ``AXL_ASAP7``: the flow's ``OPENROAD_CLKGATE`` cell, which the
-  flow's map file makes an ``ICGx1_ASAP7_75t_R`` only when ``OPENROAD_CLKGATE`` is defined;
-  ``syn/flow.mk`` defines it in ``VERILOG_DEFINES``. Without the define the map file passes the
-  clock through ungated: every gated group then loads in every cycle, and synthesis merges the
-  FIFO entries that share a data input (seen on the maintenance engine: 552 flops instead of
-  835, no ICG). Under ``SYNTHESIS`` without
+  Under ``SYNTHESIS`` with ``AXL_ASAP7``: the platform's integrated clock gate
+  ``ICGx1_ASAP7_75t_R`` itself, ``CLK`` = ``clk_i``, ``ENA`` = ``en_i``, ``SE`` = ``test_en_i``,
+  ``GCLK`` = ``clk_o`` (the cell's black-box module is ``rtl/common/asap7/ICGx1_ASAP7_75t_R.sv``;
+  the flow reads the cell from its Liberty view). The flow's own ``OPENROAD_CLKGATE`` cell is not
+  used, since its map file ties ``SE`` low. Under ``SYNTHESIS`` without
   ``AXL_ASAP7``: an empty ``(* blackbox *)`` module, so Yosys elaboration sees no latch.
   Assertion: ``a_gate_high_phase`` (sampled on the falling edge, vacuous while the latched enable
   is unknown, off at time zero: there the falling edge of the clock's initialization ends no

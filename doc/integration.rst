@@ -39,9 +39,9 @@ interconnect, since the cache would allocate, merge and write back their accesse
 The design is ``rtl/axl.f`` (paths relative to the repository root, ``+incdir+rtl/include``);
 the top level is ``axl_l2c``. For the ASAP7 layout flow, read ``rtl/common/asap7/asap7.f``
 first and define ``AXL_ASAP7``: the RAM wrappers then map every array over their flop limit onto
-the platform's SRAM macros, and the clock-gate wrapper instantiates the flow's
-``OPENROAD_CLKGATE`` cell (the flow maps it onto the platform's integrated clock gate; its
-settings are in ``syn/flow.mk``). Without ``AXL_ASAP7`` the RAMs are flops behind the same
+the platform's SRAM macros, and the clock-gate wrapper instantiates the platform's integrated
+clock gate ``ICGx1_ASAP7_75t_R`` with its test enable ``SE`` on ``test_mode_i`` (black-box
+module in ``rtl/common/asap7``; the flow settings are in ``syn/flow.mk``). Without ``AXL_ASAP7`` the RAMs are flops behind the same
 wrappers and the clock gate is a behavioural latch gate (simulation) or a black box (plain
 elaboration): a port to another library replaces the wrappers in ``rtl/common``, nothing else.
 
@@ -402,12 +402,93 @@ come from the platform (``syn/flow.mk``: ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`
 Test and DFT
 ------------
 
-Release 1.0 has no test-mode input: the clock gates' test enable is tied low inside
-``axl_cg_reg`` and the two-port RAM wrapper, and the reset synchronizers have no bypass, so a
-scan flow must connect the integrated clock gates' test enable and bypass ``u_rst_sync_core``
-and the register block's APB reset synchronizer itself (``doc/known_issues.rst``). The SRAM
-macros have no built-in self-test.
+The block has one test input, ``test_mode_i`` (1 bit, active high). It prepares the design for
+a scan flow: the scan chains themselves (scan flops, scan enable, chain order, compression)
+are inserted by the SoC's DFT tool and are not part of the RTL. ``test_mode_i`` is static: it
+is set before scan shift starts and held for the whole test, and it is never synchronized. In
+functional operation it is 0; an SoC without scan ties it to 0. ``syn/constraints.sdc`` and
+``syn/integration.sdc`` time the functional mode only (``set_case_analysis 0`` on
+``test_mode_i``); the scan-mode constraints (shift and capture clocks, the test reset) belong
+to the SoC's DFT flow.
 
+``test_mode_i = 1`` does two things:
+
+Every clock gate is on
+  The clock gates all gate ``clk_i`` (the ``pclk_i`` domain has none). Each
+  ``axl_clk_gate`` has its test-enable pin ``test_en_i`` driven by ``test_mode_i``; on ASAP7
+  (``AXL_ASAP7``) the gate is the platform's integrated clock gate ``ICGx1_ASAP7_75t_R`` and
+  ``test_mode_i`` drives its ``SE`` pin (``ENA`` is the functional enable). The gate passes
+  every clock pulse whatever its functional enable, so every flop behind a gate sees every
+  rising edge of its clock and is controllable and observable by the scan chains. The test
+  enable is taken like the functional enable, while the clock is low.
+Every reset synchronizer is bypassed, in both clock domains
+  Each ``axl_rst_sync`` drives its output from its input: ``rst_no = rst_ni``, with no clock
+  and no synchronizer delay, in both directions. The core domain's reset (``rst_ni``, through
+  ``u_rst_sync_core`` of the top level) and the APB domain's reset (``presetn_i``, through
+  ``u_regs.i_apb_rst_sync`` of the register block) then reach their flops' asynchronous
+  resets straight from the pins, so the tester controls them. The synchronizer flops still
+  shift and stay on the scan chain.
+
+Observable effects, cell by cell (what a test of test mode checks), with ``test_mode_i = 1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Cell
+     - Output in test mode
+     - With ``test_mode_i = 0``
+   * - ``axl_clk_gate``
+     - ``clk_o`` follows ``clk_i`` in every cycle, whatever ``en_i`` (from the first low phase
+       of ``clk_i`` with ``test_en_i`` high)
+     - ``clk_o`` pulses only in cycles whose ``en_i`` was high in the low phase before
+   * - ``axl_cg_reg`` of ``Width`` at least ``MinGateW`` (the gated form)
+     - ``q_o`` takes ``d_i`` at every rising edge of ``clk_i``, whatever ``en_i``
+     - ``q_o`` takes ``d_i`` only at an edge with ``en_i`` high
+   * - ``axl_cg_reg`` narrower than ``MinGateW`` (the enable form; every width under
+       ``FORMAL``)
+     - unchanged: ``q_o`` takes ``d_i`` only at an edge with ``en_i`` high (no clock gate)
+     - the same
+   * - ``axl_ram_1p`` and ``axl_ram_2p`` flop forms (arrays kept in flops), words of at least
+       4 bits
+     - every word takes ``wdata_i`` at every rising edge, whatever ``we_i``, ``req_i`` and the
+       address; the read data register takes the word at the read address at every edge
+       (``raddr_i``, or ``addr_i`` of ``axl_ram_1p``), whatever ``re_i`` or ``req_i``
+     - one word written per write access; read data loaded by a read access
+   * - ``axl_fifo``, ``axl_spill_reg``, ``axl_fifo_ram`` (their ``axl_cg_reg`` groups)
+     - each storage group of at least 4 bits takes its data input at every edge (a FIFO
+       entry and the skid entry take ``in_data_i``); pointers, counts and valid flags (reset
+       control state) are unchanged
+     - only the entry written by a push loads
+   * - ``axl_rst_sync``
+     - ``rst_no = rst_ni`` at once (combinational), in both directions
+     - ``rst_no`` falls with ``rst_ni`` and rises on the second rising edge of ``clk_i`` after
+       ``rst_ni`` rises
+   * - top level, core domain
+     - every unit's reset is ``rst_ni`` itself
+     - every unit's reset is ``rst_ni`` synchronized to ``clk_i``
+   * - register block, APB domain
+     - the APB side's reset is ``presetn_i`` itself
+     - ``presetn_i`` synchronized to ``pclk_i``
+
+``axl_sync`` (the crossings' two-flop synchronizers), ``axl_ram_2p_be`` (per-byte enable
+flops, no gate) and the macro forms of the RAM wrappers (``AXL_ASAP7``, arrays on the SRAM
+macros) are not changed by test mode (their row-select registers are enable flops). The
+SRAM macros have no built-in self-test and no scan bypass; the scan chains see their pins as
+unobserved inputs and uncontrolled outputs.
+
+Test mode is for scan test only: with ``test_mode_i = 1`` the storage behind clock gates is
+overwritten at every edge, so the cache does not hold data and its responses are meaningless.
+After a test, ``test_mode_i`` returns to 0 while both resets are asserted, and the block is
+reset as at power-up before functional use. The gates' test enable is driven by the static
+test mode, not by a scan enable: during capture the gates stay on, so the functional enable
+logic of the gates (the ``en_i`` nets) is observed only where it also feeds a flop
+(``doc/known_issues.rst``).
+
+``test_mode_i`` is a port of every module that holds a clock gate or a reset synchronizer,
+directly or below it, with the one name ``test_mode_i`` and connected by name, from the top
+level down (no hierarchical reference, no global signal); only the clock-gate cell's own pin
+is named ``test_en_i``. The testbenches tie it to 0.
 
 Software sequences
 ------------------
