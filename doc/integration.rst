@@ -196,7 +196,8 @@ Signal table
 
 Every port of ``axl_l2c`` in declaration order: direction, packed dimensions as declared
 (``NumPorts`` and ``NumMemPorts`` outermost; constants of ``axl_pkg`` above), clock domain
-(``async``: asynchronous reset input) and the tie-off of an input a requester or system does not
+(``async``: asynchronous reset input; ``static``: set before a test and held, never
+synchronized) and the tie-off of an input a requester or system does not
 drive (``connect``: must be connected; ``open``: an output that may stay unconnected). ``make
 lint`` checks this table against the top level's port list (``lint/signal_table.py``): names,
 order, directions and dimensions.
@@ -210,6 +211,7 @@ order, directions and dimensions.
 
    ``clk_i``; in; ``1``; clock; connect; cache clock
    ``rst_ni``; in; ``1``; async; connect; async, active low
+   ``test_mode_i``; in; ``1``; static; 0; scan test mode: clock gates on, reset synchronizers bypassed
    ``s_axi_awvalid_i``; in; ``[NumPorts-1:0]``; clk_i; 0; AW valid
    ``s_axi_awready_o``; out; ``[NumPorts-1:0]``; clk_i; open; AW ready
    ``s_axi_awid_i``; in; ``[NumPorts-1:0][IdW-1:0]``; clk_i; 0; AW ID
@@ -349,12 +351,14 @@ same for APB), and the crossing exceptions bound to the crossing cells of this i
 the clock pair, so that other crossings between the same clocks in the SoC keep their own
 constraints): a data-path maximum delay of one ``clk_i`` period from each handshake's held
 payload register to the destination's capture register and from each request and acknowledge
-register to its synchronizer's first flop, and no hold check on those paths. It stops with an
-error when a collection it binds is empty. The block's own sign-off constraints are
+register to its synchronizer's first flop, and no hold check on those paths. Both files set
+``test_mode_i`` to 0 by case analysis: they time the functional mode ("Test and DFT"). The
+template stops with an error when a collection it binds is empty. The block's own sign-off
+constraints are
 ``syn/constraints.sdc`` (20% of each period outside each port, exceptions per clock pair); they
 are not meant for reuse in an SoC. The template was run in OpenSTA on a small hand-written
-netlist with the block's crossing cell names, not on a synthesized netlist of this release
-(``doc/known_issues.rst``).
+netlist with the block's crossing cell names, not on a synthesized netlist of this release, and
+not since the ``test_mode_i`` case analysis was added (``doc/known_issues.rst``).
 
 SRAM macros
 -----------

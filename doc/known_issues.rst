@@ -105,12 +105,16 @@ Features not built
        requesters, 4-bit weights and QoS, 2-bit class) ``abc pdr`` did not finish in 8 minutes,
        so there its starvation and credit bounds are checked in simulation only.
    * - Test mode for scan (``test_mode_i``)
-     - Not built. The clock-gate wrapper has a test enable (``axl_clk_gate.test_en_i``), but its
-       two users, ``axl_cg_reg`` (50 instance sites across the units) and the two-port RAM
-       wrapper, tie it low, and no unit has a port to carry a test-mode input from the top level;
-       the reset synchronizers (``u_rst_sync_core`` and the register block's APB one) have no
-       bypass. A scan flow must connect the gates' test enable and bypass the synchronizers
-       itself (``integration.rst``, "Test and DFT").
+     - Built (``integration.rst``, "Test and DFT"): the top-level input reaches every clock gate's
+       test enable (the ICG's ``SE`` pin on ASAP7) and bypasses both reset synchronizers, by
+       port through every unit. Weaknesses: the gates' test enable is the static test mode, not
+       a scan enable, so in capture the gates stay on and the gate enable logic is observed only
+       where it also feeds a flop; the block has no scan-mode constraints (the SDC files set
+       ``test_mode_i`` to 0); the SRAM macros have no bypass or self-test. The checks of test
+       mode are written by another helper from the specification. Not run in this change: the
+       ASAP7 synthesis and layout flow with the direct ``ICGx1_ASAP7_75t_R`` instance (the
+       clock-gate wrapper no longer uses the flow's ``OPENROAD_CLKGATE`` map), ``make macros``,
+       and the SDC files' case analysis in OpenSTA.
    * - A named top-level parameter check alone
      - Built in part. The top level names each rule (``gen_chk_*`` of ``axl_l2c``; the cross rule
        ``PfBudget >= NumStreams``, which failed only deep in the prefetcher before, is now

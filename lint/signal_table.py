@@ -2,7 +2,8 @@
 """Signal table check of make lint: the csv-table between the comments ".. signal-table-start"
 and ".. signal-table-end" of doc/integration.rst must list exactly the ports of the top level
 (rtl/top/axl_l2c.sv), in the same order, each with the direction and the packed dimensions of
-its declaration (package prefixes dropped), a clock domain and a tie-off entry.
+its declaration (package prefixes dropped), a clock domain (or async, static) and a tie-off
+entry.
 
 The ports are read from the module header of the top level, which the house style writes one
 port per line ("input logic [dims] name,  // comment"); a header line that is neither a port, a
@@ -14,7 +15,7 @@ import re
 import sys
 
 PORT = re.compile(r'^\s*(input|output)\s+logic\s*((?:\[[^\]]+\])*)\s*(\w+)\s*,?\s*//.*$')
-DOMAINS = {'clk_i', 'pclk_i', 'async', 'clock'}
+DOMAINS = {'clk_i', 'pclk_i', 'async', 'clock', 'static'}
 DIRS = {'input': 'in', 'output': 'out'}
 
 

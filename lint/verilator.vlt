@@ -13,5 +13,9 @@ lint_off -rule UNUSEDPARAM -file "rtl/pkg/axl_pkg.sv"
 
 // The reset synchronizer's flops are asynchronously reset and clocked by design; its output is
 // the synchronously deasserted reset of the domain. Verilator sees that output used both as a
-// reset and, through the assertion macros' disable conditions, as data.
+// reset and, through the assertion macros' disable conditions, as data. Since the output passes
+// the scan test-mode bypass multiplexer (rst_no = test_mode_i ? rst_ni : chain), Verilator
+// reports the same net under the name of a unit's reset port that reads it, so the rule is
+// waived for the domain reset nets by name as well.
 lint_off -rule SYNCASYNCNET -file "rtl/common/axl_rst_sync.sv"
+lint_off -rule SYNCASYNCNET -file "rtl/*" -match "*Signal flopped as both synchronous and async: '*.rst_ni'*"

@@ -79,5 +79,15 @@ if {$has_apb} {
 set_input_delay -clock core_clk [expr {$IO_SHARE * $CORE_PERIOD}] $core_in
 set_output_delay -clock core_clk [expr {$IO_SHARE * $CORE_PERIOD}] $core_out
 
+# Scan test mode: these constraints time the functional mode only. test_mode_i is static
+# (doc/integration.rst, "Test and DFT"); held at 0 it selects the clock gates' functional enables
+# and the synchronized resets, so the test-mode paths (the gates' test enables, the reset
+# synchronizers' bypass) are not timed here. The scan-mode constraints belong to the SoC's DFT
+# flow. The units synthesized on their own have the port as well.
+set test_mode [get_ports -quiet test_mode_i]
+if {[llength $test_mode] > 0} {
+  set_case_analysis 0 $test_mode
+}
+
 set_driving_cell -lib_cell $DRIVE_CELL -pin Y [all_inputs -no_clocks]
 set_load $OUT_LOAD_FF [all_outputs]

@@ -86,6 +86,10 @@ set_input_delay -clock $apb_clk [expr {$L2C_APB_IN_SHARE * $apb_period}] $apb_in
 set_output_delay -clock $apb_clk [expr {$L2C_APB_OUT_SHARE * $apb_period}] $apb_out
 # The resets are asynchronous at the ports; the block synchronizes their deassertion.
 set_false_path -through [l2c_need "reset inputs" [concat [l2c_pins rst_ni] [l2c_pins presetn_i]]]
+# Functional timing: the scan test mode input is static and 0 in functional operation
+# (doc/integration.rst, "Test and DFT"); 0 selects the clock gates' functional enables and the
+# synchronized resets. The SoC's scan-mode constraints set it to 1 instead.
+set_case_analysis 0 [l2c_need "test mode input" [l2c_pins test_mode_i]]
 
 # ---- Clock-domain crossing of the register block --------------------------------------------
 foreach x {i_cdc_req i_cdc_rsp} {

@@ -44,6 +44,7 @@ module axl_fifo_prop #(
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
       .flush_i    (flush_i),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),

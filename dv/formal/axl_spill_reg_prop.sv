@@ -38,6 +38,7 @@ module axl_spill_reg_prop #(
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
       .in_valid_i (in_valid_i),
       .in_ready_o (in_ready_o),
       .in_data_i  (in_data_i),

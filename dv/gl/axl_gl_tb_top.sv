@@ -346,6 +346,7 @@ module axl_gl_tb_top #(
   axl_l2c u_dut (
       .clk_i          (clk),
       .rst_ni         (u_ctrl.rst_n),
+      .test_mode_i    (1'b0),
       .s_axi_awvalid_i(s_awvalid),
       .s_axi_awready_o(s_awready),
       .s_axi_awid_i   (s_awid),

@@ -120,6 +120,7 @@ module axl_gl_xreset_tb;
   axl_l2c u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_mode_i    (1'b0),
       .s_axi_awvalid_i(s_awvalid),
       .s_axi_awready_o(s_awready),
       .s_axi_awid_i   (s_id),

@@ -16,6 +16,7 @@
 module axl_amo (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // S5: atomic hit or line to correct
     input logic s5_amo_i,  // atomic hit in S5
     input logic s5_poison_i,  // its line is uncorrectable
@@ -119,10 +120,11 @@ module axl_amo (
   axl_cg_reg #(
       .Width($bits(s6_pay_t))
   ) u_s6_data (
-      .clk_i(clk_i),
-      .en_i (s5_amo_i || s5_fix_i),
-      .d_i  (s6_d),
-      .q_o  (s6_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (s5_amo_i || s5_fix_i),
+      .d_i        (s6_d),
+      .q_o        (s6_q)
   );
 
   assign s6_base_q = s6_q.base;

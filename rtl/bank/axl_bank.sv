@@ -21,6 +21,7 @@ module axl_bank #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Requests from the crossbar
     input logic req_valid_i,  // request
     output logic req_ready_o,  // request accepted
@@ -274,6 +275,7 @@ module axl_bank #(
   ) u_front (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .test_mode_i(test_mode_i),
       .req_valid_i(req_valid_i),
       .req_ready_o(req_ready_o),
       .req_i(bk_req(req_i, wds_idx)),
@@ -350,6 +352,7 @@ module axl_bank #(
   ) u_wds (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (test_mode_i),
       .alloc_idx_o (wds_idx),
       .alloc_i     (wds_alloc),
       .alloc_data_i(bk_wd(req_i)),
@@ -377,6 +380,7 @@ module axl_bank #(
   ) u_fillq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (fill_beat_valid_i && fill_beat_i.last),
       .in_ready_o (fq_in_ready),
@@ -467,6 +471,7 @@ module axl_bank #(
   ) u_tag (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .test_mode_i  (test_mode_i),
       .rd_en_i      (s1_valid),
       .rd_set_i     (s1_set),
       .rd_blocked_o (tag_blocked),
@@ -495,6 +500,7 @@ module axl_bank #(
   ) u_repl (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .rd_en_i    (s1_valid),
       .rd_set_i   (s1_set),
       .cand_i     (r_cand),
@@ -663,8 +669,9 @@ module axl_bank #(
   ) u_wait (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .test_mode_i(test_mode_i),
       .s3_line_i(line_of(s3_op_q.req.addr)),
-      .s3_setlike_i  (s3_op_q.req.setway || (s3_op_q.req.op == AXL_OP_SPM_READ) ||
+      .s3_setlike_i(s3_op_q.req.setway || (s3_op_q.req.op == AXL_OP_SPM_READ) ||
                       (s3_op_q.req.op == AXL_OP_SPM_WRITE)),
       .behind_o(wt_behind),
       .room_o(wt_room),
@@ -750,6 +757,7 @@ module axl_bank #(
   ) u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .lk_line_i        (line_of(s2_op_q.req.addr)),
       .lk_hit_o         (m_lk_hit),
       .lk_resv_o        (m_lk_resv),
@@ -905,6 +913,7 @@ module axl_bank #(
   ) u_data (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_mode_i   (test_mode_i),
       .nx_rd_i       (nx_rd),
       .nx_fill_i     (nx_fill),
       .nx_addr_i     (nx_addr),
@@ -970,6 +979,7 @@ module axl_bank #(
   axl_amo u_amo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_mode_i   (test_mode_i),
       .s5_amo_i      (s5_amo),
       .s5_poison_i   (s5_amo_poison),
       .s5_fix_i      (s5_fix),
@@ -1037,6 +1047,7 @@ module axl_bank #(
   axl_bank_s5 u_s5 (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_mode_i     (test_mode_i),
       .s4_load_i       (s4_fill || s4_crit),
       .s4_line_i       (m_inst_pdata),
       .s4_mask_i       (m_inst_pmask),
@@ -1067,6 +1078,7 @@ module axl_bank #(
   ) u_wbuf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_mode_i   (test_mode_i),
       .push_i        (wb_push),
       .push_data_i   (wb_push_data),
       .push_poison_i (wb_push_poison),
@@ -1101,6 +1113,7 @@ module axl_bank #(
   ) u_rspq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (rspq_push),
       .in_ready_o (rspq_ready),

@@ -27,6 +27,7 @@ module axl_bank_data #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     // S3: the operation entering S4
     input logic nx_rd_i,  // reads the line at nx_addr_i
     input logic nx_fill_i,  // writes its fill line at nx_addr_i
@@ -217,12 +218,13 @@ module axl_bank_data #(
       .Depth (Words),
       .RegCtl(1'b1)
   ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (req_d),
-      .we_i   (we_d),
-      .addr_i (addr_d),
-      .wdata_i(wr_word),
-      .rdata_o(rd_word)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .req_i      (req_d),
+      .we_i       (we_d),
+      .addr_i     (addr_d),
+      .wdata_i    (wr_word),
+      .rdata_o    (rd_word)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -277,6 +279,7 @@ module axl_bank_data #(
   ) u_wmb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .lk_addr_i        (s5_addr_i),
       .lk_hit_o         (wmb_hit),
       .lk_data_o        (wmb_line),

@@ -30,6 +30,7 @@ module axl_bank_front #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     // Requests
     input logic req_valid_i,  // request
     output logic req_ready_o,  // window has room
@@ -212,10 +213,11 @@ module axl_bank_front #(
     axl_cg_reg #(
         .Width($bits(axl_bk_req_t))
     ) u_entry (
-        .clk_i(clk_i),
-        .en_i (push && (tail == WinIdxW'(unsigned'(e)))),
-        .d_i  (req_i),
-        .q_o  (win_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (push && (tail == WinIdxW'(unsigned'(e)))),
+        .d_i        (req_i),
+        .q_o        (win_q[e])
     );
   end
 

@@ -15,6 +15,7 @@
 module axl_bank_s5 (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low (assertions only)
+    input logic test_mode_i,  // scan test mode
     // S4: FILL or CRIT
     input logic s4_load_i,  // S4 holds a FILL or CRIT: load its registers
     input logic [axl_pkg::LineBits-1:0] s4_line_i,  // the MSHR's line buffer
@@ -72,10 +73,11 @@ module axl_bank_s5 (
   axl_cg_reg #(
       .Width(FillW)
   ) u_fill (
-      .clk_i(clk_i),
-      .en_i (s4_load_i),
-      .d_i  ({s4_line_i, s4_mask_i, s4_tgt_i, s4_poison_i}),
-      .q_o  ({s5_line_q, s5_mask_q, s5_tgt_q, s5_fpoison_q})
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (s4_load_i),
+      .d_i        ({s4_line_i, s4_mask_i, s4_tgt_i, s4_poison_i}),
+      .q_o        ({s5_line_q, s5_mask_q, s5_tgt_q, s5_fpoison_q})
   );
 
   assign fpoison_o = s5_fpoison_q;

@@ -26,6 +26,7 @@ module axl_bank_tag #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     // S1 read
     input logic rd_en_i,  // read every way of rd_set_i
     input logic [SetW-1:0] rd_set_i,  // set
@@ -289,12 +290,13 @@ module axl_bank_tag #(
       .Width(WordW),
       .Depth(Sets)
   ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (wr_valid_q || rd_do),
-      .we_i   (wr_valid_q),
-      .addr_i (wr_valid_q ? wr_set_q : rd_set_i),
-      .wdata_i(wr_word_q),
-      .rdata_o(rd_word)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .req_i      (wr_valid_q || rd_do),
+      .we_i       (wr_valid_q),
+      .addr_i     (wr_valid_q ? wr_set_q : rd_set_i),
+      .wdata_i    (wr_word_q),
+      .rdata_o    (rd_word)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -26,6 +26,7 @@ module axl_bank_wait #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // S3: order check and park
     input logic [axl_pkg::LineAddrW-1:0] s3_line_i,  // line (set in place) of the op in S3
     input logic s3_setlike_i,  // the op in S3 is ordered by its set (set/way, scratchpad)
@@ -242,10 +243,11 @@ module axl_bank_wait #(
     axl_cg_reg #(
         .Width($bits(axl_bk_req_t) + 1)
     ) u_entry (
-        .clk_i(clk_i),
-        .en_i (new_oh[e]),
-        .d_i  ({park_req_i, s3_setlike_i}),
-        .q_o  ({req_q[e], setlike_q[e]})
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (new_oh[e]),
+        .d_i        ({park_req_i, s3_setlike_i}),
+        .q_o        ({req_q[e], setlike_q[e]})
     );
     assign line_q[e] = req_q[e].addr[AddrW-1:OffW];
   end

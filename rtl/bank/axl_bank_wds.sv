@@ -19,6 +19,7 @@ module axl_bank_wds #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     // Allocation (request accepted on req_i)
     output logic [axl_bank_pkg::WdsIdxW-1:0] alloc_idx_o,  // lowest free entry
     input logic alloc_i,  // take it, write the word
@@ -91,23 +92,25 @@ module axl_bank_wds #(
       .Depth      (Depth),
       .FlopMaxBits(0)
   ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (alloc_i),
-      .waddr_i(free_idx),
-      .wdata_i(alloc_data_i),
-      .re_i   (rd_i),
-      .raddr_i(rd_idx_i[IdxW-1:0]),
-      .rdata_o(rd_data_o)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .we_i       (alloc_i),
+      .waddr_i    (free_idx),
+      .wdata_i    (alloc_data_i),
+      .re_i       (rd_i),
+      .raddr_i    (rd_idx_i[IdxW-1:0]),
+      .rdata_o    (rd_data_o)
   );
 
   // S5 data register: one clock gate for the whole word.
   axl_cg_reg #(
       .Width(WordW)
   ) u_s5 (
-      .clk_i(clk_i),
-      .en_i (s5_load_i),
-      .d_i  (rd_data_o),
-      .q_o  (s5_data_o)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (s5_load_i),
+      .d_i        (rd_data_o),
+      .q_o        (s5_data_o)
   );
 
   assign empty_o = (free_q == '1);

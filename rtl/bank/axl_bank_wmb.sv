@@ -23,6 +23,7 @@ module axl_bank_wmb #(
 ) (
     input  logic                             clk_i,              // clock
     input  logic                             rst_ni,             // asynchronous reset
+    input  logic                             test_mode_i,        // scan test mode
     // S5 access
     input  logic [                AddrW-1:0] lk_addr_i,          // {set, way} of the op in S5
     output logic                             lk_hit_o,           // an entry holds the line
@@ -170,10 +171,11 @@ module axl_bank_wmb #(
     axl_cg_reg #(
         .Width($bits(entry_t))
     ) u_entry (
-        .clk_i(clk_i),
-        .en_i (wr_oh[e]),
-        .d_i  (ent_in),
-        .q_o  (ent_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (wr_oh[e]),
+        .d_i        (ent_in),
+        .q_o        (ent_q[e])
     );
 
     assign addr_q[e]   = ent_q[e].addr;

@@ -10,7 +10,9 @@
 // default of 4 bits keeps a saving of about one gate's area for the clock buffer that the gated
 // net gets in clock-tree synthesis, and keeps single-bit and two-bit fields off the clock tree.
 // Formal builds (FORMAL defined) use the enable form for every width: the proof tools time one
-// clock only, and both forms load and hold in the same cycles.
+// clock only, and both forms load and hold in the same cycles. Scan test mode (test_mode_i high)
+// drives the gate's test enable: the gated form then loads d_i at every edge; the enable form
+// has no gate and ignores it.
 // Latency: q_o shows d_i from the edge that loaded it. No handshake.
 `include "axl_assert.svh"
 
@@ -18,10 +20,14 @@ module axl_cg_reg #(
     parameter int unsigned Width = 64,  // flops in the group
     parameter int unsigned MinGateW = 4  // narrowest group built with a clock gate (0: any)
 ) (
-    input  logic             clk_i,  // clock
-    input  logic             en_i,   // load d_i at this cycle's rising edge
-    input  logic [Width-1:0] d_i,    // next value
-    output logic [Width-1:0] q_o     // register value
+    input  logic             clk_i,        // clock
+    // Unused where the enable form (narrow groups, FORMAL) has no clock gate.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             test_mode_i,  // scan test mode
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             en_i,         // load d_i at this cycle's rising edge
+    input  logic [Width-1:0] d_i,          // next value
+    output logic [Width-1:0] q_o           // register value
 );
 
 `ifdef FORMAL
@@ -38,7 +44,7 @@ module axl_cg_reg #(
     axl_clk_gate u_cg (
         .clk_i    (clk_i),
         .en_i     (en_i),
-        .test_en_i(1'b0),      // the design has no scan chain
+        .test_en_i(test_mode_i),
         .clk_o    (clk_gated)
     );
 

@@ -2,11 +2,12 @@
 //
 // Simulation: the usual latch-based integrated clock gate; the enable is latched while clk_i is
 // low, so clk_o never glitches and a change of en_i takes effect at the next rising edge.
-// test_en_i forces the clock on for scan.
-// Synthesis: with AXL_ASAP7 the gate is the layout flow's OPENROAD_CLKGATE cell (mapped by the
-// flow onto the platform's ICG). Without AXL_ASAP7 (plain Yosys elaboration) the module is an
-// empty black box, so elaboration finds no latch; this is deliberate: a clock gate is a
-// library cell, never inferred logic.
+// test_en_i (the block's scan test mode) forces the clock on, latched like en_i.
+// Synthesis: with AXL_ASAP7 the gate is the platform's integrated clock gate ICGx1_ASAP7_75t_R
+// with test_en_i on its SE pin (the flow's OPENROAD_CLKGATE map ties SE low, so it is not
+// used). Without AXL_ASAP7 (plain Yosys elaboration) the module is an empty black box, so
+// elaboration finds no latch; this is deliberate: a clock gate is a library cell, never
+// inferred logic.
 // Latency: enable to gated clock, one low phase of clk_i. No handshake.
 `include "axl_assert.svh"
 
@@ -17,16 +18,17 @@
 module axl_clk_gate (
     input  logic clk_i,      // clock in
     input  logic en_i,       // functional enable
-    input  logic test_en_i,  // scan enable, forces the clock on
+    input  logic test_en_i,  // test enable (scan test mode), forces the clock on
     output logic clk_o       // gated clock
 );
 
 `ifdef SYNTHESIS
 `ifdef AXL_ASAP7
-  OPENROAD_CLKGATE u_icg (
-      .CK (clk_i),
-      .E  (en_i | test_en_i),
-      .GCK(clk_o)
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .GCLK(clk_o)
   );
 `endif
 `else

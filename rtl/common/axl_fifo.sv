@@ -20,6 +20,7 @@ module axl_fifo #(
 ) (
     input  logic              clk_i,        // clock
     input  logic              rst_ni,       // asynchronous reset, active low
+    input  logic              test_mode_i,  // scan test mode
     input  logic              flush_i,      // synchronous clear of all entries
     // Push side
     input  logic              in_valid_i,   // push request
@@ -131,10 +132,11 @@ module axl_fifo #(
     axl_cg_reg #(
         .Width(Width)
     ) u_entry (
-        .clk_i(clk_i),
-        .en_i (entry_we[e]),
-        .d_i  (in_data_i),
-        .q_o  (mem_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (entry_we[e]),
+        .d_i        (in_data_i),
+        .q_o        (mem_q[e])
     );
   end
 

@@ -27,6 +27,7 @@ module axl_fifo_ram #(
 ) (
     input  logic              clk_i,        // clock
     input  logic              rst_ni,       // asynchronous reset, active low
+    input  logic              test_mode_i,  // scan test mode
     input  logic              flush_i,      // synchronous clear of all entries
     // Push side
     input  logic              in_valid_i,   // push request
@@ -124,19 +125,21 @@ module axl_fifo_ram #(
   axl_cg_reg #(
       .Width(Width)
   ) u_head (
-      .clk_i(clk_i),
-      .en_i (head_en),
-      .d_i  (head_d),
-      .q_o  (head_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (head_en),
+      .d_i        (head_d),
+      .q_o        (head_q)
   );
 
   axl_cg_reg #(
       .Width(Width)
   ) u_prf (
-      .clk_i(clk_i),
-      .en_i (prf_en),
-      .d_i  (prf_d),
-      .q_o  (prf_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (prf_en),
+      .d_i        (prf_d),
+      .q_o        (prf_q)
   );
 
   assign out_data_o = head_q;
@@ -230,13 +233,14 @@ module axl_fifo_ram #(
         .Depth      (RamDepth),
         .FlopMaxBits(FlopMaxBits)
     ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (ram_we),
-        .waddr_i(wr_ptr_q),
-        .wdata_i(in_data_i),
-        .re_i   (ram_re),
-        .raddr_i(rd_ptr_q),
-        .rdata_o(ram_rdata)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .we_i       (ram_we),
+        .waddr_i    (wr_ptr_q),
+        .wdata_i    (in_data_i),
+        .re_i       (ram_re),
+        .raddr_i    (rd_ptr_q),
+        .rdata_o    (ram_rdata)
     );
 
     // A read needs an entry in the RAM and a write into a full RAM a full FIFO, so one address

@@ -30,12 +30,16 @@ module axl_ram_1p #(
     parameter bit RegCtl = 1'b0,
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
-    input  logic             clk_i,    // clock
-    input  logic             req_i,    // read or write (in the next cycle with RegCtl)
-    input  logic             we_i,     // 1: write, 0: read
-    input  logic [AddrW-1:0] addr_i,   // word address
-    input  logic [Width-1:0] wdata_i,  // write data, in the access cycle
-    output logic [Width-1:0] rdata_o   // read data, the cycle after a read access
+    input  logic             clk_i,        // clock
+    // Unused where the macro form (AXL_ASAP7) has no clock gate.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             test_mode_i,  // scan test mode
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             req_i,        // read or write (in the next cycle with RegCtl)
+    input  logic             we_i,         // 1: write, 0: read
+    input  logic [AddrW-1:0] addr_i,       // word address
+    input  logic [Width-1:0] wdata_i,      // write data, in the access cycle
+    output logic [Width-1:0] rdata_o       // read data, the cycle after a read access
 );
 
 `ifdef AXL_ASAP7
@@ -57,6 +61,7 @@ module axl_ram_1p #(
         .wdata_i(wdata_i),
         .rdata_o(rdata_o)
     );
+
   end else begin : gen_flops
     // Access of this cycle: the inputs, or the inputs of the previous cycle with RegCtl.
     logic             acc_req;
@@ -94,35 +99,47 @@ module axl_ram_1p #(
       axl_cg_reg #(
           .Width(Width)
       ) u_word (
-          .clk_i(clk_i),
-          .en_i (acc_req && acc_we && (acc_addr == AddrW'(i))),
-          .d_i  (wdata_i),
-          .q_o  (mem[i])
+          .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
+          .en_i       (acc_req && acc_we && (acc_addr == AddrW'(i))),
+          .d_i        (wdata_i),
+          .q_o        (mem[i])
       );
     end
 
     axl_cg_reg #(
         .Width(Width)
     ) u_rdata (
-        .clk_i(clk_i),
-        .en_i (acc_req && !acc_we),
-        .d_i  (mem[acc_addr]),
-        .q_o  (rdata_o)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (acc_req && !acc_we),
+        .d_i        (mem[acc_addr]),
+        .q_o        (rdata_o)
     );
 `else
     // Simulation: the behavioural array (plain always rather than always_ff: the fill below and
     // testbenches also write it) and read register, with the load conditions of the registers
-    // of synthesis.
+    // of synthesis. In scan test mode those registers' clock gates are open (groups of 4 bits
+    // or more, axl_cg_reg's MinGateW): every word takes wdata_i and the read register loads at
+    // every edge, as in synthesis.
+    localparam bit TestGated = Width >= 4;
     logic [Width-1:0] rdata_q;
+    logic             test_load;  // test mode: every register group loads
+
+    assign test_load = test_mode_i && TestGated;
 
     always @(posedge clk_i) begin : p_write
-      if (acc_req && acc_we) begin
+      if (test_load) begin
+        for (int unsigned i = 0; i < Depth; i++) begin
+          mem[i] <= wdata_i;
+        end
+      end else if (acc_req && acc_we) begin
         mem[acc_addr] <= wdata_i;
       end
     end
 
     always_ff @(posedge clk_i) begin : p_read
-      if (acc_req && !acc_we) begin
+      if ((acc_req && !acc_we) || test_load) begin
         rdata_q <= mem[acc_addr];
       end
     end

@@ -25,15 +25,16 @@ module axl_ram_2p #(
     parameter int unsigned FlopMaxBits = 4096,
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
-    input  logic             clk_i,    // clock
+    input  logic             clk_i,        // clock
+    input  logic             test_mode_i,  // scan test mode
     // Write port
-    input  logic             we_i,     // write in this cycle
-    input  logic [AddrW-1:0] waddr_i,  // write address
-    input  logic [Width-1:0] wdata_i,  // write data
+    input  logic             we_i,         // write in this cycle
+    input  logic [AddrW-1:0] waddr_i,      // write address
+    input  logic [Width-1:0] wdata_i,      // write data
     // Read port
-    input  logic             re_i,     // read in this cycle
-    input  logic [AddrW-1:0] raddr_i,  // read address
-    output logic [Width-1:0] rdata_o   // read data, one cycle after re_i
+    input  logic             re_i,         // read in this cycle
+    input  logic [AddrW-1:0] raddr_i,      // read address
+    output logic [Width-1:0] rdata_o       // read data, one cycle after re_i
 );
 
 `ifdef AXL_ASAP7
@@ -65,14 +66,15 @@ module axl_ram_2p #(
         .Width(Width),
         .Depth(Depth)
     ) u_tiles (
-        .clk_i  (clk_i),
-        .we_i   (we_i),
-        .waddr_i(waddr_i),
-        .wdata_i(wdata_i),
-        .wmask_i({Width{1'b1}}),  // whole words
-        .re_i   (re_i),
-        .raddr_i(raddr_i),
-        .rdata_o(rdata_o)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .we_i       (we_i),
+        .waddr_i    (waddr_i),
+        .wdata_i    (wdata_i),
+        .wmask_i    ({Width{1'b1}}),  // whole words
+        .re_i       (re_i),
+        .raddr_i    (raddr_i),
+        .rdata_o    (rdata_o)
     );
   end else begin : gen_flops
     logic [Width-1:0] rdata_d;
@@ -98,7 +100,7 @@ module axl_ram_2p #(
         axl_clk_gate u_cg (
             .clk_i    (clk_i),
             .en_i     (word_we[w]),
-            .test_en_i(1'b0),        // the design has no scan chain
+            .test_en_i(test_mode_i),
             .clk_o    (clk_word)
         );
 
@@ -116,10 +118,11 @@ module axl_ram_2p #(
         .Width   (Width),
         .MinGateW(MinGateW)
     ) u_rdata (
-        .clk_i(clk_i),
-        .en_i (re_i),
-        .d_i  (rdata_d),
-        .q_o  (rdata_o)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (re_i),
+        .d_i        (rdata_d),
+        .q_o        (rdata_o)
     );
 
 `ifndef SYNTHESIS

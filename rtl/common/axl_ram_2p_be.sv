@@ -22,16 +22,20 @@ module axl_ram_2p_be #(
     localparam int unsigned Bytes = Width / 8,  // byte lanes of a word
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
-    input  logic             clk_i,    // clock
+    input  logic             clk_i,        // clock
+    // Unused where the flop form has no clock gate (per-byte enable flops).
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             test_mode_i,  // scan test mode
+    /* verilator lint_on UNUSEDSIGNAL */
     // Write port
-    input  logic             we_i,     // write in this cycle
-    input  logic [AddrW-1:0] waddr_i,  // write address
-    input  logic [Width-1:0] wdata_i,  // write data
-    input  logic [Bytes-1:0] wbe_i,    // 1: write this byte
+    input  logic             we_i,         // write in this cycle
+    input  logic [AddrW-1:0] waddr_i,      // write address
+    input  logic [Width-1:0] wdata_i,      // write data
+    input  logic [Bytes-1:0] wbe_i,        // 1: write this byte
     // Read port
-    input  logic             re_i,     // read in this cycle
-    input  logic [AddrW-1:0] raddr_i,  // read address
-    output logic [Width-1:0] rdata_o   // read data, one cycle after re_i
+    input  logic             re_i,         // read in this cycle
+    input  logic [AddrW-1:0] raddr_i,      // read address
+    output logic [Width-1:0] rdata_o       // read data, one cycle after re_i
 );
 
 `ifdef AXL_ASAP7
@@ -51,17 +55,18 @@ module axl_ram_2p_be #(
         .Width(Width),
         .Depth(Depth)
     ) u_tiles (
-        .clk_i  (clk_i),
-        .we_i   (we_i),
-        .waddr_i(waddr_i),
-        .wdata_i(wdata_i),
-        .wmask_i(wmask),
-        .re_i   (re_i),
-        .raddr_i(raddr_i),
-        .rdata_o(rdata_o)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .we_i       (we_i),
+        .waddr_i    (waddr_i),
+        .wdata_i    (wdata_i),
+        .wmask_i    (wmask),
+        .re_i       (re_i),
+        .raddr_i    (raddr_i),
+        .rdata_o    (rdata_o)
     );
   end else begin : gen_flops
-    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] mem     [Depth];
     logic [Width-1:0] rdata_q;
 
     // Plain always rather than always_ff: the simulation-only fill below also writes the array.

@@ -3,16 +3,19 @@
 // rst_no falls as soon as rst_ni falls, without a clock, and rises on the Stages-th rising edge
 // of clk_i after rst_ni rises, so every flop of the clk_i domain leaves reset in the same cycle.
 // The flops form a chain of ones behind an asynchronous clear.
-// Latency: deassertion after Stages rising edges; assertion immediate.
+// Scan test mode (test_mode_i high, static): the chain is bypassed and rst_no = rst_ni, so the
+// tester drives the domain's asynchronous reset straight from the pin.
+// Latency: deassertion after Stages rising edges (none in test mode); assertion immediate.
 // Handshake: none.
 `include "axl_assert.svh"
 
 module axl_rst_sync #(
     parameter int unsigned Stages = 2  // flops in the chain, 2 or more
 ) (
-    input  logic clk_i,   // clock of the reset domain
-    input  logic rst_ni,  // asynchronous reset in, active low
-    output logic rst_no   // reset out, active low, deasserted synchronously to clk_i
+    input logic clk_i,  // clock of the reset domain
+    input logic rst_ni,  // asynchronous reset in, active low
+    input logic test_mode_i,  // scan test mode: rst_no follows rst_ni
+    output logic rst_no  // reset out, active low, deasserted synchronously to clk_i
 );
 
   logic [Stages-1:0] chain_q;
@@ -25,7 +28,9 @@ module axl_rst_sync #(
     end
   end
 
-  assign rst_no = chain_q[Stages-1];
+  // The bypass multiplexer is the only cell between the chain and the domain's resets; the
+  // functional constraints set test_mode_i to 0 (case analysis).
+  assign rst_no = test_mode_i ? rst_ni : chain_q[Stages-1];
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -36,6 +41,7 @@ module axl_rst_sync #(
   `AXL_ELAB_CHECK(gen_chk_stages, Stages >= 2, "Stages must be at least 2")
 
   `AXL_ASSERT(a_reset_passes, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `AXL_ASSERT(a_test_bypass, test_mode_i |-> (rst_no == rst_ni), clk_i, 1'b1)
   `AXL_ASSERT_KNOWN(a_known_rst, rst_no)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -14,6 +14,7 @@ module axl_spill_reg #(
 ) (
     input  logic             clk_i,        // clock
     input  logic             rst_ni,       // asynchronous reset, active low
+    input  logic             test_mode_i,  // scan test mode
     // Input side
     input  logic             in_valid_i,   // input payload valid
     output logic             in_ready_o,   // skid entry free
@@ -74,19 +75,21 @@ module axl_spill_reg #(
   axl_cg_reg #(
       .Width(Width)
   ) u_a_data (
-      .clk_i(clk_i),
-      .en_i (a_load),
-      .d_i  (a_data_d),
-      .q_o  (a_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (a_load),
+      .d_i        (a_data_d),
+      .q_o        (a_data_q)
   );
 
   axl_cg_reg #(
       .Width(Width)
   ) u_b_data (
-      .clk_i(clk_i),
-      .en_i (b_load),
-      .d_i  (in_data_i),
-      .q_o  (b_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (b_load),
+      .d_i        (in_data_i),
+      .q_o        (b_data_q)
   );
 
   assign in_ready_o  = !b_full_q;

@@ -20,6 +20,7 @@ module axl_fe_excl #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, low
+    input logic test_mode_i,  // scan test mode
     // Exclusive read
     input logic set_valid_i,  // the read's request is taken: store the slot
     input axl_fe_pkg::excl_rec_t set_i,  // its attributes
@@ -197,10 +198,11 @@ module axl_fe_excl #(
     axl_cg_reg #(
         .Width($bits(axl_fe_pkg::excl_rec_t))
     ) u_res (
-        .clk_i(clk_i),
-        .en_i (set_oh[r]),
-        .d_i  (set_i),
-        .q_o  (res_q[r])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (set_oh[r]),
+        .d_i        (set_i),
+        .q_o        (res_q[r])
     );
   end
 

@@ -27,6 +27,7 @@ module axl_fe_rd_split #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // AR channel
     input logic ar_valid_i,  // AR valid
     output logic ar_ready_o,  // fewer than 32 reads outstanding
@@ -176,6 +177,7 @@ module axl_fe_rd_split #(
   ) u_ar_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (q_push),
       .in_ready_o (q_in_ready),
@@ -437,10 +439,11 @@ module axl_fe_rd_split #(
     axl_cg_reg #(
         .Width($bits(axl_fe_pkg::ar_rec_t))
     ) u_crec (
-        .clk_i(clk_i),
-        .en_i (fill[c]),
-        .d_i  (src_rec),
-        .q_o  (crec_q[c])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (fill[c]),
+        .d_i        (src_rec),
+        .q_o        (crec_q[c])
     );
   end
 

@@ -22,6 +22,7 @@ module axl_fe_req_mux #(
 ) (
     input  logic                                               clk_i,         // clock
     input  logic                                               rst_ni,        // async reset, low
+    input  logic                                               test_mode_i,   // scan test mode
     // Bank hash masks (csr_i.hash_mask)
     input  logic                 [1:0][axl_pkg::HashMaskW-1:0] hash_mask_i,   // hash masks
     // Read line requests
@@ -150,19 +151,21 @@ module axl_fe_req_mux #(
   axl_cg_reg #(
       .Width(EntW)
   ) u_req_a (
-      .clk_i(clk_i),
-      .en_i (a_load),
-      .d_i  (a_d),
-      .q_o  (a_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (a_load),
+      .d_i        (a_d),
+      .q_o        (a_q)
   );
 
   axl_cg_reg #(
       .Width(EntW)
   ) u_req_b (
-      .clk_i(clk_i),
-      .en_i (b_load),
-      .d_i  ({reg_in_wr, reg_in}),
-      .q_o  (b_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (b_load),
+      .d_i        ({reg_in_wr, reg_in}),
+      .q_o        (b_q)
   );
 
   // A read carries no payload (zero, as the sources set it).

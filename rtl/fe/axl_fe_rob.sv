@@ -25,6 +25,7 @@ module axl_fe_rob #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Allocation by the read splitter: it presents while rd_alloc_avail_o is high, and fires
     // when its request is taken (or at once for a data-less error slot).
     output logic rd_alloc_avail_o,  // the splitter may allocate
@@ -494,10 +495,11 @@ module axl_fe_rob #(
     axl_cg_reg #(
         .Width($bits(rob_meta_t))
     ) u_cand_meta (
-        .clk_i(clk_i),
-        .en_i (cand_ld_wait[k] || cand_ld_alloc[k]),
-        .d_i  (cand_ld_wait[k] ? meta_q[wait_idx] : alloc_meta),
-        .q_o  (cand_meta_q[k])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (cand_ld_wait[k] || cand_ld_alloc[k]),
+        .d_i        (cand_ld_wait[k] ? meta_q[wait_idx] : alloc_meta),
+        .q_o        (cand_meta_q[k])
     );
   end
 
@@ -774,13 +776,14 @@ module axl_fe_rob #(
         .Width(RamW),
         .Depth(N)
     ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (rsp_valid_i),
-        .waddr_i(rsp_slot_i),
-        .wdata_i(rsp_rdata_i[p*RamW+:RamW]),
-        .re_i   (ram_re),
-        .raddr_i(gen_slot_q),
-        .rdata_o(ram_rdata[p])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .we_i       (rsp_valid_i),
+        .waddr_i    (rsp_slot_i),
+        .wdata_i    (rsp_rdata_i[p*RamW+:RamW]),
+        .re_i       (ram_re),
+        .raddr_i    (gen_slot_q),
+        .rdata_o    (ram_rdata[p])
     );
   end
 
@@ -813,6 +816,7 @@ module axl_fe_rob #(
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
@@ -891,19 +895,21 @@ module axl_fe_rob #(
     axl_cg_reg #(
         .Width($bits(rob_meta_t))
     ) u_meta (
-        .clk_i(clk_i),
-        .en_i (alloc_oh[s]),
-        .d_i  (alloc_meta),
-        .q_o  (meta_raw[s])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (alloc_oh[s]),
+        .d_i        (alloc_meta),
+        .q_o        (meta_raw[s])
     );
 
     axl_cg_reg #(
         .Width(RspRecW)
     ) u_rsp (
-        .clk_i(clk_i),
-        .en_i (rsp_oh[s]),
-        .d_i  ({rsp_resp_i, rsp_exokay_i, rsp_poison_i}),
-        .q_o  (rsp_rec_q)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (rsp_oh[s]),
+        .d_i        ({rsp_resp_i, rsp_exokay_i, rsp_poison_i}),
+        .q_o        (rsp_rec_q)
     );
 
     assign resp_q[s]   = axl_pkg::axl_resp_e'(rsp_rec_q[RspRecW-1-:2]);
@@ -926,10 +932,11 @@ module axl_fe_rob #(
   axl_cg_reg #(
       .Width(SelRecW)
   ) u_sel_data (
-      .clk_i(clk_i),
-      .en_i (sel_load),
-      .d_i  ({sel_slot_d, sel_meta_d, sel_resp_d, sel_poison_d}),
-      .q_o  (sel_rec_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (sel_load),
+      .d_i        ({sel_slot_d, sel_meta_d, sel_resp_d, sel_poison_d}),
+      .q_o        (sel_rec_q)
   );
 
   assign sel_slot_q   = sel_rec_q[SelRecW-1-:SlotW];
@@ -945,6 +952,7 @@ module axl_fe_rob #(
       .Width(GenRecW)
   ) u_gen_data (
       .clk_i(clk_i),
+      .test_mode_i(test_mode_i),
       .en_i(byp_fire || lb_fire || gen_take_sel || gen_issue),
       .d_i({
         gen_slot_d,
@@ -993,10 +1001,11 @@ module axl_fe_rob #(
   axl_cg_reg #(
       .Width(DataW)
   ) u_infl_data (
-      .clk_i(clk_i),
-      .en_i (byp_cap),
-      .d_i  ((cand_hit != '0) ? byp_data1 : lb_data1),
-      .q_o  (infl_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (byp_cap),
+      .d_i        ((cand_hit != '0) ? byp_data1 : lb_data1),
+      .q_o        (infl_data_q)
   );
 
   // The late bypass's slot and first beat.
@@ -1007,10 +1016,11 @@ module axl_fe_rob #(
   axl_cg_reg #(
       .Width(DataW)
   ) u_lb_data (
-      .clk_i(clk_i),
-      .en_i (byp_cap),
-      .d_i  (rsp_beats[rsp_meta.offset[OffW-1:BeatLog]]),
-      .q_o  (lb_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (byp_cap),
+      .d_i        (rsp_beats[rsp_meta.offset[OffW-1:BeatLog]]),
+      .q_o        (lb_data_q)
   );
 
   always_ff @(posedge clk_i) begin : p_ack_data

@@ -29,6 +29,7 @@ module axl_fe_wr_asm #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, active low
+    input logic test_mode_i,  // scan test mode
     // AW channel
     input logic aw_valid_i,  // AW valid
     output logic aw_ready_o,  // AW queue has space
@@ -266,6 +267,7 @@ module axl_fe_wr_asm #(
   ) u_aw_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (fifo_push),
       .in_ready_o (q_in_ready),
@@ -281,10 +283,11 @@ module axl_fe_wr_asm #(
   axl_cg_reg #(
       .Width($bits(axl_ax_t))
   ) u_aw_head (
-      .clk_i(clk_i),
-      .en_i (hd_load),
-      .d_i  (fifo_valid ? fifo_hd : aw_i),
-      .q_o  (hd)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (hd_load),
+      .d_i        (fifo_valid ? fifo_hd : aw_i),
+      .q_o        (hd)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -585,6 +588,7 @@ module axl_fe_wr_asm #(
   ) u_req_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (lreq_push),
       .in_ready_o (hdr_in_ready),
@@ -615,10 +619,11 @@ module axl_fe_wr_asm #(
     axl_cg_reg #(
         .Width($bits(axl_fe_pkg::wr_pay_t))
     ) u_pay (
-        .clk_i(clk_i),
-        .en_i (lreq_push && (pay_wr_q == PayPtrW'(unsigned'(e)))),
-        .d_i  (axl_fe_pkg::wr_pay(lreq)),
-        .q_o  (pay_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (lreq_push && (pay_wr_q == PayPtrW'(unsigned'(e)))),
+        .d_i        (axl_fe_pkg::wr_pay(lreq)),
+        .q_o        (pay_q[e])
     );
   end
 
@@ -717,10 +722,11 @@ module axl_fe_wr_asm #(
   axl_cg_reg #(
       .Width($bits(axl_fe_pkg::wr_burst_t))
   ) u_cur_attr (
-      .clk_i(clk_i),
-      .en_i (load),
-      .d_i  (cur_d),
-      .q_o  (cur_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (load),
+      .d_i        (cur_d),
+      .q_o        (cur_q)
   );
 
   assign cur_spm_q = cur_q.spm;
@@ -747,10 +753,11 @@ module axl_fe_wr_asm #(
   axl_cg_reg #(
       .Width(LineBits)
   ) u_line_buf (
-      .clk_i(clk_i),
-      .en_i (w_fire && (cur_mode_q == ModeLine)),
-      .d_i  (merged_data),
-      .q_o  (lb_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (w_fire && (cur_mode_q == ModeLine)),
+      .d_i        (merged_data),
+      .q_o        (lb_data_q)
   );
 
   // ---------------------------------------------------------------------------------------------

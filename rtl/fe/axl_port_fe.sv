@@ -21,6 +21,7 @@ module axl_port_fe #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, low
+    input logic test_mode_i,  // scan test mode
     // AXI write address channel
     input logic aw_valid_i,  // AWVALID
     output logic aw_ready_o,  // AWREADY
@@ -153,6 +154,7 @@ module axl_port_fe #(
   ) u_rd_split (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_mode_i     (test_mode_i),
       .ar_valid_i      (ar_valid_i),
       .ar_ready_o      (ar_ready_o),
       .ar_i            (ar_i),
@@ -181,6 +183,7 @@ module axl_port_fe #(
   ) u_rob (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_mode_i       (test_mode_i),
       .rd_alloc_avail_o  (rd_alloc_avail),
       .rd_alloc_present_i(rd_alloc_present),
       .rd_busy_i         (rd_busy),
@@ -219,6 +222,7 @@ module axl_port_fe #(
   ) u_wr_asm (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .aw_valid_i       (aw_valid_i),
       .aw_ready_o       (aw_ready_o),
       .aw_i             (aw_i),
@@ -336,6 +340,7 @@ module axl_port_fe #(
   axl_fe_excl u_excl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .test_mode_i  (test_mode_i),
       .set_valid_i  (excl_set_valid),
       .set_i        (excl_set),
       .set_slot_o   (excl_set_slot),
@@ -357,6 +362,7 @@ module axl_port_fe #(
   ) u_req_mux (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (test_mode_i),
       .hash_mask_i (csr_i.hash_mask),
       .rd_valid_i  (rd_req_valid),
       .rd_ready_o  (rd_req_ready),

@@ -24,6 +24,7 @@ module axl_maint #(
 ) (
     input  logic                     clk_i,        // clock
     input  logic                     rst_ni,       // asynchronous reset, active low
+    input  logic                     test_mode_i,  // scan test mode
     // Configuration: the bank hash of range requests; the other fields are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  axl_pkg::axl_csr_t        csr_i,        // register values
@@ -193,6 +194,7 @@ module axl_maint #(
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (cmd_valid_i),
       .in_ready_o (cmd_ready_o),
@@ -516,6 +518,7 @@ module axl_maint #(
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .in_valid_i (issue),
       .in_ready_o (out_ready),
       .in_data_i  (iss_d),

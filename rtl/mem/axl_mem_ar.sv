@@ -35,6 +35,7 @@ module axl_mem_ar #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     // Refill requests from the served banks
     input logic [NumLocal-1:0] refill_valid_i,  // refill request
     output logic [NumLocal-1:0] refill_ready_o,  // refill accepted
@@ -176,10 +177,11 @@ module axl_mem_ar #(
   axl_cg_reg #(
       .Width($bits(pend_t))
   ) u_hold_data (
-      .clk_i(clk_i),
-      .en_i (accept),
-      .d_i  (winner_pend),
-      .q_o  (hold_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (accept),
+      .d_i        (winner_pend),
+      .q_o        (hold_q)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -233,10 +235,11 @@ module axl_mem_ar #(
     axl_cg_reg #(
         .Width($bits(pend_t))
     ) u_wait_data (
-        .clk_i(clk_i),
-        .en_i (wait_alloc[e]),
-        .d_i  (hold_q),
-        .q_o  (wait_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (wait_alloc[e]),
+        .d_i        (hold_q),
+        .q_o        (wait_q[e])
     );
   end
 
@@ -290,6 +293,7 @@ module axl_mem_ar #(
   ) u_ar_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .in_valid_i (ar_in_valid),
       .in_ready_o (ar_in_ready),
       .in_data_i  (ar_in),

@@ -22,6 +22,7 @@ module axl_mem_fill #(
 ) (
     input  logic                                          clk_i,              // clock
     input  logic                                          rst_ni,             // reset, low
+    input  logic                                          test_mode_i,        // scan test mode
     // Slot of an accepted refill (axl_mem_ar)
     input  logic                                          init_valid_i,       // refill accepted
     input  logic                    [            LbW-1:0] init_bank_i,        // local bank
@@ -90,10 +91,11 @@ module axl_mem_fill #(
       axl_cg_reg #(
           .Width(BeatW + unsigned'($bits(axl_resp_e)))
       ) u_slot (
-          .clk_i(clk_i),
-          .en_i (slot_init[l][m] || slot_beat[l][m]),
-          .d_i  ({pos_d, resp_d}),
-          .q_o  ({slot_pos_q[l][m], slot_resp_q[l][m]})
+          .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
+          .en_i       (slot_init[l][m] || slot_beat[l][m]),
+          .d_i        ({pos_d, resp_d}),
+          .q_o        ({slot_pos_q[l][m], slot_resp_q[l][m]})
       );
     end
   end
@@ -133,10 +135,11 @@ module axl_mem_fill #(
   axl_cg_reg #(
       .Width($bits(axl_fill_beat_t))
   ) u_beat_data (
-      .clk_i(clk_i),
-      .en_i (r_take),
-      .d_i  (beat_d),
-      .q_o  (beat_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (r_take),
+      .d_i        (beat_d),
+      .q_o        (beat_q)
   );
 
   assign fill_beat_valid_o = beat_valid_q;

@@ -26,6 +26,7 @@ module axl_mem_mgr #(
 ) (
     input  logic                                           clk_i,              // clock
     input  logic                                           rst_ni,             // asynchronous reset
+    input  logic                                           test_mode_i,        // scan test mode
     // Configuration: wb_qos and wb_prot are used; the other fields are not
     /* verilator lint_off UNUSEDSIGNAL */
     input  axl_pkg::axl_csr_t                              csr_i,              // register values
@@ -94,6 +95,7 @@ module axl_mem_mgr #(
   ) u_ar (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_mode_i   (test_mode_i),
       .refill_valid_i(refill_valid_i),
       .refill_ready_o(refill_ready_o),
       .refill_i      (refill_i),
@@ -114,6 +116,7 @@ module axl_mem_mgr #(
   ) u_fill (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .init_valid_i     (init_valid),
       .init_bank_i      (init_bank),
       .init_mshr_i      (init_mshr),
@@ -133,6 +136,7 @@ module axl_mem_mgr #(
   ) u_wb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_mode_i   (test_mode_i),
       .wb_valid_i    (wb_valid_i),
       .wb_ready_o    (wb_ready_o),
       .wb_i          (wb_i),

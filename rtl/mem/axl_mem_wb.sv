@@ -29,6 +29,7 @@ module axl_mem_wb #(
 ) (
     input  logic                                          clk_i,           // clock
     input  logic                                          rst_ni,          // asynchronous reset
+    input  logic                                          test_mode_i,     // scan test mode
     // Write-backs from the served banks
     input  logic                 [          NumLocal-1:0] wb_valid_i,      // write-back request
     output logic                 [          NumLocal-1:0] wb_ready_o,      // write-back accepted
@@ -164,10 +165,11 @@ module axl_mem_wb #(
     axl_cg_reg #(
         .Width(LineAddrW + MemIdW)
     ) u_tbl_data (
-        .clk_i(clk_i),
-        .en_i (tbl_alloc[e]),
-        .d_i  ({winner_line, winner_id}),
-        .q_o  ({tbl_line_q[e], tbl_id_q[e]})
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (tbl_alloc[e]),
+        .d_i        ({winner_line, winner_id}),
+        .q_o        ({tbl_line_q[e], tbl_id_q[e]})
     );
   end
 
@@ -203,6 +205,7 @@ module axl_mem_wb #(
   ) u_aw_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .in_valid_i (accept),
       .in_ready_o (aw_in_ready),
       .in_data_i  (aw_in),
@@ -320,13 +323,14 @@ module axl_mem_wb #(
       .Depth      (BufLines),
       .FlopMaxBits(0)
   ) u_line_buf (
-      .clk_i  (clk_i),
-      .we_i   (accept),
-      .waddr_i(buf_wr_ptr_q),
-      .wdata_i(buf_in),
-      .re_i   (buf_re),
-      .raddr_i(buf_rd_ptr_d),
-      .rdata_o(buf_rdata_bits)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .we_i       (accept),
+      .waddr_i    (buf_wr_ptr_q),
+      .wdata_i    (buf_in),
+      .re_i       (buf_re),
+      .raddr_i    (buf_rd_ptr_d),
+      .rdata_o    (buf_rdata_bits)
   );
 
   assign buf_rdata = wline_t'(buf_rdata_bits);
@@ -339,10 +343,11 @@ module axl_mem_wb #(
   axl_cg_reg #(
       .Width($bits(wpay_t))
   ) u_first (
-      .clk_i(clk_i),
-      .en_i (first_load),
-      .d_i  (first_in),
-      .q_o  (first_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (first_load),
+      .d_i        (first_in),
+      .q_o        (first_q)
   );
 
   // The head line viewed as beats.
@@ -390,6 +395,7 @@ module axl_mem_wb #(
   ) u_w_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .in_valid_i (buf_valid),
       .in_ready_o (w_in_ready),
       .in_data_i  (w_in),
@@ -429,10 +435,11 @@ module axl_mem_wb #(
   axl_cg_reg #(
       .Width($bits(axl_b_t))
   ) u_b_data (
-      .clk_i(clk_i),
-      .en_i (b_take),
-      .d_i  (b_i),
-      .q_o  (b_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (b_take),
+      .d_i        (b_i),
+      .q_o        (b_q)
   );
 
   for (genvar l = 0; l < NumLocal; l++) begin : gen_ack
@@ -454,10 +461,11 @@ module axl_mem_wb #(
     axl_cg_reg #(
         .Width($bits(axl_wb_ack_t))
     ) u_ack_data (
-        .clk_i(clk_i),
-        .en_i (ack_set),
-        .d_i  (ack_d),
-        .q_o  (ack_q[l])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (ack_set),
+        .d_i        (ack_d),
+        .q_o        (ack_q[l])
     );
   end
 

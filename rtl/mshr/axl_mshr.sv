@@ -30,6 +30,7 @@ module axl_mshr #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     // Lookup (S2 -> S3)
     input logic [axl_pkg::LineAddrW-1:0] lk_line_i,  // line of the op in S2
     output logic [NumMshr-1:0] lk_hit_o,  // entry of the line (S3)
@@ -364,10 +365,11 @@ module axl_mshr #(
     axl_cg_reg #(
         .Width($bits(entry_t))
     ) u_fields (
-        .clk_i(clk_i),
-        .en_i (alloc_oh[e]),
-        .d_i  (ent_in),
-        .q_o  (ent_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (alloc_oh[e]),
+        .d_i        (ent_in),
+        .q_o        (ent_q[e])
     );
 
     assign line_q[e] = ent_q[e].line;
@@ -383,10 +385,11 @@ module axl_mshr #(
       axl_cg_reg #(
           .Width($bits(axl_bk_tgt_t))
       ) u_tgt (
-          .clk_i(clk_i),
-          .en_i (tgt_we[e][t]),
-          .d_i  (tgt_in),
-          .q_o  (tgt_q[e][t])
+          .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
+          .en_i       (tgt_we[e][t]),
+          .d_i        (tgt_in),
+          .q_o        (tgt_q[e][t])
       );
     end
   end
@@ -430,14 +433,15 @@ module axl_mshr #(
       .Depth      (NumMshr),
       .FlopMaxBits(0)
   ) u_wram (
-      .clk_i  (clk_i),
-      .we_i   (s4_we),
-      .waddr_i(s4_widx),
-      .wdata_i(s4_wdata),
-      .wbe_i  (s4_wstrb),
-      .re_i   (rd_en),
-      .raddr_i(rd_idx),
-      .rdata_o(wram_rdata)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .we_i       (s4_we),
+      .waddr_i    (s4_widx),
+      .wdata_i    (s4_wdata),
+      .wbe_i      (s4_wstrb),
+      .re_i       (rd_en),
+      .raddr_i    (rd_idx),
+      .rdata_o    (wram_rdata)
   );
 
   axl_ram_2p_be #(
@@ -445,14 +449,15 @@ module axl_mshr #(
       .Depth      (NumMshr),
       .FlopMaxBits(0)
   ) u_bram (
-      .clk_i  (clk_i),
-      .we_i   (beat_valid_i),
-      .waddr_i(beat_i.mshr[IdxW-1:0]),
-      .wdata_i({Beats{beat_i.data[Cfg.MemDataW-1:0]}}),
-      .wbe_i  (beat_be),
-      .re_i   (rd_en),
-      .raddr_i(rd_idx),
-      .rdata_o(bram_rdata)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .we_i       (beat_valid_i),
+      .waddr_i    (beat_i.mshr[IdxW-1:0]),
+      .wdata_i    ({Beats{beat_i.data[Cfg.MemDataW-1:0]}}),
+      .wbe_i      (beat_be),
+      .re_i       (rd_en),
+      .raddr_i    (rd_idx),
+      .rdata_o    (bram_rdata)
   );
 
   // Bypass registers: the write of the read entry in the read cycle, for the S4 cycle.
@@ -493,19 +498,21 @@ module axl_mshr #(
   axl_cg_reg #(
       .Width($bits(wbyp_t))
   ) u_wbyp (
-      .clk_i(clk_i),
-      .en_i (wbyp_load),
-      .d_i  (wbyp_d),
-      .q_o  (wbyp_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (wbyp_load),
+      .d_i        (wbyp_d),
+      .q_o        (wbyp_q)
   );
 
   axl_cg_reg #(
       .Width($bits(bbyp_t))
   ) u_bbyp (
-      .clk_i(clk_i),
-      .en_i (bbyp_load),
-      .d_i  (bbyp_d),
-      .q_o  (bbyp_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (bbyp_load),
+      .d_i        (bbyp_d),
+      .q_o        (bbyp_q)
   );
 
   // The line of the entry read: per byte, a merged byte (pmask_q) from the write RAM or its

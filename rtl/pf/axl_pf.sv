@@ -24,6 +24,7 @@ module axl_pf #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, low
+    input logic test_mode_i,  // scan test mode
     // Configuration: the pf_* fields, hash_mask and spm_base are used; the other fields are not
     /* verilator lint_off UNUSEDSIGNAL */
     input axl_pkg::axl_csr_t csr_i,  // register values
@@ -121,6 +122,7 @@ module axl_pf #(
   ) u_evt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .en_i       (en),
       .part_en_i  (part_en_q),
       .evt_valid_i(evt_valid_i),
@@ -169,6 +171,7 @@ module axl_pf #(
   ) u_issue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .en_i       (en),
       .hash_mask_i(csr_i.hash_mask),
       .spm_base_i (csr_i.spm_base),

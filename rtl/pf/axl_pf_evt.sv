@@ -15,6 +15,7 @@ module axl_pf_evt #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, low
+    input logic test_mode_i,  // scan test mode
     input logic en_i,  // prefetcher enabled
     input logic [axl_pkg::MaxParts-1:0] part_en_i,  // partitions that train
     // Events from the banks
@@ -57,6 +58,7 @@ module axl_pf_evt #(
     ) u_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .test_mode_i(test_mode_i),
         .flush_i    (!en_i),
         .in_valid_i (keep[k]),
         .in_ready_o (fifo_in_ready[k]),

@@ -24,6 +24,7 @@ module axl_pf_issue #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset
+    input logic test_mode_i,  // scan test mode
     input logic en_i,  // prefetch on
     // Register values in use
     // Bank hash; not read with one bank
@@ -281,6 +282,7 @@ module axl_pf_issue #(
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .in_valid_i (issue),
       .in_ready_o (spill_ready),
       .in_data_i  (req_d),

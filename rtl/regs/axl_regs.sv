@@ -33,6 +33,7 @@ module axl_regs #(
     // Core clock domain
     input logic clk_i,  // core clock
     input logic rst_ni,  // core reset, synchronized
+    input logic test_mode_i,  // scan test mode
     // Configuration to the units
     output axl_pkg::axl_csr_t csr_o,  // register values
     // Error records from the banks
@@ -78,9 +79,10 @@ module axl_regs #(
   axl_regs_pkg::axl_regs_rsp_t apb_rsp;
 
   axl_rst_sync i_apb_rst_sync (
-      .clk_i (pclk_i),
-      .rst_ni(presetn_i),
-      .rst_no(apb_rst_n)
+      .clk_i      (pclk_i),
+      .rst_ni     (presetn_i),
+      .test_mode_i(test_mode_i),
+      .rst_no     (apb_rst_n)
   );
 
   axl_regs_apb i_apb (

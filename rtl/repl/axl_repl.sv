@@ -24,6 +24,7 @@ module axl_repl #(
 ) (
     input  logic            clk_i,        // clock
     input  logic            rst_ni,       // asynchronous reset, active low
+    input  logic            test_mode_i,  // scan test mode
     // S1: state read
     input  logic            rd_en_i,      // read the state of rd_set_i
     input  logic [SetW-1:0] rd_set_i,     // set of the operation entering S2
@@ -90,13 +91,14 @@ module axl_repl #(
         .Depth      (Sets),
         .FlopMaxBits(StateFlopMaxBits)
     ) u_state (
-        .clk_i  (clk_i),
-        .we_i   (wr_en),
-        .waddr_i(wr_set),
-        .wdata_i(wr_state),
-        .re_i   (rd_en_i),
-        .raddr_i(rd_set_i),
-        .rdata_o(rd_state)
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .we_i       (wr_en),
+        .waddr_i    (wr_set),
+        .wdata_i    (wr_state),
+        .re_i       (rd_en_i),
+        .raddr_i    (rd_set_i),
+        .rdata_o    (rd_state)
     );
   end else begin : gen_ram_chunks
     logic [Chunks-1:0][StateW-1:0] chunk_rdata;
@@ -108,13 +110,14 @@ module axl_repl #(
           .Depth      (ChunkSets),
           .FlopMaxBits(StateFlopMaxBits)
       ) u_state (
-          .clk_i  (clk_i),
-          .we_i   (wr_en && (wr_set[SetW-1-:ChunkW] == ChunkW'(unsigned'(c)))),
-          .waddr_i(wr_set[ChunkSetW-1:0]),
-          .wdata_i(wr_state),
-          .re_i   (rd_en_i && (rd_set_i[SetW-1-:ChunkW] == ChunkW'(unsigned'(c)))),
-          .raddr_i(rd_set_i[ChunkSetW-1:0]),
-          .rdata_o(chunk_rdata[c])
+          .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
+          .we_i       (wr_en && (wr_set[SetW-1-:ChunkW] == ChunkW'(unsigned'(c)))),
+          .waddr_i    (wr_set[ChunkSetW-1:0]),
+          .wdata_i    (wr_state),
+          .re_i       (rd_en_i && (rd_set_i[SetW-1-:ChunkW] == ChunkW'(unsigned'(c)))),
+          .raddr_i    (rd_set_i[ChunkSetW-1:0]),
+          .rdata_o    (chunk_rdata[c])
       );
     end
 

@@ -6,6 +6,8 @@
 // prefetcher and the maintenance engine are the crossbar's two further requesters. The register
 // block runs its APB4 side on pclk_i and crosses into the clk_i domain. Latency, ordering and
 // error rules are those of doc/architecture.rst; the port list is in doc/integration.rst.
+// test_mode_i (scan) reaches every unit by port: it opens every clock gate and bypasses both
+// reset synchronizers (doc/integration.rst, "Test and DFT").
 // Unloaded read hit: 9 clk_i cycles from the AR handshake to the first R beat.
 `include "axl_assert.svh"
 
@@ -27,9 +29,10 @@ module axl_l2c #(
     localparam int unsigned MemStrbW    = MemDataW / 8,
     localparam int unsigned MemPoisonW  = MemDataW / 64
 ) (
-    // Core clock and reset
+    // Core clock, reset and scan test mode (static; 0 in functional operation)
     input logic clk_i,  // cache clock
     input logic rst_ni,  // async, active low
+    input logic test_mode_i,  // scan test mode: clock gates on, reset synchronizers bypassed
     // AXI4 subordinate ports: write address channel
     input logic [NumPorts-1:0] s_axi_awvalid_i,  // AW valid
     output logic [NumPorts-1:0] s_axi_awready_o,  // AW ready
@@ -198,9 +201,10 @@ module axl_l2c #(
   logic rst_n;  // core reset, deasserted synchronously to clk_i
 
   axl_rst_sync u_rst_sync_core (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rst_n)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -241,6 +245,7 @@ module axl_l2c #(
       .pslverr_o      (pslverr_o),
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .test_mode_i    (test_mode_i),
       .csr_o          (csr),
       .err_valid_i    (bank_err_valid),
       .err_i          (bank_err),
@@ -319,6 +324,7 @@ module axl_l2c #(
     ) u_fe (
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
+        .test_mode_i(test_mode_i),
         .aw_valid_i (s_axi_awvalid_i[p]),
         .aw_ready_o (s_axi_awready_o[p]),
         .aw_i       (aw),
@@ -365,6 +371,7 @@ module axl_l2c #(
   ) u_pf (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .test_mode_i    (test_mode_i),
       .csr_i          (csr),
       .evt_valid_i    (pf_evt_valid),
       .evt_i          (pf_evt),
@@ -386,6 +393,7 @@ module axl_l2c #(
   ) u_maint (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .test_mode_i(test_mode_i),
       .csr_i      (csr),
       .cmd_valid_i(mnt_cmd_valid),
       .cmd_ready_o(mnt_cmd_ready),
@@ -417,6 +425,7 @@ module axl_l2c #(
   ) u_xbar (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .test_mode_i     (test_mode_i),
       .csr_i           (csr),
       .req_valid_i     (xreq_valid),
       .req_ready_o     (xreq_ready),
@@ -453,6 +462,7 @@ module axl_l2c #(
     ) u_bank (
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
+        .test_mode_i      (test_mode_i),
         .csr_i            (csr),
         .mnt_range_i      (mnt_range),
         .req_valid_i      (breq_valid[k]),
@@ -529,6 +539,7 @@ module axl_l2c #(
     ) u_mem_mgr (
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
+        .test_mode_i      (test_mode_i),
         .csr_i            (csr),
         .refill_valid_i   (mm_refill_valid),
         .refill_ready_o   (mm_refill_ready),

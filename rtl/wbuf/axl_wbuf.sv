@@ -27,6 +27,7 @@ module axl_wbuf #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Push (bank S5)
     input logic push_i,  // store push_data_i
     input axl_bank_pkg::axl_bk_wb_push_t push_data_i,  // line, data, strobes
@@ -183,6 +184,7 @@ module axl_wbuf #(
   ) u_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .flush_i    (1'b0),
       .in_valid_i (push_i && !out_byp),
       .in_ready_o (ord_in_ready),
@@ -246,22 +248,24 @@ module axl_wbuf #(
       .Depth      (NumWb),
       .FlopMaxBits(0)
   ) u_data (
-      .clk_i  (clk_i),
-      .we_i   (push_i),
-      .waddr_i(push_slot),
-      .wdata_i(entry_in),
-      .re_i   (ord_pop),
-      .raddr_i(ord_head.slot),
-      .rdata_o(rdata)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .we_i       (push_i),
+      .waddr_i    (push_slot),
+      .wdata_i    (entry_in),
+      .re_i       (ord_pop),
+      .raddr_i    (ord_head.slot),
+      .rdata_o    (rdata)
   );
 
   axl_cg_reg #(
       .Width(EntryW)
   ) u_byp (
-      .clk_i(clk_i),
-      .en_i (out_byp),
-      .d_i  (entry_in),
-      .q_o  (byp_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (out_byp),
+      .d_i        (entry_in),
+      .q_o        (byp_q)
   );
 
   always_ff @(posedge clk_i) begin : p_byp_sel
@@ -402,10 +406,11 @@ module axl_wbuf #(
     axl_cg_reg #(
         .Width($bits(rec_pay_t))
     ) u_rec (
-        .clk_i(clk_i),
-        .en_i (push_onehot[e]),
-        .d_i  (rec_in),
-        .q_o  (rec_q[e])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (push_onehot[e]),
+        .d_i        (rec_in),
+        .q_o        (rec_q[e])
     );
   end
 
@@ -414,10 +419,11 @@ module axl_wbuf #(
     axl_cg_reg #(
         .Width(LineAddrW)
     ) u_line (
-        .clk_i(clk_i),
-        .en_i (push_slot_onehot[s]),
-        .d_i  (push_data_i.line),
-        .q_o  (slot_line_q[s])
+        .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
+        .en_i       (push_slot_onehot[s]),
+        .d_i        (push_data_i.line),
+        .q_o        (slot_line_q[s])
     );
   end
 

@@ -25,6 +25,7 @@ module axl_xbar #(
 ) (
     input  logic                             clk_i,             // clock
     input  logic                             rst_ni,            // asynchronous reset, low
+    input  logic                             test_mode_i,       // scan test mode
     // Configuration: hash_mask and port_weight are used; the other fields are not
     /* verilator lint_off UNUSEDSIGNAL */
     input  axl_pkg::axl_csr_t                csr_i,             // register values
@@ -141,6 +142,7 @@ module axl_xbar #(
       ) u_voq (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .test_mode_i(test_mode_i),
           .in_valid_i (in_valid[r]),
           .in_ready_o (in_ready[r]),
           .in_hdr_i   (in_hdr[r]),
@@ -166,6 +168,7 @@ module axl_xbar #(
       ) u_aux_stage (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .test_mode_i(test_mode_i),
           .in_valid_i (req_valid_i[r]),
           .in_ready_o (req_ready_o[r]),
           .in_data_i  (aux_in),
@@ -186,6 +189,7 @@ module axl_xbar #(
       ) u_voq (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .test_mode_i(test_mode_i),
           .in_valid_i (in_valid[r]),
           .in_ready_o (in_ready[r]),
           .in_hdr_i   (in_hdr[r]),
@@ -268,6 +272,7 @@ module axl_xbar #(
     ) u_req_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .test_mode_i(test_mode_i),
         .in_valid_i (bank_gnt_valid[k]),
         .in_ready_o (stage_ready[k]),
         .in_gnt_i   (bank_gnt[k]),
@@ -325,6 +330,7 @@ module axl_xbar #(
       ) u_rsp_stage (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .test_mode_i(test_mode_i),
           .in_valid_i (rsp_gnt_valid[r]),
           .in_ready_o (rsp_stage_ready[r]),
           .in_data_i  (bank_rsp_i[gnt_idx]),
@@ -339,6 +345,7 @@ module axl_xbar #(
       ) u_rsp_stage (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
+          .test_mode_i(test_mode_i),
           .in_valid_i (rsp_gnt_valid[r]),
           .in_ready_o (rsp_stage_ready[r]),
           .in_data_i  (axl_xbar_pkg::split_rsp_meta(bank_rsp_i[gnt_idx])),

@@ -19,6 +19,7 @@ module axl_xbar_stage #(
 ) (
     input  logic                                    clk_i,        // clock
     input  logic                                    rst_ni,       // asynchronous reset, low
+    input  logic                                    test_mode_i,  // scan test mode
     // Arbiter side
     input  logic                                    in_valid_i,   // a grant is present
     output logic                                    in_ready_o,   // skid entry free
@@ -127,37 +128,41 @@ module axl_xbar_stage #(
   axl_cg_reg #(
       .Width(HdrW)
   ) u_a_hdr (
-      .clk_i(clk_i),
-      .en_i (a_load),
-      .d_i  (a_hdr_d),
-      .q_o  (a_hdr_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (a_load),
+      .d_i        (a_hdr_d),
+      .q_o        (a_hdr_q)
   );
 
   axl_cg_reg #(
       .Width(HdrW)
   ) u_b_hdr (
-      .clk_i(clk_i),
-      .en_i (b_load),
-      .d_i  (gnt_hdr),
-      .q_o  (b_hdr_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (b_load),
+      .d_i        (gnt_hdr),
+      .q_o        (b_hdr_q)
   );
 
   axl_cg_reg #(
       .Width(DataW)
   ) u_a_data (
-      .clk_i(clk_i),
-      .en_i (a_load),
-      .d_i  (a_data_d),
-      .q_o  (a_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (a_load),
+      .d_i        (a_data_d),
+      .q_o        (a_data_q)
   );
 
   axl_cg_reg #(
       .Width(DataW)
   ) u_b_data (
-      .clk_i(clk_i),
-      .en_i (b_load),
-      .d_i  (gnt_data),
-      .q_o  (b_data_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (b_load),
+      .d_i        (gnt_data),
+      .q_o        (b_data_q)
   );
 
   assign in_ready_o  = !b_full_q;

@@ -25,6 +25,7 @@ module axl_xbar_voq #(
 ) (
     input  logic                                    clk_i,        // clock
     input  logic                                    rst_ni,       // asynchronous reset, low
+    input  logic                                    test_mode_i,  // scan test mode
     // Requester side
     input  logic                                    in_valid_i,   // request valid
     output logic                                    in_ready_o,   // request accepted
@@ -81,6 +82,7 @@ module axl_xbar_voq #(
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .test_mode_i(test_mode_i),
         .flush_i    (1'b0),
         .in_valid_i (q_push[k]),
         .in_ready_o (fifo_in_ready),
@@ -129,10 +131,11 @@ module axl_xbar_voq #(
       axl_cg_reg #(
           .Width($bits(xbar_data_t))
       ) u_slot_data (
-          .clk_i(clk_i),
-          .en_i (slot_write),
-          .d_i  (in_data_i),
-          .q_o  (slot_data_q)
+          .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
+          .en_i       (slot_write),
+          .d_i        (in_data_i),
+          .q_o        (slot_data_q)
       );
 
       // A busy slot holds the data of the stored operation with data, the head's when the head

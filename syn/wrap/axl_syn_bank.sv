@@ -36,6 +36,7 @@ module axl_syn_bank #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Requests from the crossbar
     input logic req_valid_i,  // request
     output logic req_ready_o,  // request accepted
@@ -79,6 +80,7 @@ module axl_syn_bank #(
   ) u_bank (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready_o),
       .req_i            (req_i),

@@ -35,6 +35,7 @@ module axl_syn_maint #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Configuration: the bank hash of range requests
     input axl_pkg::axl_csr_t csr_i,  // register values
     // Commands from the register block
@@ -60,6 +61,7 @@ module axl_syn_maint #(
   ) u_maint (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .csr_i      (csr_i),
       .cmd_valid_i(cmd_valid_i),
       .cmd_ready_o(cmd_ready_o),

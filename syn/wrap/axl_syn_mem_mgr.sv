@@ -40,6 +40,7 @@ module axl_syn_mem_mgr #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan test mode
     input axl_pkg::axl_csr_t csr_i,  // register values (write-back QoS and protection)
     // Refill requests from the served banks
     input logic [NumLocal-1:0] refill_valid_i,  // refill request
@@ -88,6 +89,7 @@ module axl_syn_mem_mgr #(
   ) u_mem (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
       .csr_i            (csr_i),
       .refill_valid_i   (refill_valid_i),
       .refill_ready_o   (refill_ready_o),

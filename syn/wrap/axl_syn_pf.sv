@@ -36,6 +36,7 @@ module axl_syn_pf #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, low
+    input logic test_mode_i,  // scan test mode
     // Configuration
     input axl_pkg::axl_csr_t csr_i,  // register values
     // Training events and MSHR state from the banks
@@ -59,6 +60,7 @@ module axl_syn_pf #(
   ) u_pf (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_mode_i    (test_mode_i),
       .csr_i          (csr_i),
       .evt_valid_i    (evt_valid_i),
       .evt_i          (evt_i),

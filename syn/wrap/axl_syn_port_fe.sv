@@ -38,6 +38,7 @@ module axl_syn_port_fe #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, low
+    input logic test_mode_i,  // scan test mode
     // AXI write address channel
     input logic aw_valid_i,  // AWVALID
     output logic aw_ready_o,  // AWREADY
@@ -79,6 +80,7 @@ module axl_syn_port_fe #(
   ) u_fe (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
       .aw_valid_i (aw_valid_i),
       .aw_ready_o (aw_ready_o),
       .aw_i       (aw_i),

@@ -50,6 +50,7 @@ module axl_syn_regs #(
     // Core clock domain
     input logic clk_i,  // core clock
     input logic rst_ni,  // core reset, synchronized
+    input logic test_mode_i,  // scan test mode
     // Configuration to the units
     output axl_pkg::axl_csr_t csr_o,  // register values
     // Error records from the banks
@@ -91,6 +92,7 @@ module axl_syn_regs #(
       .pslverr_o      (pslverr_o),
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_mode_i    (test_mode_i),
       .csr_o          (csr_o),
       .err_valid_i    (err_valid_i),
       .err_i          (err_i),

@@ -37,6 +37,7 @@ module axl_syn_xbar #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, low
+    input logic test_mode_i,  // scan test mode
     // Configuration
     input axl_pkg::axl_csr_t csr_i,  // register values
     // Requester side: ports 0 .. NumPorts-1, prefetcher NumPorts, maintenance NumPorts+1
@@ -60,6 +61,7 @@ module axl_syn_xbar #(
   ) u_xbar (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_mode_i     (test_mode_i),
       .csr_i           (csr_i),
       .req_valid_i     (req_valid_i),
       .req_ready_o     (req_ready_o),

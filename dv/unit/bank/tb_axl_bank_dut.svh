@@ -49,6 +49,7 @@ axl_bank #(
 ) u_dut (
     .clk_i            (clk),
     .rst_ni           (rst_n),
+    .test_mode_i      (1'b0),
     .req_valid_i      (req_valid),
     .req_ready_o      (req_ready),
     .req_i            (req),

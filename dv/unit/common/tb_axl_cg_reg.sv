@@ -51,10 +51,11 @@ module tb_axl_cg_reg;
         .Width   (Width),
         .MinGateW(MinGateTab[g])
     ) u_dut (
-        .clk_i(clk),
-        .en_i (en),
-        .d_i  (d),
-        .q_o  (q)
+        .clk_i      (clk),
+        .test_mode_i(1'b0),
+        .en_i       (en),
+        .d_i        (d),
+        .q_o        (q)
     );
 
     // Model: the inputs as they stand at the rising edge (they never change at that step).

@@ -83,6 +83,7 @@ module tb_axl_fifo_ram;
     ) u_dut (
         .clk_i      (clk),
         .rst_ni     (rst_n),
+        .test_mode_i(1'b0),
         .flush_i    (flush),
         .in_valid_i (in_valid),
         .in_ready_o (in_ready),

@@ -59,12 +59,13 @@ module tb_axl_ram;
         .Width(Width),
         .Depth(Depth)
     ) u_dut (
-        .clk_i  (clk),
-        .req_i  (req),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(rdata)
+        .clk_i      (clk),
+        .test_mode_i(1'b0),
+        .req_i      (req),
+        .we_i       (we),
+        .addr_i     (addr),
+        .wdata_i    (wdata),
+        .rdata_o    (rdata)
     );
 
     logic [Width-1:0] mem[Depth];
@@ -134,13 +135,14 @@ module tb_axl_ram;
         .Width(Width),
         .Depth(Depth)
     ) u_dut (
-        .clk_i  (clk),
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .re_i   (re),
-        .raddr_i(raddr),
-        .rdata_o(rdata)
+        .clk_i      (clk),
+        .test_mode_i(1'b0),
+        .we_i       (we),
+        .waddr_i    (waddr),
+        .wdata_i    (wdata),
+        .re_i       (re),
+        .raddr_i    (raddr),
+        .rdata_o    (rdata)
     );
 
     logic [Width-1:0] mem[Depth];

@@ -30,17 +30,19 @@ module tb_axl_rst_sync;
   end
 
   axl_rst_sync u_dut_default (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_out[0])
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_out[0])
   );
 
   axl_rst_sync #(
       .Stages(3)
   ) u_dut_three (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_out[1])
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_out[1])
   );
 
   initial begin

@@ -69,6 +69,7 @@ module tb_axl_pf_body #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_mode_i    (1'b0),
       .csr_i          (csr),
       .evt_valid_i    (evt_valid),
       .evt_i          (evt),

@@ -102,6 +102,7 @@ module tb_axl_regs_env #(
       .pslverr_o      (pslverr),
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_mode_i    (1'b0),
       .csr_o          (csr),
       .err_valid_i    (err_valid),
       .err_i          (err_rec),

@@ -10,3 +10,4 @@ rtl/common/asap7/fakeram7_64x256.sv
 rtl/common/asap7/fakeregfile_128x64.sv
 rtl/common/asap7/fakeregfile_32x46.sv
 rtl/common/asap7/fakeregfile_64x64.sv
+rtl/common/asap7/ICGx1_ASAP7_75t_R.sv

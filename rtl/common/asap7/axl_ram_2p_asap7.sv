@@ -18,16 +18,17 @@ module axl_ram_2p_asap7 #(
     parameter int unsigned Depth = 32,  // words
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
-    input  logic             clk_i,    // clock
+    input  logic             clk_i,        // clock
+    input  logic             test_mode_i,  // scan test mode
     // Write port
-    input  logic             we_i,     // write in this cycle
-    input  logic [AddrW-1:0] waddr_i,  // write address
-    input  logic [Width-1:0] wdata_i,  // write data
-    input  logic [Width-1:0] wmask_i,  // 1: write this bit
+    input  logic             we_i,         // write in this cycle
+    input  logic [AddrW-1:0] waddr_i,      // write address
+    input  logic [Width-1:0] wdata_i,      // write data
+    input  logic [Width-1:0] wmask_i,      // 1: write this bit
     // Read port
-    input  logic             re_i,     // read in this cycle
-    input  logic [AddrW-1:0] raddr_i,  // read address
-    output logic [Width-1:0] rdata_o   // read data, one cycle after re_i
+    input  logic             re_i,         // read in this cycle
+    input  logic [AddrW-1:0] raddr_i,      // read address
+    output logic [Width-1:0] rdata_o       // read data, one cycle after re_i
 );
 
   localparam int unsigned NumTypes = 3;
@@ -109,10 +110,11 @@ module axl_ram_2p_asap7 #(
   axl_cg_reg #(
       .Width(RowW)
   ) u_rd_row (
-      .clk_i(clk_i),
-      .en_i (re_i),
-      .d_i  (rrow),
-      .q_o  (rd_row_q)
+      .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
+      .en_i       (re_i),
+      .d_i        (rrow),
+      .q_o        (rd_row_q)
   );
 
   for (genvar r = 0; r < TilesD; r++) begin : gen_row
