@@ -50,9 +50,24 @@ Parameters
 
 Every parameter is checked at elaboration: an illegal set stops elaboration with a message
 ``Axial-L2C parameter check <name> failed: <rule>`` from the top level, where ``<name>`` is the
-check of the table below (``make test`` runs every case of ``dv/tests/cases/cfg_checks.list``
-and requires that message). The unit-level checks of the same rules can print further lines
-after it (``doc/known_issues.rst``).
+check of the table below. It is the first error and the only message of a unit-level source:
+when a top-level check fails, the top level builds every unit with a legal stand-in
+configuration instead of the parameters (each parameter at its nearest legal value, at least
+two prefetch streams, then the
+cross rules met by raising ``NumBanks`` to ``NumMemPorts``, ``CacheBytes`` to 16 sets per bank,
+``PfBudget`` to ``NumStreams`` and lowering ``NumParts`` to ``NumWays``), so no unit check and no
+elaboration error inside a unit follows; the units' own checks stay in place for a unit used on
+its own. An illegal set that violates several rules prints one message per violated rule, all
+from the top level. Where an impossible count or width shapes the top level's own ports (for
+example ``NumPorts=0`` or ``PortDataW=32``), Verilator's ``-Wall`` also reports those port
+declarations or connections of the top level (``ASCRANGE``, ``WIDTHEXPAND`` warnings). ``make
+test`` runs every case of ``dv/tests/cases/cfg_checks.list`` (``dv/scripts/cfg_check.sh``):
+each legal set must elaborate in slang; each illegal set must stop with the named check as the
+first error of slang (at its default error limit) and of Verilator (``--lint-only`` with the
+simulation builds' warning options), with no message of either tool that names a file other
+than ``rtl/top/axl_l2c.sv``. A fallback check ``gen_chk_legal`` fires only for a set that passes
+every named check and is still rejected by ``axl_pkg::cfg_legal`` (a rule missing from the
+table).
 
 .. list-table::
    :header-rows: 1

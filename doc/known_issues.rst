@@ -116,14 +116,20 @@ Features not built
        clock-gate wrapper no longer uses the flow's ``OPENROAD_CLKGATE`` map), ``make macros``,
        and the SDC files' case analysis in OpenSTA.
    * - A named top-level parameter check alone
-     - Built in part. The top level names each rule (``gen_chk_*`` of ``axl_l2c``; the cross rule
-       ``PfBudget >= NumStreams``, which failed only deep in the prefetcher before, is now
-       ``gen_chk_pf_budget_streams`` and in ``cfg_legal``), and ``make test`` requires the named
-       message for every illegal case of ``cfg_checks.list`` (``elab/cfg_checks``: 27 cases
-       passed). The unit-level checks are not guarded: slang and Verilator still print them
-       beside the named one, and first (an illegal set with ``NumBanks=1 NumMemPorts=2``, slang
-       with ``--error-limit=0``: 62 errors, the first a unit check, the named
-       ``gen_chk_mem_vs_banks`` among them).
+     - Built: when a top-level check fails, the units are built with a legal stand-in
+       configuration (``integration.rst``, "Parameters"). ``dv/scripts/cfg_check.sh
+       dv/tests/cases/cfg_checks.list`` (the ``elab/cfg_checks`` step of ``make test``) passed
+       39 cases: the legal ones elaborate in slang, and every illegal one shows the named check
+       as the first error of slang at its default error limit and of Verilator, and no message
+       of a unit file in either; the same script on a copy whose top level passes the illegal
+       parameters to the units failed both cases it was given. Remaining: Verilator's ``-Wall``
+       reports the top level's own port declarations before the named check when a count is 0
+       (``ASCRANGE``, ``NumPorts=0``, ``NumMemPorts=0``) and its port connections after it when
+       a width is illegal (``WIDTHEXPAND``); the check accepts messages of the top level's file.
+       The Verilator half runs only for the illegal cases (about 10 s each). The prefetcher's
+       stream arbiter (``axl_pf_train.sv``, ``first_one``) draws a slang warning
+       (``shift-count-overflow``) with ``NumStreams=1``, a legal value no lint or test
+       configuration uses; the stand-in therefore takes two streams at least.
    * - Integration SDC template
      - ``syn/integration.sdc`` was written from the cell and register names of the RTL. It was
        run once in OpenSTA (``sta``) on a hand-written hierarchical netlist with those instance

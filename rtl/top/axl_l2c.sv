@@ -142,7 +142,97 @@ module axl_l2c #(
 
   import axl_pkg::*;
 
-  localparam axl_cfg_t Cfg = cfg_build(
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks: each rule names its parameter. They are the only checks an illegal
+  // parameter set meets: when one fails, the units are built with a legal stand-in
+  // configuration (below), so that no unit check and no elaboration error of a unit follows the
+  // named message (doc/integration.rst, "Parameters").
+  // ---------------------------------------------------------------------------------------------
+  localparam bit OkNumPorts = NumPorts >= 1 && NumPorts <= MaxPorts;
+  localparam bit OkPortDataW = PortDataW == 64 || PortDataW == 128;
+  localparam bit OkNumMemPorts = NumMemPorts == 1 || NumMemPorts == 2;
+  localparam bit OkMemDataW = MemDataW == 64 || MemDataW == 128;
+  localparam bit OkCacheBytes = is_pow2(CacheBytes) && CacheBytes >= 16384 && CacheBytes <= 1048576;
+  localparam bit OkNumBanks = NumBanks == 1 || NumBanks == 2 || NumBanks == 4;
+  localparam bit OkMemVsBanks = NumMemPorts <= NumBanks;
+  localparam bit OkNumWays = NumWays == 4 || NumWays == 8 || NumWays == 16;
+  // Evaluated only on legal banks and ways (no division by zero); judged with them.
+  localparam bit OkSets = !(OkNumBanks && OkNumWays) ||
+      (CacheBytes / (LineBytes * NumBanks * NumWays)) >= 16;
+  localparam bit OkNumMshr = NumMshr >= 2 && NumMshr <= MaxMshr;
+  localparam bit OkNumWb = NumWb >= 2 && NumWb <= MaxWb;
+  localparam bit OkNumStreams = NumStreams >= 1 && NumStreams <= 16;
+  localparam bit OkPfBudget = PfBudget >= 1 && PfBudget <= 64;
+  localparam bit OkPfBudgetStreams = PfBudget >= NumStreams;
+  localparam bit OkNumParts = NumParts >= 1 && NumParts <= MaxParts && NumParts <= NumWays;
+  localparam bit ParamsOk = OkNumPorts && OkPortDataW && OkNumMemPorts && OkMemDataW &&
+      OkCacheBytes && OkNumBanks && OkMemVsBanks && OkNumWays && OkSets && OkNumMshr && OkNumWb &&
+      OkNumStreams && OkPfBudget && OkPfBudgetStreams && OkNumParts;
+
+  `AXL_ELAB_CHECK(gen_chk_num_ports, OkNumPorts, "NumPorts must be 1 to 4")
+  `AXL_ELAB_CHECK(gen_chk_port_data_w, OkPortDataW, "PortDataW must be 64 or 128")
+  `AXL_ELAB_CHECK(gen_chk_num_mem_ports, OkNumMemPorts, "NumMemPorts must be 1 or 2")
+  `AXL_ELAB_CHECK(gen_chk_mem_data_w, OkMemDataW, "MemDataW must be 64 or 128")
+  `AXL_ELAB_CHECK(gen_chk_cache_bytes, OkCacheBytes,
+                  "CacheBytes must be a power of two from 16 KiB to 1 MiB")
+  `AXL_ELAB_CHECK(gen_chk_num_banks, OkNumBanks, "NumBanks must be 1, 2 or 4")
+  `AXL_ELAB_CHECK(gen_chk_mem_vs_banks, OkMemVsBanks, "NumMemPorts must not exceed NumBanks")
+  `AXL_ELAB_CHECK(gen_chk_num_ways, OkNumWays, "NumWays must be 4, 8 or 16")
+  `AXL_ELAB_CHECK(gen_chk_sets, OkSets,
+                  "CacheBytes / (64 * NumBanks * NumWays) must give at least 16 sets")
+  `AXL_ELAB_CHECK(gen_chk_num_mshr, OkNumMshr, "NumMshr must be 2 to 16")
+  `AXL_ELAB_CHECK(gen_chk_num_wb, OkNumWb, "NumWb must be 2 to 8")
+  `AXL_ELAB_CHECK(gen_chk_num_streams, OkNumStreams, "NumStreams must be 1 to 16")
+  `AXL_ELAB_CHECK(gen_chk_pf_budget, OkPfBudget, "PfBudget must be 1 to 64")
+  `AXL_ELAB_CHECK(gen_chk_pf_budget_streams, OkPfBudgetStreams,
+                  "PfBudget must be at least NumStreams (one line per stream)")
+  `AXL_ELAB_CHECK(gen_chk_num_parts, OkNumParts, "NumParts must be 1 to 8 and not exceed NumWays")
+
+  // Nearest legal value of a parameter that must lie in [lo, hi].
+  function automatic int unsigned clamp(int unsigned v, int unsigned lo, int unsigned hi);
+    return (v < lo) ? lo : ((v > hi) ? hi : v);
+  endfunction
+
+  // Stand-in configuration, built only when a check above fails: each parameter at its nearest
+  // legal value (widths 64 or 128, banks and ways the next legal count, capacity within 16 KiB
+  // to 1 MiB, two streams at least: the prefetcher's stream arbiter draws a slang warning on
+  // one), then the cross rules met by raising NumBanks to NumMemPorts, CacheBytes to 16 sets per
+  // bank, PfBudget to NumStreams and lowering NumParts to NumWays. The port counts and widths
+  // stay those of the parameters where they are legal, so the ports connect unchanged.
+  function automatic axl_cfg_t cfg_standin();
+    int unsigned ports;
+    int unsigned port_w;
+    int unsigned mem_ports;
+    int unsigned mem_w;
+    int unsigned bytes;
+    int unsigned banks;
+    int unsigned ways;
+    int unsigned mshrs;
+    int unsigned wbs;
+    int unsigned streams;
+    int unsigned budget;
+    int unsigned parts;
+    ports = clamp(NumPorts, 1, MaxPorts);
+    port_w = (PortDataW > 64) ? 128 : 64;
+    mem_ports = clamp(NumMemPorts, 1, 2);
+    mem_w = (MemDataW > 64) ? 128 : 64;
+    banks = (NumBanks <= 1) ? 1 : ((NumBanks == 2) ? 2 : 4);
+    banks = (banks < mem_ports) ? mem_ports : banks;
+    ways = (NumWays <= 4) ? 4 : ((NumWays <= 8) ? 8 : 16);
+    bytes = is_pow2(CacheBytes) ? clamp(CacheBytes, 16384, 1048576) : 1048576;
+    bytes = (bytes < LineBytes * banks * ways * 16) ? LineBytes * banks * ways * 16 : bytes;
+    mshrs = clamp(NumMshr, 2, MaxMshr);
+    wbs = clamp(NumWb, 2, MaxWb);
+    streams = clamp(NumStreams, 2, 16);
+    budget = clamp(PfBudget, streams, 64);
+    parts = clamp(NumParts, 1, (ways < MaxParts) ? ways : MaxParts);
+    return cfg_build(
+        ports, port_w, mem_ports, mem_w, bytes, banks, ways, mshrs, wbs, streams, budget, parts
+    );
+  endfunction
+
+  // The configuration of every unit: the parameters, or the stand-in after a failed check.
+  localparam axl_cfg_t Cfg = ParamsOk ? cfg_build(
       NumPorts,
       PortDataW,
       NumMemPorts,
@@ -155,44 +245,19 @@ module axl_l2c #(
       NumStreams,
       PfBudget,
       NumParts
-  );
-  localparam int unsigned NumReq = NumPorts + NumAuxSrc;  // ports, prefetcher, maintenance
-  localparam int unsigned ReqPf = NumPorts;  // crossbar index of the prefetcher
-  localparam int unsigned ReqMaint = NumPorts + 1;  // crossbar index of the maintenance engine
-  localparam int unsigned BanksPerMem = NumBanks / NumMemPorts;
+  ) : cfg_standin();
+  // Ports, banks and manager ports built: the parameters', or the stand-in's.
+  localparam int unsigned BuiltPorts = Cfg.NumPorts;
+  localparam int unsigned BuiltBanks = Cfg.NumBanks;
+  localparam int unsigned BuiltMemPorts = Cfg.NumMemPorts;
+  localparam int unsigned NumReq = BuiltPorts + NumAuxSrc;  // ports, prefetcher, maintenance
+  localparam int unsigned ReqPf = BuiltPorts;  // crossbar index of the prefetcher
+  localparam int unsigned ReqMaint = BuiltPorts + 1;  // crossbar index of the maintenance engine
+  localparam int unsigned BanksPerMem = BuiltBanks / BuiltMemPorts;
 
-  // ---------------------------------------------------------------------------------------------
-  // Parameter checks: each rule names its parameter
-  // ---------------------------------------------------------------------------------------------
-  `AXL_ELAB_CHECK(gen_chk_num_ports, NumPorts >= 1 && NumPorts <= MaxPorts,
-                  "NumPorts must be 1 to 4")
-  `AXL_ELAB_CHECK(gen_chk_port_data_w, PortDataW == 64 || PortDataW == 128,
-                  "PortDataW must be 64 or 128")
-  `AXL_ELAB_CHECK(gen_chk_num_mem_ports, NumMemPorts == 1 || NumMemPorts == 2,
-                  "NumMemPorts must be 1 or 2")
-  `AXL_ELAB_CHECK(gen_chk_mem_data_w, MemDataW == 64 || MemDataW == 128,
-                  "MemDataW must be 64 or 128")
-  `AXL_ELAB_CHECK(gen_chk_cache_bytes, is_pow2(CacheBytes
-                  ) && CacheBytes >= 16384 && CacheBytes <= 1048576,
-                  "CacheBytes must be a power of two from 16 KiB to 1 MiB")
-  `AXL_ELAB_CHECK(gen_chk_num_banks, NumBanks == 1 || NumBanks == 2 || NumBanks == 4,
-                  "NumBanks must be 1, 2 or 4")
-  `AXL_ELAB_CHECK(gen_chk_mem_vs_banks, NumMemPorts <= NumBanks,
-                  "NumMemPorts must not exceed NumBanks")
-  `AXL_ELAB_CHECK(gen_chk_num_ways, NumWays == 4 || NumWays == 8 || NumWays == 16,
-                  "NumWays must be 4, 8 or 16")
-  `AXL_ELAB_CHECK(gen_chk_sets, cfg_sets(Cfg) >= 16,
-                  "CacheBytes / (64 * NumBanks * NumWays) must give at least 16 sets")
-  `AXL_ELAB_CHECK(gen_chk_num_mshr, NumMshr >= 2 && NumMshr <= MaxMshr, "NumMshr must be 2 to 16")
-  `AXL_ELAB_CHECK(gen_chk_num_wb, NumWb >= 2 && NumWb <= MaxWb, "NumWb must be 2 to 8")
-  `AXL_ELAB_CHECK(gen_chk_num_streams, NumStreams >= 1 && NumStreams <= 16,
-                  "NumStreams must be 1 to 16")
-  `AXL_ELAB_CHECK(gen_chk_pf_budget, PfBudget >= 1 && PfBudget <= 64, "PfBudget must be 1 to 64")
-  `AXL_ELAB_CHECK(gen_chk_pf_budget_streams, PfBudget >= NumStreams,
-                  "PfBudget must be at least NumStreams (one line per stream)")
-  `AXL_ELAB_CHECK(gen_chk_num_parts, NumParts >= 1 && NumParts <= MaxParts && NumParts <= NumWays,
-                  "NumParts must be 1 to 8 and not exceed NumWays")
-  `AXL_ELAB_CHECK(gen_chk_legal, cfg_legal(Cfg), "configuration rejected by axl_pkg::cfg_legal")
+  // Backstop: a legal parameter set that the package's rules still reject (a rule missing above).
+  `AXL_ELAB_CHECK(gen_chk_legal, !ParamsOk || cfg_legal(Cfg),
+                  "configuration rejected by axl_pkg::cfg_legal")
 
   // ---------------------------------------------------------------------------------------------
   // Reset synchronizer of the core domain: asynchronous assertion, synchronous deassertion. The
@@ -210,23 +275,23 @@ module axl_l2c #(
   // ---------------------------------------------------------------------------------------------
   // Register block
   // ---------------------------------------------------------------------------------------------
-  axl_csr_t                       csr;
-  logic            [NumBanks-1:0] bank_err_valid;
-  axl_err_rec_t    [NumBanks-1:0] bank_err;
-  logic            [NumBanks-1:0] bank_idle;
-  logic                           mnt_cmd_valid;
-  logic                           mnt_cmd_ready;
-  axl_mnt_cmd_t                   mnt_cmd;
-  logic                           mnt_done;
-  logic                           mnt_busy;
-  axl_mnt_status_t                mnt_status;
-  axl_mnt_range_t                 mnt_range;  // range of a filtered range walk, to every bank
+  axl_csr_t                         csr;
+  logic            [BuiltBanks-1:0] bank_err_valid;
+  axl_err_rec_t    [BuiltBanks-1:0] bank_err;
+  logic            [BuiltBanks-1:0] bank_idle;
+  logic                             mnt_cmd_valid;
+  logic                             mnt_cmd_ready;
+  axl_mnt_cmd_t                     mnt_cmd;
+  logic                             mnt_done;
+  logic                             mnt_busy;
+  axl_mnt_status_t                  mnt_status;
+  axl_mnt_range_t                   mnt_range;  // range of a filtered range walk, to every bank
   // Error injection (register block -> every bank) and performance events (banks and prefetcher
   // -> register block counters).
-  axl_inj_t                       inj;
-  logic            [NumBanks-1:0] bank_inj_done;
-  axl_pmu_evt_t    [NumBanks-1:0] bank_pmu_evt;
-  logic                           pf_pmu_issued;
+  axl_inj_t                         inj;
+  logic            [BuiltBanks-1:0] bank_inj_done;
+  axl_pmu_evt_t    [BuiltBanks-1:0] bank_pmu_evt;
+  logic                             pf_pmu_issued;
 
   axl_regs #(
       .Cfg(Cfg)
@@ -275,7 +340,7 @@ module axl_l2c #(
   axl_rsp_t [NumReq-1:0] xrsp;
 
 
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+  for (genvar p = 0; p < BuiltPorts; p++) begin : gen_port
     axl_ax_t                 aw;
     axl_ax_t                 ar;
     axl_b_t                  b;
@@ -362,9 +427,9 @@ module axl_l2c #(
   // ---------------------------------------------------------------------------------------------
   // Stream prefetcher: trained by the banks' events, requester ReqPf of the crossbar
   // ---------------------------------------------------------------------------------------------
-  logic          [NumBanks-1:0]             pf_evt_valid;
-  axl_pf_event_t [NumBanks-1:0]             pf_evt;
-  logic          [NumBanks-1:0][MshrIdxW:0] mshr_free;
+  logic          [BuiltBanks-1:0]             pf_evt_valid;
+  axl_pf_event_t [BuiltBanks-1:0]             pf_evt;
+  logic          [BuiltBanks-1:0][MshrIdxW:0] mshr_free;
 
   axl_pf #(
       .Cfg(Cfg)
@@ -413,12 +478,12 @@ module axl_l2c #(
   // ---------------------------------------------------------------------------------------------
   // Request crossbar
   // ---------------------------------------------------------------------------------------------
-  logic     [NumBanks-1:0] breq_valid;
-  logic     [NumBanks-1:0] breq_ready;
-  axl_req_t [NumBanks-1:0] breq;
-  logic     [NumBanks-1:0] brsp_valid;
-  logic     [NumBanks-1:0] brsp_ready;
-  axl_rsp_t [NumBanks-1:0] brsp;
+  logic     [BuiltBanks-1:0] breq_valid;
+  logic     [BuiltBanks-1:0] breq_ready;
+  axl_req_t [BuiltBanks-1:0] breq;
+  logic     [BuiltBanks-1:0] brsp_valid;
+  logic     [BuiltBanks-1:0] brsp_ready;
+  axl_rsp_t [BuiltBanks-1:0] brsp;
 
   axl_xbar #(
       .Cfg(Cfg)
@@ -444,18 +509,18 @@ module axl_l2c #(
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
-  logic            [NumBanks-1:0] refill_valid;
-  logic            [NumBanks-1:0] refill_ready;
-  axl_refill_req_t [NumBanks-1:0] refill;
-  logic            [NumBanks-1:0] fill_beat_valid;
-  axl_fill_beat_t  [NumBanks-1:0] fill_beat;
-  logic            [NumBanks-1:0] wb_valid;
-  logic            [NumBanks-1:0] wb_ready;
-  axl_wb_req_t     [NumBanks-1:0] wb;
-  logic            [NumBanks-1:0] wb_ack_valid;
-  axl_wb_ack_t     [NumBanks-1:0] wb_ack;
+  logic            [BuiltBanks-1:0] refill_valid;
+  logic            [BuiltBanks-1:0] refill_ready;
+  axl_refill_req_t [BuiltBanks-1:0] refill;
+  logic            [BuiltBanks-1:0] fill_beat_valid;
+  axl_fill_beat_t  [BuiltBanks-1:0] fill_beat;
+  logic            [BuiltBanks-1:0] wb_valid;
+  logic            [BuiltBanks-1:0] wb_ready;
+  axl_wb_req_t     [BuiltBanks-1:0] wb;
+  logic            [BuiltBanks-1:0] wb_ack_valid;
+  axl_wb_ack_t     [BuiltBanks-1:0] wb_ack;
 
-  for (genvar k = 0; k < NumBanks; k++) begin : gen_bank
+  for (genvar k = 0; k < BuiltBanks; k++) begin : gen_bank
     axl_bank #(
         .Cfg    (Cfg),
         .BankIdx(k)
@@ -496,7 +561,7 @@ module axl_l2c #(
   // ---------------------------------------------------------------------------------------------
   // Memory-side managers: manager port m serves the banks k with k mod NumMemPorts == m
   // ---------------------------------------------------------------------------------------------
-  for (genvar m = 0; m < NumMemPorts; m++) begin : gen_mem
+  for (genvar m = 0; m < BuiltMemPorts; m++) begin : gen_mem
     logic            [BanksPerMem-1:0] mm_refill_valid;
     logic            [BanksPerMem-1:0] mm_refill_ready;
     axl_refill_req_t [BanksPerMem-1:0] mm_refill;
@@ -517,7 +582,7 @@ module axl_l2c #(
     axl_r_meta_t                       r;
 
     for (genvar j = 0; j < BanksPerMem; j++) begin : gen_bank_if
-      localparam int unsigned K = j * NumMemPorts + m;  // bank served by local interface j
+      localparam int unsigned K = j * BuiltMemPorts + m;  // bank served by local interface j
       assign mm_refill_valid[j] = refill_valid[K];
       assign refill_ready[K]    = mm_refill_ready[j];
       assign mm_refill[j]       = refill[K];
@@ -597,7 +662,7 @@ module axl_l2c #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `AXL_ASSERT_KNOWN(a_irq_known, {irq_err_o, irq_maint_o}, clk_i, rst_n)
-  `AXL_ASSERT(a_inj_bank, inj.valid |-> 32'(inj.bank) < NumBanks, clk_i, rst_n)
+  `AXL_ASSERT(a_inj_bank, inj.valid |-> 32'(inj.bank) < BuiltBanks, clk_i, rst_n)
   `AXL_ASSERT_KNOWN(a_s_ready_known, {s_axi_awready_o, s_axi_wready_o, s_axi_arready_o}, clk_i,
                     rst_n)
   `AXL_ASSERT_KNOWN(a_s_valid_known, {s_axi_bvalid_o, s_axi_rvalid_o}, clk_i, rst_n)

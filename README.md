@@ -94,7 +94,9 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   signal table checked against the top level, clocks and resets, an SDC template
   (`syn/integration.sdc`), the SRAM macro list per configuration (`make macros`) and an IP-XACT
   component of the top level (`rtl/top/axl_l2c.xml`, bus interfaces, ports, file sets and the
-  register map).
+  register map); a scan test-mode input `test_mode_i` that turns every clock gate on and
+  bypasses both reset synchronizers; top-level parameter checks whose named message is the first
+  and only one for an illegal parameter set (the units are then built with a legal stand-in).
 
 What is not built, what misses its target and which weaknesses are known is listed in
 `doc/known_issues.rst`.
