@@ -380,7 +380,8 @@ SRAM macros
 
 ``make macros`` elaborates each shipped configuration as the layout flow reads it (``SYNTHESIS``,
 ``AXL_ASAP7``) and counts the platform macros its wrappers instantiate
-(``$(BUILD)/macros/<cfg>.txt``). On this release's RTL:
+(``$(BUILD)/macros/<cfg>.txt``). On this release's RTL (``make macros``, all three
+configurations; the smoke point takes 197):
 
 .. list-table::
    :header-rows: 1
@@ -407,12 +408,12 @@ SRAM macros
      - 0
    * - ``fakeregfile_32x46``
      - one read, one write
-     - 238
-     - 67
+     - 334
+     - 104
    * - Total
      -
-     - 378
-     - 71
+     - 474
+     - 108
 
 The macros have no simulation models in the platform; ``rtl/common/asap7`` holds behavioural
 models with the same ports for simulation of an ``AXL_ASAP7`` netlist. The Liberty and LEF views

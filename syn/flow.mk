@@ -29,9 +29,9 @@ export VERILOG_FILES := $(AXL_ROOT)/rtl/pkg/axl_pkg.sv $(call axl_flist,rtl/comm
 endif
 export VERILOG_INCLUDE_DIRS = $(AXL_ROOT)/rtl/include
 # The flow adds SYNTHESIS; AXL_ASAP7 maps RAMs over 4,096 bits onto the fakeram macros.
-# OPENROAD_CLKGATE selects the platform's ICG cell in the flow's clock-gate map file: without it
-# the map file makes the gate a wire, every gated register group then loads in every cycle, and
-# synthesis merges the FIFO entries that share a data input.
+# The clock-gate wrapper instantiates the platform's ICG cell itself (its SE pin carries the scan
+# test mode), so the flow's OPENROAD_CLKGATE map, which ties SE low, is not used by the design;
+# the define only selects the ICG in that map for any gate the flow inserts on its own.
 export VERILOG_DEFINES = -D AXL_ASAP7 -D OPENROAD_CLKGATE
 export VERILOG_TOP_PARAMS = $(subst =, ,$(CFG_$(AXL_CFG)) $(AXL_UNIT_PARAMS))
 export SDC_FILE = $(AXL_ROOT)/syn/constraints.sdc
