@@ -2,7 +2,10 @@
 // default partition and prefetch hint"; architecture, "AxUSER").
 //
 // Every access of this test carries AxUSER = 0 (partition 0, normal hint), as from a requester
-// that ties it off. Checks, with nothing else in flight:
+// that ties it off. Occupancy is read once every bank has been idle (settle), since a write is
+// acknowledged before its line is installed. Steps 2 and 3 run with the prefetcher off
+// (CTRL.PF_ENABLE = 0): the normal hint of the tied-off AxUSER trains it, and its fills would
+// count in PMU_OCC0. Checks, with nothing else in flight:
 // 1. PORT_USERn reset to 0 for every port; a port at or above NumPorts reads 0 after a write.
 // 2. With PORT_USERp = {EN, HINT none, PART 1} on the last port p, whole-line writes of fresh
 //    lines from p allocate in partition 1 and those from port 0 in partition 0: PMU_OCC1 and
@@ -19,6 +22,8 @@ class axl_test_port_user extends axl_test_feat_base;
   localparam bit [33:0] Base = 34'h0360_0000;
   localparam int N = 12;  // lines per step
   localparam int StreamLines = 24;  // demand reads of a prefetch step
+  localparam bit [11:0] RegCtrl = 12'h010;
+  localparam bit [31:0] CtrlPfEnable = 32'h0000_0001;
   localparam bit [11:0] RegPortUser0 = 12'h060;
   localparam bit [11:0] RegPmuCtrl = 12'h200;
   localparam bit [11:0] RegPmuEvtsel0 = 12'h280;
@@ -66,8 +71,22 @@ class axl_test_port_user extends axl_test_feat_base;
     env.wait_quiet();
   endtask
 
+  // Waits until every bank has been idle. A write that allocates is acknowledged at its
+  // allocation and installed later, when its MSHR retires (bank document, "Pipeline" and "MSHR
+  // file"), so the B responses do not mean that the lines are resident. Writing PART_WAYS0 with
+  // its own value starts a partition drain, whose DRAIN_BUSY clears once every bank has
+  // reported idle (no request, MSHR, write-back or merge-buffer entry in flight; registers
+  // document, "Partition drain").
+  task settle();
+    bit [31:0] m;
+    reg_rd(RegPartWays0, m);
+    reg_wr(RegPartWays0, m);
+    wait_drain();
+  endtask
+
   task occ(int unsigned part, output int unsigned lines);
     bit [31:0] d;
+    settle();
     ctrl.wait_cycles(8);  // occupancy lags the banks by two cycles
     reg_rd(RegPmuOcc0 + 12'(4 * part), d);
     lines = d[15:0];
@@ -90,6 +109,7 @@ class axl_test_port_user extends axl_test_feat_base;
 
   virtual task body();
     bit [31:0] d;
+    bit [31:0] ctrl_val;
     int unsigned occ0_a;
     int unsigned occ1_a;
     int unsigned occ0_b;
@@ -108,7 +128,9 @@ class axl_test_port_user extends axl_test_feat_base;
         if (d != 0) fail($sformatf("PORT_USER%0d of an absent port reads %h", n, d));
       end
     end
-    // 2. Port default partition 1.
+    // 2. Port default partition 1, with the prefetcher off.
+    reg_rd(RegCtrl, ctrl_val);
+    reg_wr(RegCtrl, ctrl_val & ~CtrlPfEnable);
     reg_wr(RegPortUser0 + 12'(4 * port), user_reg(3'd1, axl_pkg::AXL_PF_NONE, 1'b1));
     reg_rd(RegPortUser0 + 12'(4 * port), d);
     if (d != user_reg(3'd1, axl_pkg::AXL_PF_NONE, 1'b1)) begin
@@ -158,7 +180,8 @@ class axl_test_port_user extends axl_test_feat_base;
            occ1_b
            ));
     end
-    // 4. The default hint.
+    // 4. The default hint, with the prefetcher on again.
+    reg_wr(RegCtrl, ctrl_val);
     pf_issued(region(3), user_reg(3'd0, axl_pkg::AXL_PF_NONE, 1'b1), n_none);
     pf_issued(region(5), user_reg(3'd0, axl_pkg::AXL_PF_NORMAL, 1'b1), n_normal);
     note($sformatf("prefetches issued: %0d with hint none, %0d with hint normal", n_none, n_normal

@@ -22,6 +22,11 @@ class axl_test_sw_driver extends axl_test_ras_base;
   localparam bit [33:0] Base = 34'h0340_0000;  // byte address 0xD0_0000_0000
   localparam longint WinBase = 64'h4000_0000;  // where the driver sees the register window
   localparam int N = 16;  // lines per region
+  // Region of the PMU read-out: lines and a page that no earlier step touches. The set/way and
+  // scratchpad steps write every way of one set (lines_of_set: a region plus multiples of the
+  // sets times banks, up to region(67) on Gateway), and such writes, with the normal hint,
+  // train the prefetcher in their page; on the smoke point they reach region(10).
+  localparam int PmuRegion = 128;
   localparam int IrqCycles = 2000;  // irq_err_o rises within this after the record
   // Driver return codes (sw/axl_l2c.h)
   localparam int RcOk = 0;
@@ -445,7 +450,7 @@ class axl_test_sw_driver extends axl_test_ras_base;
     bit [33:0] r;
     longint t0;
     longint t1;
-    r = region(10);
+    r = region(PmuRegion);
     sw_expect("pmu_start", RcOk, EvRdMiss, EvRdHit, EvCycles, EvWrMiss);
     t0 = ctrl.cycle;
     read_lines(r, N, 3'd0);
