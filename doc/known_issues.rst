@@ -269,22 +269,34 @@ waits for its write-back in flight; set/way commands end with the barrier"), Con
 ``excl_spm``, ``poison_merge``, ``maint_clean_wb``, ``excl_plain_read``, ``amo_err``,
 ``reg_fields`` and ``pf_age`` pass.
 
-``port_user`` (listed in ``dv/tests/known_failures.list``) fails its occupancy check on
-Controller and the smoke point (passes on Gateway), seed 1; on Controller ``PMU_OCC0`` reads 11 after the test's 12 line writes of port 0; its
-partition-default and hint-default checks pass. The test reads the counter 8 cycles after the
-last write response, and a write may be answered before its line is installed; whether the
-test's timing or the count is wrong was not examined.
+``port_user`` failed its occupancy check on Controller and the smoke point (``PMU_OCC0`` 11
+after the 12 line writes of port 0 on Controller, seed 1). Both causes were in the test: it read
+the counter 8 cycles after the last write response, while a write that allocates is
+acknowledged at its allocation and installed when its MSHR retires; and its tied-off AxUSER
+(normal hint) trains the prefetcher, whose fills count in the same partition (a run on the
+smoke point that waited for the banks read ``PMU_OCC0`` 28 after 12 lines). The test now waits
+until every bank has been idle (a partition drain started by rewriting ``PART_WAYS0``, whose
+``DRAIN_BUSY`` clears only then) and runs its partition steps with ``CTRL.PF_ENABLE`` = 0; the
+RTL is unchanged. Which of the two causes gave the 11 on Controller was not isolated. With the
+change it passes on Controller and the smoke point (seed 1) and has left
+``dv/tests/known_failures.list``; Gateway, where it passed before, was not run again.
 
 In the integrated ``make test`` of this release (``make BUILD=... JOBS=8 test``, every list and
 unit test; 208 passed, 21 failed, before the rewritten poison tests and bank benches were
-built), four more new tests failed where they had not run before, and are listed in
-``dv/tests/known_failures.list``:
+built), four more new tests failed where they had not run before, and were listed in
+``dv/tests/known_failures.list`` (``smoke/sw_driver`` has left it since):
 
 - ``smoke/maint_clean_wb``: "case 2 never reached": on two banks of eight ways the test's
   stimulus does not bring about its second case (a set/way CLEAN of a set whose dirty line was
   just evicted). Passes on Controller.
 - ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
-  expects 16 and 16. Passes on Controller and Gateway. Not examined.
+  expects 16 and 16. The test's region was not fresh on the smoke point: read one line at a
+  time (a debug copy of the test), lines 6 to 15 of it were resident before the read-out. Lines
+  6 and 7 are among the scratchpad step's dirty lines (every way of set 3 of each bank: a
+  region plus multiples of sets times banks), written with the normal hint, and 8 to 15 follow
+  them in their page, as the prefetcher fetches after such writes (not traced line by line). The read-out now uses region 128, beyond every line the earlier steps touch on
+  the shipped configurations; the RTL is unchanged. With the change it passes on Controller and
+  the smoke point (seed 1); Gateway was not run again.
 - ``smoke/pf_age``: at a 270-cycle gap between demand reads 16 prefetches were issued where a
   saturated stream age (start depth 1) gives 2. Passes on Controller. Not examined; the
   prefetcher's age on the smoke point is therefore not shown to saturate.
@@ -315,23 +327,14 @@ Verification gaps
      - State
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
-       point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the
-       ``PORT_USERn`` registers (193 register accesses by the driver, all 32-bit, 161 reads
-       checked by the scoreboard); with the deliberate test bug ``driver_byte_write`` applied to
-       a copy of ``sw/axl_l2c.c`` and only the driver's object rebuilt, the same run failed (byte
-       writes, PSLVERR). On the final RTL (Controller build with ``-O0``): ``sw_driver`` passed
-       (194 accesses, all 32-bit), ``reg_map`` passed, ``port_user`` failed one check (below).
-       Not run: Gateway and the smoke point (their builds did not finish in the time of this
-       change on a shared machine), the register block's unit test after the ``PORT_USERn``
-       change, and the row through ``make test-bugs``.
-   * - ``controller/port_user`` fails
-     - Listed in ``dv/tests/known_failures.list``. Seed 1: the default partition 1 of the last
-       port (``PMU_OCC1`` +12 for 12 lines, clean of partition 1 put exactly those lines in DRAM)
-       and the default hint (0 prefetches with hint none, 25 with hint normal) passed; the
-       check that port 0's 12 lines raise ``PMU_OCC0`` by 12 read 11. Not analysed: the test
-       reads the occupancy eight cycles after the last B, and a write is acknowledged when it
-       is ordered, possibly before the line is installed, so the test's timing is the first
-       suspect.
+       point. With the scan test mode and the stand-in parameter checks in the RTL, both pass
+       on Controller and the smoke point, seed 1 (every test of both lists run: Controller 62
+       passed; smoke point 61 passed, ``maint_clean_wb`` and ``pf_age`` failed as listed in
+       ``dv/tests/known_failures.list``). Not run on this RTL: Gateway (its testbench build did
+       not fit the time of this change on a shared machine), and the deliberate test bug
+       ``driver_byte_write`` through ``make test-bugs``. Earlier, ``controller/sw_driver`` seed
+       1 with ``driver_byte_write`` applied to a copy of ``sw/axl_l2c.c`` failed (byte writes,
+       PSLVERR).
    * - B responses swapped within one ID
      - ``id_order`` catches the dropped same-ID dependency of the write response tracking
        (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
