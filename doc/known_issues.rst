@@ -130,6 +130,11 @@ Features not built
        stream arbiter (``axl_pf_train.sv``, ``first_one``) draws a slang warning
        (``shift-count-overflow``) with ``NumStreams=1``, a legal value no lint or test
        configuration uses; the stand-in therefore takes two streams at least.
+   * - Memory of the Gateway elaboration
+     - ``make elab`` on the scan test-mode RTL: the 24 units, Controller and the smoke point
+       passed; the Gateway top's Yosys run (``read_slang``, ``proc``) was killed by the kernel
+       at 13.5 GB resident on the shared 23 GB machine and was not run again. A machine with
+       less free memory cannot run the Gateway elaboration.
    * - Integration SDC template
      - ``syn/integration.sdc`` was written from the cell and register names of the RTL. It was
        run once in OpenSTA (``sta``) on a hand-written hierarchical netlist with those instance
