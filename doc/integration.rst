@@ -39,9 +39,9 @@ interconnect, since the cache would allocate, merge and write back their accesse
 The design is ``rtl/axl.f`` (paths relative to the repository root, ``+incdir+rtl/include``);
 the top level is ``axl_l2c``. For the ASAP7 layout flow, read ``rtl/common/asap7/asap7.f``
 first and define ``AXL_ASAP7``: the RAM wrappers then map every array over their flop limit onto
-the platform's SRAM macros, and the clock-gate wrapper instantiates the flow's
-``OPENROAD_CLKGATE`` cell (the flow maps it onto the platform's integrated clock gate; its
-settings are in ``syn/flow.mk``). Without ``AXL_ASAP7`` the RAMs are flops behind the same
+the platform's SRAM macros, and the clock-gate wrapper instantiates the platform's integrated
+clock gate ``ICGx1_ASAP7_75t_R`` with its test enable ``SE`` on ``test_mode_i`` (black-box
+module in ``rtl/common/asap7``; the flow settings are in ``syn/flow.mk``). Without ``AXL_ASAP7`` the RAMs are flops behind the same
 wrappers and the clock gate is a behavioural latch gate (simulation) or a black box (plain
 elaboration): a port to another library replaces the wrappers in ``rtl/common``, nothing else.
 
@@ -50,9 +50,24 @@ Parameters
 
 Every parameter is checked at elaboration: an illegal set stops elaboration with a message
 ``Axial-L2C parameter check <name> failed: <rule>`` from the top level, where ``<name>`` is the
-check of the table below (``make test`` runs every case of ``dv/tests/cases/cfg_checks.list``
-and requires that message). The unit-level checks of the same rules can print further lines
-after it (``doc/known_issues.rst``).
+check of the table below. It is the first error and the only message of a unit-level source:
+when a top-level check fails, the top level builds every unit with a legal stand-in
+configuration instead of the parameters (each parameter at its nearest legal value, at least
+two prefetch streams, then the
+cross rules met by raising ``NumBanks`` to ``NumMemPorts``, ``CacheBytes`` to 16 sets per bank,
+``PfBudget`` to ``NumStreams`` and lowering ``NumParts`` to ``NumWays``), so no unit check and no
+elaboration error inside a unit follows; the units' own checks stay in place for a unit used on
+its own. An illegal set that violates several rules prints one message per violated rule, all
+from the top level. Where an impossible count or width shapes the top level's own ports (for
+example ``NumPorts=0`` or ``PortDataW=32``), Verilator's ``-Wall`` also reports those port
+declarations or connections of the top level (``ASCRANGE``, ``WIDTHEXPAND`` warnings). ``make
+test`` runs every case of ``dv/tests/cases/cfg_checks.list`` (``dv/scripts/cfg_check.sh``):
+each legal set must elaborate in slang; each illegal set must stop with the named check as the
+first error of slang (at its default error limit) and of Verilator (``--lint-only`` with the
+simulation builds' warning options), with no message of either tool that names a file other
+than ``rtl/top/axl_l2c.sv``. A fallback check ``gen_chk_legal`` fires only for a set that passes
+every named check and is still rejected by ``axl_pkg::cfg_legal`` (a rule missing from the
+table).
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +211,8 @@ Signal table
 
 Every port of ``axl_l2c`` in declaration order: direction, packed dimensions as declared
 (``NumPorts`` and ``NumMemPorts`` outermost; constants of ``axl_pkg`` above), clock domain
-(``async``: asynchronous reset input) and the tie-off of an input a requester or system does not
+(``async``: asynchronous reset input; ``static``: set before a test and held, never
+synchronized) and the tie-off of an input a requester or system does not
 drive (``connect``: must be connected; ``open``: an output that may stay unconnected). ``make
 lint`` checks this table against the top level's port list (``lint/signal_table.py``): names,
 order, directions and dimensions.
@@ -210,6 +226,7 @@ order, directions and dimensions.
 
    ``clk_i``; in; ``1``; clock; connect; cache clock
    ``rst_ni``; in; ``1``; async; connect; async, active low
+   ``test_mode_i``; in; ``1``; static; 0; scan test mode: clock gates on, reset synchronizers bypassed
    ``s_axi_awvalid_i``; in; ``[NumPorts-1:0]``; clk_i; 0; AW valid
    ``s_axi_awready_o``; out; ``[NumPorts-1:0]``; clk_i; open; AW ready
    ``s_axi_awid_i``; in; ``[NumPorts-1:0][IdW-1:0]``; clk_i; 0; AW ID
@@ -349,19 +366,22 @@ same for APB), and the crossing exceptions bound to the crossing cells of this i
 the clock pair, so that other crossings between the same clocks in the SoC keep their own
 constraints): a data-path maximum delay of one ``clk_i`` period from each handshake's held
 payload register to the destination's capture register and from each request and acknowledge
-register to its synchronizer's first flop, and no hold check on those paths. It stops with an
-error when a collection it binds is empty. The block's own sign-off constraints are
+register to its synchronizer's first flop, and no hold check on those paths. Both files set
+``test_mode_i`` to 0 by case analysis: they time the functional mode ("Test and DFT"). The
+template stops with an error when a collection it binds is empty. The block's own sign-off
+constraints are
 ``syn/constraints.sdc`` (20% of each period outside each port, exceptions per clock pair); they
 are not meant for reuse in an SoC. The template was run in OpenSTA on a small hand-written
-netlist with the block's crossing cell names, not on a synthesized netlist of this release
-(``doc/known_issues.rst``).
+netlist with the block's crossing cell names, not on a synthesized netlist of this release, and
+not since the ``test_mode_i`` case analysis was added (``doc/known_issues.rst``).
 
 SRAM macros
 -----------
 
 ``make macros`` elaborates each shipped configuration as the layout flow reads it (``SYNTHESIS``,
 ``AXL_ASAP7``) and counts the platform macros its wrappers instantiate
-(``$(BUILD)/macros/<cfg>.txt``). On this release's RTL:
+(``$(BUILD)/macros/<cfg>.txt``). On this release's RTL (``make macros``, all three
+configurations; the smoke point takes 197):
 
 .. list-table::
    :header-rows: 1
@@ -388,12 +408,12 @@ SRAM macros
      - 0
    * - ``fakeregfile_32x46``
      - one read, one write
-     - 238
-     - 67
+     - 334
+     - 104
    * - Total
      -
-     - 378
-     - 71
+     - 474
+     - 108
 
 The macros have no simulation models in the platform; ``rtl/common/asap7`` holds behavioural
 models with the same ports for simulation of an ``AXL_ASAP7`` netlist. The Liberty and LEF views
@@ -402,12 +422,93 @@ come from the platform (``syn/flow.mk``: ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`
 Test and DFT
 ------------
 
-Release 1.0 has no test-mode input: the clock gates' test enable is tied low inside
-``axl_cg_reg`` and the two-port RAM wrapper, and the reset synchronizers have no bypass, so a
-scan flow must connect the integrated clock gates' test enable and bypass ``u_rst_sync_core``
-and the register block's APB reset synchronizer itself (``doc/known_issues.rst``). The SRAM
-macros have no built-in self-test.
+The block has one test input, ``test_mode_i`` (1 bit, active high). It prepares the design for
+a scan flow: the scan chains themselves (scan flops, scan enable, chain order, compression)
+are inserted by the SoC's DFT tool and are not part of the RTL. ``test_mode_i`` is static: it
+is set before scan shift starts and held for the whole test, and it is never synchronized. In
+functional operation it is 0; an SoC without scan ties it to 0. ``syn/constraints.sdc`` and
+``syn/integration.sdc`` time the functional mode only (``set_case_analysis 0`` on
+``test_mode_i``); the scan-mode constraints (shift and capture clocks, the test reset) belong
+to the SoC's DFT flow.
 
+``test_mode_i = 1`` does two things:
+
+Every clock gate is on
+  The clock gates all gate ``clk_i`` (the ``pclk_i`` domain has none). Each
+  ``axl_clk_gate`` has its test-enable pin ``test_en_i`` driven by ``test_mode_i``; on ASAP7
+  (``AXL_ASAP7``) the gate is the platform's integrated clock gate ``ICGx1_ASAP7_75t_R`` and
+  ``test_mode_i`` drives its ``SE`` pin (``ENA`` is the functional enable). The gate passes
+  every clock pulse whatever its functional enable, so every flop behind a gate sees every
+  rising edge of its clock and is controllable and observable by the scan chains. The test
+  enable is taken like the functional enable, while the clock is low.
+Every reset synchronizer is bypassed, in both clock domains
+  Each ``axl_rst_sync`` drives its output from its input: ``rst_no = rst_ni``, with no clock
+  and no synchronizer delay, in both directions. The core domain's reset (``rst_ni``, through
+  ``u_rst_sync_core`` of the top level) and the APB domain's reset (``presetn_i``, through
+  ``u_regs.i_apb_rst_sync`` of the register block) then reach their flops' asynchronous
+  resets straight from the pins, so the tester controls them. The synchronizer flops still
+  shift and stay on the scan chain.
+
+Observable effects, cell by cell (what a test of test mode checks), with ``test_mode_i = 1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Cell
+     - Output in test mode
+     - With ``test_mode_i = 0``
+   * - ``axl_clk_gate``
+     - ``clk_o`` follows ``clk_i`` in every cycle, whatever ``en_i`` (from the first low phase
+       of ``clk_i`` with ``test_en_i`` high)
+     - ``clk_o`` pulses only in cycles whose ``en_i`` was high in the low phase before
+   * - ``axl_cg_reg`` of ``Width`` at least ``MinGateW`` (the gated form)
+     - ``q_o`` takes ``d_i`` at every rising edge of ``clk_i``, whatever ``en_i``
+     - ``q_o`` takes ``d_i`` only at an edge with ``en_i`` high
+   * - ``axl_cg_reg`` narrower than ``MinGateW`` (the enable form; every width under
+       ``FORMAL``)
+     - unchanged: ``q_o`` takes ``d_i`` only at an edge with ``en_i`` high (no clock gate)
+     - the same
+   * - ``axl_ram_1p`` and ``axl_ram_2p`` flop forms (arrays kept in flops), words of at least
+       4 bits
+     - every word takes ``wdata_i`` at every rising edge, whatever ``we_i``, ``req_i`` and the
+       address; the read data register takes the word at the read address at every edge
+       (``raddr_i``, or ``addr_i`` of ``axl_ram_1p``), whatever ``re_i`` or ``req_i``
+     - one word written per write access; read data loaded by a read access
+   * - ``axl_fifo``, ``axl_spill_reg``, ``axl_fifo_ram`` (their ``axl_cg_reg`` groups)
+     - each storage group of at least 4 bits takes its data input at every edge (a FIFO
+       entry and the skid entry take ``in_data_i``); pointers, counts and valid flags (reset
+       control state) are unchanged
+     - only the entry written by a push loads
+   * - ``axl_rst_sync``
+     - ``rst_no = rst_ni`` at once (combinational), in both directions
+     - ``rst_no`` falls with ``rst_ni`` and rises on the second rising edge of ``clk_i`` after
+       ``rst_ni`` rises
+   * - top level, core domain
+     - every unit's reset is ``rst_ni`` itself
+     - every unit's reset is ``rst_ni`` synchronized to ``clk_i``
+   * - register block, APB domain
+     - the APB side's reset is ``presetn_i`` itself
+     - ``presetn_i`` synchronized to ``pclk_i``
+
+``axl_sync`` (the crossings' two-flop synchronizers), ``axl_ram_2p_be`` (per-byte enable
+flops, no gate) and the macro forms of the RAM wrappers (``AXL_ASAP7``, arrays on the SRAM
+macros) are not changed by test mode (their row-select registers are enable flops). The
+SRAM macros have no built-in self-test and no scan bypass; the scan chains see their pins as
+unobserved inputs and uncontrolled outputs.
+
+Test mode is for scan test only: with ``test_mode_i = 1`` the storage behind clock gates is
+overwritten at every edge, so the cache does not hold data and its responses are meaningless.
+After a test, ``test_mode_i`` returns to 0 while both resets are asserted, and the block is
+reset as at power-up before functional use. The gates' test enable is driven by the static
+test mode, not by a scan enable: during capture the gates stay on, so the functional enable
+logic of the gates (the ``en_i`` nets) is observed only where it also feeds a flop
+(``doc/known_issues.rst``).
+
+``test_mode_i`` is a port of every module that holds a clock gate or a reset synchronizer,
+directly or below it, with the one name ``test_mode_i`` and connected by name, from the top
+level down (no hierarchical reference, no global signal); only the clock-gate cell's own pin
+is named ``test_en_i``. The testbenches tie it to 0.
 
 Software sequences
 ------------------

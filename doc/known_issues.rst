@@ -129,21 +129,36 @@ Features not built
        requesters, 4-bit weights and QoS, 2-bit class) ``abc pdr`` did not finish in 8 minutes,
        so there its starvation and credit bounds are checked in simulation only.
    * - Test mode for scan (``test_mode_i``)
-     - Not built. The clock-gate wrapper has a test enable (``axl_clk_gate.test_en_i``), but its
-       two users, ``axl_cg_reg`` (50 instance sites across the units) and the two-port RAM
-       wrapper, tie it low, and no unit has a port to carry a test-mode input from the top level;
-       the reset synchronizers (``u_rst_sync_core`` and the register block's APB one) have no
-       bypass. A scan flow must connect the gates' test enable and bypass the synchronizers
-       itself (``integration.rst``, "Test and DFT").
+     - Built (``integration.rst``, "Test and DFT"): the top-level input reaches every clock gate's
+       test enable (the ICG's ``SE`` pin on ASAP7) and bypasses both reset synchronizers, by
+       port through every unit. Weaknesses: the gates' test enable is the static test mode, not
+       a scan enable, so in capture the gates stay on and the gate enable logic is observed only
+       where it also feeds a flop; the block has no scan-mode constraints (the SDC files set
+       ``test_mode_i`` to 0); the SRAM macros have no bypass or self-test. The checks of test
+       mode are written by another helper from the specification. Not run in this change: the
+       ASAP7 synthesis and layout flow with the direct ``ICGx1_ASAP7_75t_R`` instance (the
+       clock-gate wrapper no longer uses the flow's ``OPENROAD_CLKGATE`` map), ``make macros``,
+       and the SDC files' case analysis in OpenSTA.
    * - A named top-level parameter check alone
-     - Built in part. The top level names each rule (``gen_chk_*`` of ``axl_l2c``; the cross rule
-       ``PfBudget >= NumStreams``, which failed only deep in the prefetcher before, is now
-       ``gen_chk_pf_budget_streams`` and in ``cfg_legal``), and ``make test`` requires the named
-       message for every illegal case of ``cfg_checks.list`` (``elab/cfg_checks``: 27 cases
-       passed). The unit-level checks are not guarded: slang and Verilator still print them
-       beside the named one, and first (an illegal set with ``NumBanks=1 NumMemPorts=2``, slang
-       with ``--error-limit=0``: 62 errors, the first a unit check, the named
-       ``gen_chk_mem_vs_banks`` among them).
+     - Built: when a top-level check fails, the units are built with a legal stand-in
+       configuration (``integration.rst``, "Parameters"). ``dv/scripts/cfg_check.sh
+       dv/tests/cases/cfg_checks.list`` (the ``elab/cfg_checks`` step of ``make test``) passed
+       39 cases: the legal ones elaborate in slang, and every illegal one shows the named check
+       as the first error of slang at its default error limit and of Verilator, and no message
+       of a unit file in either; the same script on a copy whose top level passes the illegal
+       parameters to the units failed both cases it was given. Remaining: Verilator's ``-Wall``
+       reports the top level's own port declarations before the named check when a count is 0
+       (``ASCRANGE``, ``NumPorts=0``, ``NumMemPorts=0``) and its port connections after it when
+       a width is illegal (``WIDTHEXPAND``); the check accepts messages of the top level's file.
+       The Verilator half runs only for the illegal cases (about 10 s each). The prefetcher's
+       stream arbiter (``axl_pf_train.sv``, ``first_one``) draws a slang warning
+       (``shift-count-overflow``) with ``NumStreams=1``, a legal value no lint or test
+       configuration uses; the stand-in therefore takes two streams at least.
+   * - Memory of the Gateway elaboration
+     - ``make elab`` on the scan test-mode RTL: the 24 units, Controller and the smoke point
+       passed; the Gateway top's Yosys run (``read_slang``, ``proc``) was killed by the kernel
+       at 13.5 GB resident on the shared 23 GB machine and was not run again. A machine with
+       less free memory cannot run the Gateway elaboration.
    * - Integration SDC template
      - ``syn/integration.sdc`` was written from the cell and register names of the RTL. It was
        run once in OpenSTA (``sta``) on a hand-written hierarchical netlist with those instance
@@ -283,22 +298,34 @@ waits for its write-back in flight; set/way commands end with the barrier"), Con
 ``excl_spm``, ``poison_merge``, ``maint_clean_wb``, ``excl_plain_read``, ``amo_err``,
 ``reg_fields`` and ``pf_age`` pass.
 
-``port_user`` (listed in ``dv/tests/known_failures.list``) fails its occupancy check on
-Controller and the smoke point (passes on Gateway), seed 1; on Controller ``PMU_OCC0`` reads 11 after the test's 12 line writes of port 0; its
-partition-default and hint-default checks pass. The test reads the counter 8 cycles after the
-last write response, and a write may be answered before its line is installed; whether the
-test's timing or the count is wrong was not examined.
+``port_user`` failed its occupancy check on Controller and the smoke point (``PMU_OCC0`` 11
+after the 12 line writes of port 0 on Controller, seed 1). Both causes were in the test: it read
+the counter 8 cycles after the last write response, while a write that allocates is
+acknowledged at its allocation and installed when its MSHR retires; and its tied-off AxUSER
+(normal hint) trains the prefetcher, whose fills count in the same partition (a run on the
+smoke point that waited for the banks read ``PMU_OCC0`` 28 after 12 lines). The test now waits
+until every bank has been idle (a partition drain started by rewriting ``PART_WAYS0``, whose
+``DRAIN_BUSY`` clears only then) and runs its partition steps with ``CTRL.PF_ENABLE`` = 0; the
+RTL is unchanged. Which of the two causes gave the 11 on Controller was not isolated. With the
+change it passes on Controller and the smoke point (seed 1) and has left
+``dv/tests/known_failures.list``; Gateway, where it passed before, was not run again.
 
 In the integrated ``make test`` of this release (``make BUILD=... JOBS=8 test``, every list and
 unit test; 208 passed, 21 failed, before the rewritten poison tests and bank benches were
-built), four more new tests failed where they had not run before, and are listed in
-``dv/tests/known_failures.list``:
+built), four more new tests failed where they had not run before, and were listed in
+``dv/tests/known_failures.list`` (``smoke/sw_driver`` has left it since):
 
 - ``smoke/maint_clean_wb``: "case 2 never reached": on two banks of eight ways the test's
   stimulus does not bring about its second case (a set/way CLEAN of a set whose dirty line was
   just evicted). Passes on Controller.
 - ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
-  expects 16 and 16. Passes on Controller and Gateway. Not examined.
+  expects 16 and 16. The test's region was not fresh on the smoke point: read one line at a
+  time (a debug copy of the test), lines 6 to 15 of it were resident before the read-out. Lines
+  6 and 7 are among the scratchpad step's dirty lines (every way of set 3 of each bank: a
+  region plus multiples of sets times banks), written with the normal hint, and 8 to 15 follow
+  them in their page, as the prefetcher fetches after such writes (not traced line by line). The read-out now uses region 128, beyond every line the earlier steps touch on
+  the shipped configurations; the RTL is unchanged. With the change it passes on Controller and
+  the smoke point (seed 1); Gateway was not run again.
 - ``smoke/pf_age``: at a 270-cycle gap between demand reads 16 prefetches were issued where a
   saturated stream age (start depth 1) gives 2. Passes on Controller. Not examined; the
   prefetcher's age on the smoke point is therefore not shown to saturate.
@@ -338,23 +365,14 @@ Verification gaps
        side); ``make mutants`` was not run.
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
-       point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the
-       ``PORT_USERn`` registers (193 register accesses by the driver, all 32-bit, 161 reads
-       checked by the scoreboard); with the deliberate test bug ``driver_byte_write`` applied to
-       a copy of ``sw/axl_l2c.c`` and only the driver's object rebuilt, the same run failed (byte
-       writes, PSLVERR). On the final RTL (Controller build with ``-O0``): ``sw_driver`` passed
-       (194 accesses, all 32-bit), ``reg_map`` passed, ``port_user`` failed one check (below).
-       Not run: Gateway and the smoke point (their builds did not finish in the time of this
-       change on a shared machine), the register block's unit test after the ``PORT_USERn``
-       change, and the row through ``make test-bugs``.
-   * - ``controller/port_user`` fails
-     - Listed in ``dv/tests/known_failures.list``. Seed 1: the default partition 1 of the last
-       port (``PMU_OCC1`` +12 for 12 lines, clean of partition 1 put exactly those lines in DRAM)
-       and the default hint (0 prefetches with hint none, 25 with hint normal) passed; the
-       check that port 0's 12 lines raise ``PMU_OCC0`` by 12 read 11. Not analysed: the test
-       reads the occupancy eight cycles after the last B, and a write is acknowledged when it
-       is ordered, possibly before the line is installed, so the test's timing is the first
-       suspect.
+       point. With the scan test mode and the stand-in parameter checks in the RTL, both pass
+       on Controller and the smoke point, seed 1 (every test of both lists run: Controller 62
+       passed; smoke point 61 passed, ``maint_clean_wb`` and ``pf_age`` failed as listed in
+       ``dv/tests/known_failures.list``). Not run on this RTL: Gateway (its testbench build did
+       not fit the time of this change on a shared machine), and the deliberate test bug
+       ``driver_byte_write`` through ``make test-bugs``. Earlier, ``controller/sw_driver`` seed
+       1 with ``driver_byte_write`` applied to a copy of ``sw/axl_l2c.c`` failed (byte writes,
+       PSLVERR).
    * - B responses swapped within one ID
      - ``id_order`` catches the dropped same-ID dependency of the write response tracking
        (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the

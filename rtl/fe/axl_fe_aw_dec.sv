@@ -17,6 +17,7 @@ module axl_fe_aw_dec #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, active low
+    input logic test_mode_i,  // scan test mode
     // AW channel
     input logic aw_valid_i,  // AW valid
     output logic aw_ready_o,  // AW queue has space
@@ -119,6 +120,7 @@ module axl_fe_aw_dec #(
       .FallThrough(1'b0)
   ) u_aw_queue (
       .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (fifo_push),
@@ -144,9 +146,10 @@ module axl_fe_aw_dec #(
       .Width($bits(axl_ax_t))
   ) u_aw_head (
       .clk_i(clk_i),
-      .en_i (hd_load),
-      .d_i  (fifo_valid ? fifo_hd : aw_i),
-      .q_o  (hd)
+      .test_mode_i(test_mode_i),
+      .en_i(hd_load),
+      .d_i(fifo_valid ? fifo_hd : aw_i),
+      .q_o(hd)
   );
 
   assign hd_valid_o = q_out_valid;

@@ -24,6 +24,7 @@ module axl_fe_rob #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Allocation by the read splitter: it presents while rd_alloc_avail_o is high, and fires
     // when its request is taken (or at once for a data-less error slot).
     output logic rd_alloc_avail_o,  // the splitter may allocate
@@ -306,9 +307,10 @@ module axl_fe_rob #(
       .Width($bits(rob_gen_t))
   ) u_sel_data (
       .clk_i(clk_i),
-      .en_i (sel_load),
-      .d_i  (sel_d),
-      .q_o  (sel_q)
+      .test_mode_i(test_mode_i),
+      .en_i(sel_load),
+      .d_i(sel_d),
+      .q_o(sel_q)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -318,6 +320,7 @@ module axl_fe_rob #(
       .Cfg(Cfg)
   ) u_byp (
       .clk_i            (clk_i),
+      .test_mode_i      (test_mode_i),
       .rst_ni           (rst_ni),
       .rsp_valid_i      (rsp_valid_i),
       .rsp_slot_i       (rsp_slot_i),
@@ -353,6 +356,7 @@ module axl_fe_rob #(
       .Cfg(Cfg)
   ) u_rgen (
       .clk_i              (clk_i),
+      .test_mode_i        (test_mode_i),
       .rst_ni             (rst_ni),
       .rsp_valid_i        (rsp_valid_i),
       .rsp_slot_i         (rsp_slot_i),
@@ -480,18 +484,20 @@ module axl_fe_rob #(
         .Width($bits(rob_meta_t))
     ) u_meta (
         .clk_i(clk_i),
-        .en_i (alloc_oh[s]),
-        .d_i  (alloc_meta),
-        .q_o  (meta_raw[s])
+        .test_mode_i(test_mode_i),
+        .en_i(alloc_oh[s]),
+        .d_i(alloc_meta),
+        .q_o(meta_raw[s])
     );
 
     axl_cg_reg #(
         .Width(RspRecW)
     ) u_rsp (
         .clk_i(clk_i),
-        .en_i (rsp_oh[s]),
-        .d_i  ({rsp_resp_i, rsp_exokay_i, rsp_poison_i}),
-        .q_o  (rsp_rec_q)
+        .test_mode_i(test_mode_i),
+        .en_i(rsp_oh[s]),
+        .d_i({rsp_resp_i, rsp_exokay_i, rsp_poison_i}),
+        .q_o(rsp_rec_q)
     );
 
     assign resp_q[s]   = axl_pkg::axl_resp_e'(rsp_rec_q[RspRecW-1-:2]);

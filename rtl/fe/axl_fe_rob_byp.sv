@@ -20,6 +20,7 @@ module axl_fe_rob_byp #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Line responses (the reorder buffer's inputs)
     input logic rsp_valid_i,  // response for a slot
     input logic [SlotW-1:0] rsp_slot_i,  // its slot
@@ -187,9 +188,10 @@ module axl_fe_rob_byp #(
         .Width($bits(rob_meta_t))
     ) u_cand_meta (
         .clk_i(clk_i),
-        .en_i (cand_ld_wait[k]),
-        .d_i  (meta_i[wait_idx]),
-        .q_o  (cand_meta_q[k])
+        .test_mode_i(test_mode_i),
+        .en_i(cand_ld_wait[k]),
+        .d_i(meta_i[wait_idx]),
+        .q_o(cand_meta_q[k])
     );
   end
 
@@ -388,9 +390,10 @@ module axl_fe_rob_byp #(
       .Width(DataW)
   ) u_second_data (
       .clk_i(clk_i),
-      .en_i (byp_cap),
-      .d_i  ((cand_hit != '0) ? byp_data1 : lb_data1),
-      .q_o  (second_data_q_o)
+      .test_mode_i(test_mode_i),
+      .en_i(byp_cap),
+      .d_i((cand_hit != '0) ? byp_data1 : lb_data1),
+      .q_o(second_data_q_o)
   );
 
   // The late bypass's slot and first beat.
@@ -402,9 +405,10 @@ module axl_fe_rob_byp #(
       .Width(DataW)
   ) u_lb_data (
       .clk_i(clk_i),
-      .en_i (byp_cap),
-      .d_i  (rsp_beats[rsp_meta.offset[OffW-1:BeatLog]]),
-      .q_o  (lb_data_q)
+      .test_mode_i(test_mode_i),
+      .en_i(byp_cap),
+      .d_i(rsp_beats[rsp_meta.offset[OffW-1:BeatLog]]),
+      .q_o(lb_data_q)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -19,6 +19,7 @@ module axl_fe_rob_rgen #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Line responses, written into the line storage
     input logic rsp_valid_i,  // response for a slot
     input logic [SlotW-1:0] rsp_slot_i,  // its slot
@@ -166,6 +167,7 @@ module axl_fe_rob_rgen #(
         .Depth(N)
     ) u_ram (
         .clk_i  (clk_i),
+        .test_mode_i(test_mode_i),
         .we_i   (rsp_valid_i),
         .waddr_i(rsp_slot_i),
         .wdata_i(rsp_rdata_i[p*RamW+:RamW]),
@@ -202,6 +204,7 @@ module axl_fe_rob_rgen #(
       .FallThrough(1'b1)
   ) u_out_fifo (
       .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (out_push),
@@ -233,9 +236,10 @@ module axl_fe_rob_rgen #(
       .Width($bits(rob_gen_t))
   ) u_gen_data (
       .clk_i(clk_i),
-      .en_i (gen_en),
-      .d_i  (gen_d),
-      .q_o  (gen_q)
+      .test_mode_i(test_mode_i),
+      .en_i(gen_en),
+      .d_i(gen_d),
+      .q_o(gen_q)
   );
 
   always_ff @(posedge clk_i) begin : p_infl_data

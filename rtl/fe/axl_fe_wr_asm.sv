@@ -30,6 +30,7 @@ module axl_fe_wr_asm #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, active low
+    input logic test_mode_i,  // scan test mode
     // AW channel
     input logic aw_valid_i,  // AW valid
     output logic aw_ready_o,  // AW queue has space
@@ -188,6 +189,7 @@ module axl_fe_wr_asm #(
       .Cfg(Cfg)
   ) u_aw_dec (
       .clk_i          (clk_i),
+      .test_mode_i    (test_mode_i),
       .rst_ni         (rst_ni),
       .aw_valid_i     (aw_valid_i),
       .aw_ready_o     (aw_ready_o),
@@ -419,6 +421,7 @@ module axl_fe_wr_asm #(
   // into the payload store, and read from there onto req_o while its request leaves.
   axl_fe_wr_req_queue u_req_queue (
       .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
       .rst_ni     (rst_ni),
       .in_ready_o (lreq_in_ready),
       .push_i     (lreq_push),
@@ -516,9 +519,10 @@ module axl_fe_wr_asm #(
       .Width($bits(axl_fe_pkg::wr_burst_t))
   ) u_cur_attr (
       .clk_i(clk_i),
-      .en_i (load),
-      .d_i  (cur_d),
-      .q_o  (cur_q)
+      .test_mode_i(test_mode_i),
+      .en_i(load),
+      .d_i(cur_d),
+      .q_o(cur_q)
   );
 
   assign cur_spm_q = cur_q.spm;
@@ -546,9 +550,10 @@ module axl_fe_wr_asm #(
       .Width(LineBits)
   ) u_line_buf (
       .clk_i(clk_i),
-      .en_i (w_fire && (cur_mode_q == ModeLine)),
-      .d_i  (merged_data),
-      .q_o  (lb_data_q)
+      .test_mode_i(test_mode_i),
+      .en_i(w_fire && (cur_mode_q == ModeLine)),
+      .d_i(merged_data),
+      .q_o(lb_data_q)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -15,6 +15,7 @@
 module axl_fe_wr_req_queue (
     input logic clk_i,  // clock
     input logic rst_ni,  // async reset, active low
+    input logic test_mode_i,  // scan test mode
     // Assembled line requests
     output logic in_ready_o,  // a request may be pushed
     input logic push_i,  // push a request
@@ -48,6 +49,7 @@ module axl_fe_wr_req_queue (
       .FallThrough(1'b0)
   ) u_req_queue (
       .clk_i      (clk_i),
+      .test_mode_i(test_mode_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (push_i),
@@ -92,9 +94,10 @@ module axl_fe_wr_req_queue (
         .Width($bits(axl_pkg::axl_req_data_t))
     ) u_pay (
         .clk_i(clk_i),
-        .en_i (push_i && (pay_wr_q == PayPtrW'(unsigned'(e)))),
-        .d_i  (axl_pkg::req_data(req_i)),
-        .q_o  (pay_q[e])
+        .test_mode_i(test_mode_i),
+        .en_i(push_i && (pay_wr_q == PayPtrW'(unsigned'(e)))),
+        .d_i(axl_pkg::req_data(req_i)),
+        .q_o(pay_q[e])
     );
   end
 

@@ -26,6 +26,7 @@ module axl_xbar #(
 ) (
     input  logic                             clk_i,             // clock
     input  logic                             rst_ni,            // asynchronous reset, low
+    input  logic                             test_mode_i,       // scan test mode
     // Configuration: hash_mask and port_weight are used; the other fields are not
     /* verilator lint_off UNUSEDSIGNAL */
     input  axl_pkg::axl_csr_t                csr_i,             // register values
@@ -141,6 +142,7 @@ module axl_xbar #(
           .HasData   (1'b1)
       ) u_voq (
           .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
           .rst_ni     (rst_ni),
           .in_valid_i (in_valid[r]),
           .in_ready_o (in_ready[r]),
@@ -166,6 +168,7 @@ module axl_xbar #(
           .Width(AuxW)
       ) u_aux_stage (
           .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
           .rst_ni     (rst_ni),
           .in_valid_i (req_valid_i[r]),
           .in_ready_o (req_ready_o[r]),
@@ -186,6 +189,7 @@ module axl_xbar #(
           .AuxSrc    (AuxSrc)
       ) u_voq (
           .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
           .rst_ni     (rst_ni),
           .in_valid_i (in_valid[r]),
           .in_ready_o (in_ready[r]),
@@ -268,6 +272,7 @@ module axl_xbar #(
         .NumPorts(Cfg.NumPorts)
     ) u_req_stage (
         .clk_i      (clk_i),
+        .test_mode_i(test_mode_i),
         .rst_ni     (rst_ni),
         .in_valid_i (bank_gnt_valid[k]),
         .in_ready_o (stage_ready[k]),
@@ -345,9 +350,10 @@ module axl_xbar #(
           .Width(RspW)
       ) u_rsp_stage (
           .clk_i(clk_i),
-          .en_i (rsp_load),
-          .d_i  (bank_rsp_i[gnt_idx]),
-          .q_o  (rsp_o[r])
+          .test_mode_i(test_mode_i),
+          .en_i(rsp_load),
+          .d_i(bank_rsp_i[gnt_idx]),
+          .q_o(rsp_o[r])
       );
     end else begin : gen_aux_rsp
       axl_xbar_pkg::xbar_rsp_meta_t rsp_meta;
@@ -355,9 +361,10 @@ module axl_xbar #(
           .Width(RspMetaW)
       ) u_rsp_stage (
           .clk_i(clk_i),
-          .en_i (rsp_load),
-          .d_i  (axl_xbar_pkg::split_rsp_meta(bank_rsp_i[gnt_idx])),
-          .q_o  (rsp_meta)
+          .test_mode_i(test_mode_i),
+          .en_i(rsp_load),
+          .d_i(axl_xbar_pkg::split_rsp_meta(bank_rsp_i[gnt_idx])),
+          .q_o(rsp_meta)
       );
       assign rsp_o[r] = axl_xbar_pkg::join_rsp_meta(rsp_meta);
     end

@@ -27,6 +27,9 @@ module axl_xbar_voq #(
 ) (
     input  logic                                  clk_i,        // clock
     input  logic                                  rst_ni,       // asynchronous reset, low
+    /* verilator lint_off UNUSEDSIGNAL */  // no queue storage and no clock gate with one bank
+    input  logic                                  test_mode_i,  // scan test mode
+    /* verilator lint_on UNUSEDSIGNAL */
     // Requester side
     input  logic                                  in_valid_i,   // request valid
     output logic                                  in_ready_o,   // request accepted
@@ -99,6 +102,7 @@ module axl_xbar_voq #(
           .FallThrough(1'b1)
       ) u_queue (
           .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
           .rst_ni     (rst_ni),
           .flush_i    (1'b0),
           .in_valid_i (q_push[k]),
@@ -149,9 +153,10 @@ module axl_xbar_voq #(
             .Width($bits(axl_req_data_t))
         ) u_slot_data (
             .clk_i(clk_i),
-            .en_i (slot_write),
-            .d_i  (in_data_i),
-            .q_o  (slot_data_q)
+            .test_mode_i(test_mode_i),
+            .en_i(slot_write),
+            .d_i(in_data_i),
+            .q_o(slot_data_q)
         );
 
         // A busy slot holds the data of the stored operation with data, the head's when the head
