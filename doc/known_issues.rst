@@ -291,6 +291,14 @@ built), four more new tests failed where they had not run before, and are listed
   examined; until it is, a stale poison mark in memory after a full-line write on Gateway is
   not excluded.
 
+Two new unit tests of the scan test mode, written from the integration guide's "Test and DFT"
+section before the RTL has the ``test_mode_i`` ports, fail on this RTL and are listed in
+``dv/tests/known_failures.list``: ``unit/tb_axl_test_mode_gate`` (the gated ``axl_cg_reg`` does
+not load without ``en_i`` in test mode: its clock gate's test enable is tied low) and
+``unit/tb_axl_test_mode_rst`` (``axl_rst_sync`` has no bypass: ``rst_no`` rises two edges after
+``rst_ni``). Both passed seeds 1 and 2 on a copy of the cells with the port added as the guide
+specifies (not committed); they leave the list when the test-mode RTL is in.
+
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
 
@@ -398,11 +406,6 @@ Weaknesses found by review, probes or measurement
        SDC's input and output delays (20% of the period each side); the paths between units
        of the Controller top level are timed by those budgets only, and no layout of the top
        level (units placed together, with the bank and front ends) exists.
-   * - Simulation fill of the RAM models
-     - The simulation-only fill of a RAM's content (``axl_pkg::sim_ram_seed`` and
-       ``sim_ram_next``, or zero under ``+axl_ram_zero``) is written out in each RAM model:
-       ``axl_ram_1p``, ``axl_ram_2p``, the new ``axl_ram_2p_be`` and the two ASAP7 macro models.
-       One shared task would serve them all; not done in this release.
    * - Gate-level testbench top
      - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
        of the RTL, kept in step by hand; a change of the RTL testbench top that is not carried

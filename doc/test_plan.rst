@@ -921,6 +921,30 @@ Clock-gated register group (``tb_axl_cg_reg``, ``dv/unit/common/``)
   ``dv/mutants/``): a gate without the enable latch (``clk & en``), an enable form that ignores
   ``en_i`` and a gated form that loads on the falling edge each fail the bench.
 
+Scan test mode of the clock gates (``tb_axl_test_mode_gate``, ``dv/unit/common/``)
+  From the integration guide's "Test and DFT" table: ``axl_clk_gate`` with ``test_en_i`` on the
+  test mode, an ``axl_cg_reg`` of 8 bits (gated form) and one of 2 bits (enable form), all on one
+  random ``en_i`` (high in about a fifth of the cycles) and ``d_i``. Three phases of 3,000
+  cycles: test mode off, on (set in a low phase and held), off. ``clk_o`` against
+  ``clk_i`` and the enable latched in the low phase (in test mode: every high phase passes),
+  at every time step away from the edges; each register after every rising edge against the
+  cell's rule (gated form: loads at every edge in test mode; enable form: only with ``en_i``).
+  Fails unless the gated register loaded without ``en_i`` in at least half of the test-mode
+  cycles. The cells are connected with ``.*`` to signals named as their ports, so the bench also
+  builds on an RTL without ``test_mode_i``: on such an RTL (this branch before the test-mode
+  ports) it fails at the first test-mode edge ("cg_reg 8 bits (gated form): q_o bd, expected 10
+  (test mode 1, en 0)", seed 1); on a copy of the cells with ``test_mode_i`` added as the guide
+  specifies (not committed) it passed seeds 1 and 2.
+
+Scan test mode of the reset synchronizer (``tb_axl_test_mode_rst``, ``dv/unit/common/``)
+  ``axl_rst_sync`` with 2 and 3 stages, ``rst_ni`` pulses at random points (shorter than a
+  period included), 300 per phase: test mode off (the synchronized model), on with the clock
+  running, on with the clock stopped (``rst_no = rst_ni`` at every step, no clock needed), off
+  again; test mode changes only while ``rst_ni`` is low. Connected with ``.*`` as above: on an
+  RTL without ``test_mode_i`` it fails at the first release in test mode ("rst_sync 0: rst_no 0,
+  expected 1 (test mode 1, rst_ni 1, 0 edges)", seed 1); on the copy with the bypass as specified
+  it passed seeds 1 and 2.
+
 RAM-backed FIFO (``tb_axl_fifo_ram``, ``dv/unit/common/``)
   Four instances of ``axl_fifo_ram`` (``Width`` x ``Depth``: 16 x 2, 70 x 5, 9 x 16, 32 x 100)
   against a queue model, every cycle: ``count_o``, ``out_valid_o = count != 0``, ``in_ready_o
