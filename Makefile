@@ -179,6 +179,12 @@ lint-format: tools
 	         echo "ERROR: files above need verible-verilog-format --inplace" >&2; exit 1; }
 	@$(VLINT) --ruleset=none --rules=line-length=length:100 $(FMT_SRCS) \
 	    > $(BUILD)/lint/verible-lint.log 2>&1 || { cat $(BUILD)/lint/verible-lint.log; exit 1; }
+	@# Verible's line-length rule skips lines that hold only a comment (// or /* */): every line
+	@# of every kind is counted here, in bytes (the sources are ASCII).
+	@LC_ALL=C awk 'length > 100 { printf "%s:%d: %d columns\n", FILENAME, FNR, length; n++ } \
+	    END { exit n > 0 }' $(FMT_SRCS) > $(BUILD)/lint/line-length.log 2>&1 \
+	    || { cat $(BUILD)/lint/line-length.log; \
+	         echo "ERROR: lines above over 100 columns" >&2; exit 1; }
 
 # One stamp per unit and tool, so that the units lint in parallel.
 LINT_UNIT_STAMPS := $(foreach u,$(LINT_UNITS),$(BUILD)/lint/unit/$(call unit_mod,$(u)).ok)

@@ -64,8 +64,8 @@ interface axl_axi_dram_if #(
   logic [DataW/64-1:0] r_user;  // poison, one bit per 64 data bits
 
   // Not every class uses every clocking-block signal in every bench.
-  // The testbench top sets the DRAM model's valid and ready signals idle at time zero, before the first clocking-block
-  // drive, so that they are low during reset from the start.
+  // The testbench top sets the DRAM model's valid and ready signals idle at time zero, before the
+  // first clocking-block drive, so that they are low during reset from the start.
   /* verilator lint_off MULTIDRIVENPROC */
   /* verilator lint_off UNUSEDSIGNAL */
   clocking sub_cb @(posedge clk);

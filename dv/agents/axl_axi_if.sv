@@ -65,8 +65,8 @@ interface axl_axi_if #(
   logic             r_last;
 
   // Not every class uses every clocking-block signal in every bench.
-  // The testbench top sets the requester's valid and ready signals idle at time zero, before the first clocking-block
-  // drive, so that they are low during reset from the start.
+  // The testbench top sets the requester's valid and ready signals idle at time zero, before the
+  // first clocking-block drive, so that they are low during reset from the start.
   /* verilator lint_off MULTIDRIVENPROC */
   /* verilator lint_off UNUSEDSIGNAL */
   clocking req_cb @(posedge clk);

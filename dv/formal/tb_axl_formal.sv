@@ -3,9 +3,9 @@
 // One random bench per proved parameterization of the FIFO, spill register and round-robin
 // arbiter wrappers, and of the QoS-scaled weighted arbiter's (the same parameters as the .sby
 // tasks), plus FIFOs of depth 7 and QoS-scaled weighted arbiters of four requesters with 2-bit
-// weights and of six at the crossbar's widths, beyond what the proofs cover. Each bench drives its wrapper at random; the
-// wrappers' concurrent assertions and the cells' own do the checking (an assertion failure is
-// an %Error line, which fails the run). The clock runs for
+// weights and of six at the crossbar's widths, beyond what the proofs cover. Each bench drives its
+// wrapper at random; the wrappers' concurrent assertions and the cells' own do the checking (an
+// assertion failure is an %Error line, which fails the run). The clock runs for
 // Cycles cycles with an asynchronous reset at the start and NumResets more at random cycles in
 // the middle of traffic. At the end every bench must have exercised its checks at least
 // MinChecks times and reached its corner case at least once, or the test fails.

@@ -6,11 +6,11 @@
 // lines: Store and Load of the eight operations at 1, 2, 4 and 8 bytes, Swap at 1 to 8 bytes,
 // Compare at every outbound size up to the port width (compare value equal and not equal,
 // address at the start and at the midpoint of the outbound window), and Store and Load of the
-// eight operations at every size in big-endian order (AWATOP[3]). Operands sit in the first 16 bytes of each line; at the
-// same time every port sends plain writes to the other 48 bytes of those lines and whole-line
-// reads. The test keeps its own value of every operand location from the reference model's
-// atomic rules (axl_ref_amo) and checks each returned old value and, at the end, the final
-// values exactly; the scoreboard checks every plain read of the lines.
+// eight operations at every size in big-endian order (AWATOP[3]). Operands sit in the first 16
+// bytes of each line; at the same time every port sends plain writes to the other 48 bytes of those
+// lines and whole-line reads. The test keeps its own value of every operand location from the
+// reference model's atomic rules (axl_ref_amo) and checks each returned old value and, at the end,
+// the final values exactly; the scoreboard checks every plain read of the lines.
 // Phase 2 (refused): two beats, AWLOCK,
 // FIXED burst, operand over 8 bytes, Compare of one byte, misaligned address, and the
 // scratchpad window: SLVERR on B and on every R beat, memory unchanged.

@@ -5,12 +5,12 @@
 // dirty victim during eviction).
 //
 // 1. Victim re-miss (victim_remiss), twice the iterations: every way of one set
-//    (the target) and of another set of the same bank (the filler) is written (dirty); the DRAM models stop taking write addresses
-//    and write data; 2 to 7 reads of new lines (sweeping over the iterations) evict filler
-//    lines, whose write-backs fill the memory-side manager; then (NumWb - 2) / 2 reads (at
-//    least one) evict dirty target lines, which stay in the bank's write-back buffer where the
-//    filler count matches what the memory side takes; another port reads
-//    every target line again, and each read of a victim still in the buffer is a new miss to
+//    (the target) and of another set of the same bank (the filler) is written (dirty); the DRAM
+//    models stop taking write addresses and write data; 2 to 7 reads of new lines (sweeping over
+//    the iterations) evict filler lines, whose write-backs fill the memory-side manager; then
+//    (NumWb - 2) / 2 reads (at least one) evict dirty target lines, which stay in the bank's
+//    write-back buffer where the filler count matches what the memory side takes; another port
+//    reads every target line again, and each read of a victim still in the buffer is a new miss to
 //    its line. The DRAM channels open again after a while; the re-reads must return the data.
 //    Then, for every configuration (the step above needs more write-back entries than the
 //    Controller's two to leave a victim in the buffer), the same race with slow write

@@ -10,8 +10,8 @@
 // free data-array cycle for the next cycle (drain_plan_i, decided at S3), the lowest entry that
 // stays valid into that cycle (neither drained nor dropped now) is drained in it: its index and
 // drain_valid_o are registered, its {set, way} is given the cycle before (drain_next_addr_o, for
-// the bank's address register), drain_data_o is the entry's content in the drain cycle. A drain and a write of the same entry in one cycle keep the entry, holding the
-// written line.
+// the bank's address register), drain_data_o is the entry's content in the drain cycle. A drain and
+// a write of the same entry in one cycle keep the entry, holding the written line.
 // Latency: a write is visible to lookups in the next cycle; a drain is planned a cycle ahead.
 // No handshake.
 `include "axl_assert.svh"

@@ -1,13 +1,13 @@
 // Patrol scrubber of one bank: every `interval_i` cycles, while `enable_i`, it presents the next
-// (set, way) of the bank as a scrub step; a new interval_i applies at once, also while enabled. The step enters the pipeline at S1 at the lowest
-// priority (step_take_i); at S3 it either passes (step_done_i: the tags of the set are checked
-// and corrected, and the line of the way is read at S4 and checked at S5 if it holds data) or is
-// dropped by a set hazard (step_drop_i), in which case it is presented again at once. The walk
-// goes through every way of a set, then the next set, and wraps around. A step that has waited
-// the smaller of interval_i and UrgentWait cycles for S1 is flagged urgent (step_urgent_o) and
-// then goes ahead of requests, so that request traffic cannot starve the scrubber.
-// Latency: the interval counts from the cycle after a step passes S3. Handshakes: step_valid_o
-// is held until step_take_i; at most one step is in the pipeline.
+// (set, way) of the bank as a scrub step; a new interval_i applies at once, also while enabled. The
+// step enters the pipeline at S1 at the lowest priority (step_take_i); at S3 it either passes
+// (step_done_i: the tags of the set are checked and corrected, and the line of the way is read at
+// S4 and checked at S5 if it holds data) or is dropped by a set hazard (step_drop_i), in which case
+// it is presented again at once. The walk goes through every way of a set, then the next set, and
+// wraps around. A step that has waited the smaller of interval_i and UrgentWait cycles for S1 is
+// flagged urgent (step_urgent_o) and then goes ahead of requests, so that request traffic cannot
+// starve the scrubber. Latency: the interval counts from the cycle after a step passes S3.
+// Handshakes: step_valid_o is held until step_take_i; at most one step is in the pipeline.
 `include "axl_assert.svh"
 
 module axl_scrub #(

@@ -9,8 +9,8 @@
 // routed by the kind bit of their tag; every response is accepted (rsp_ready_o is high), since
 // a slot or entry is reserved before its request leaves.
 // Latency: unloaded read hit, the request register loads at the AR handshake edge; a response
-// is on R in the cycle it arrives (reorder buffer bypass, R FIFO fall-through). Writes: last W beat of a line -> request
-// FIFO -> request register; last acknowledgement -> B valid after two cycles.
+// is on R in the cycle it arrives (reorder buffer bypass, R FIFO fall-through). Writes: last W beat
+// of a line -> request FIFO -> request register; last acknowledgement -> B valid after two cycles.
 // Handshakes: AXI valid/ready on every channel; valid/ready toward the crossbar.
 `include "axl_assert.svh"
 

@@ -13,8 +13,9 @@
 // axl_wb_ack_t. IDs are unique while outstanding, so the downstream may reorder freely.
 // Latency: refill handshake to AR valid one cycle (accept register bypassed), else two or more;
 // R handshake to fill beat valid one cycle; write-back handshake to AW valid one cycle and to
-// the first W beat two cycles; B to the acknowledgement two cycles. Every AXI output comes from a flop. r_ready_o and b_ready_o are
-// high whenever out of reset: neither R nor B ever waits for a bank.
+// the first W beat two cycles; B to the acknowledgement two cycles. Every AXI output comes from a
+// flop. r_ready_o and b_ready_o are high whenever out of reset: neither R nor B ever waits for a
+// bank.
 `include "axl_assert.svh"
 
 module axl_mem_mgr #(

@@ -2,11 +2,12 @@
 //
 // Each bank's event (no backpressure) enters a two-entry fall-through FIFO when the prefetcher
 // is enabled, its hint is not AXL_PF_NONE, its partition is enabled and its kind is not
-// reserved; an event that finds its FIFO full is dropped and flagged on drop_o. A round-robin arbiter over the FIFO heads loads
-// the output register, which splits the line into page and offset and computes page - 1 for
-// the page-crossing match. Latency: an event is in out_o the cycle after it arrives when its
-// FIFO is empty and the output register is free. Handshake: out_valid_o/out_ready_i,
-// valid/ready; out_valid_o comes from a flop. en_i low flushes the FIFOs and the register.
+// reserved; an event that finds its FIFO full is dropped and flagged on drop_o. A round-robin
+// arbiter over the FIFO heads loads the output register, which splits the line into page and offset
+// and computes page - 1 for the page-crossing match. Latency: an event is in out_o the cycle after
+// it arrives when its FIFO is empty and the output register is free. Handshake:
+// out_valid_o/out_ready_i, valid/ready; out_valid_o comes from a flop. en_i low flushes the FIFOs
+// and the register.
 `include "axl_assert.svh"
 
 module axl_pf_evt #(

@@ -16,11 +16,11 @@
 // and returns it on the fill beat interface in WRAP order from the critical beat, after a random
 // latency, with random gaps between the beats of a refill and between refills, idle cycles,
 // beats of different refills interleaved or refills returned whole in order, and in the error
-// phase SLVERR or DECERR on one to all beats of a refill; it applies write-backs with their strobes at the wb handshake and
-// acknowledges them after a random latency in any order. Applying a write-back at its handshake
-// and reading a refill at its handshake is the order the memory-side manager guarantees (a
-// refill waits for the B of every earlier write-back of its line). No beat carries poison here
-// (tb_axl_bank_ecc_body has the poison checks).
+// phase SLVERR or DECERR on one to all beats of a refill; it applies write-backs with their strobes
+// at the wb handshake and acknowledges them after a random latency in any order. Applying a
+// write-back at its handshake and reading a refill at its handshake is the order the memory-side
+// manager guarantees (a refill waits for the B of every earlier write-back of its line). No beat
+// carries poison here (tb_axl_bank_ecc_body has the poison checks).
 // Checks: every read (its need_words), atomic and scratchpad response against byte-accurate
 // reference memories updated at the acceptance of each write or atomic (requests to one line are
 // performed in arrival order, so a read returns exactly the writes accepted before it;

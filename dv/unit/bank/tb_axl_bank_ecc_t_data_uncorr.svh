@@ -1,5 +1,5 @@
-// Test data_uncorr of the bank ECC testbench, a task of tb_axl_bank_ecc_body (included in its module
-// scope; it uses the body's state, requests and checks).
+// Test data_uncorr of the bank ECC testbench, a task of tb_axl_bank_ecc_body (included in its
+// module scope; it uses the body's state, requests and checks).
 // Double-bit data error, per 64-bit word (doc/bank.rst, "Errors"): a read answers OKAY with
 // rsp.poison naming the word (the other words checked) and one AXL_ERR_DATA_UNCORR record; the
 // word is stored again with the poison mark (its check bits XOR PoisonEcc); a partial write of

@@ -1,5 +1,5 @@
-// Test scrub_traffic of the bank ECC testbench, a task of tb_axl_bank_ecc_body (included in its module
-// scope; it uses the body's state, requests and checks).
+// Test scrub_traffic of the bank ECC testbench, a task of tb_axl_bank_ecc_body (included in its
+// module scope; it uses the body's state, requests and checks).
 // Scrub steps under back-to-back read hits: a step that waited UrgentWait cycles goes ahead
 // of requests, so steps keep being taken at no less than one per UrgentWait plus the
 // interval and the passage.

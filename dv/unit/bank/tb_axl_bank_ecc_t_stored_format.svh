@@ -1,5 +1,5 @@
-// Test stored_format of the bank ECC testbench, a task of tb_axl_bank_ecc_body (included in its module
-// scope; it uses the body's state, requests and checks).
+// Test stored_format of the bank ECC testbench, a task of tb_axl_bank_ecc_body (included in its
+// module scope; it uses the body's state, requests and checks).
 // -------------------------------------------------------------------------------------------
 // Tests
 // -------------------------------------------------------------------------------------------

@@ -4,11 +4,11 @@
 // read miss is answered from the beats of its refill once every beat holding one of its
 // need_words has arrived, CritLatMin to CritLatMax cycles after the last of those beats, and so
 // before the line's last beat when that beat holds none of them and comes more than CritLatMax
-// cycles after them; the beats come GapSlow cycles apart, so that the difference shows. Cases: the critical beat's words; one word; the
-// critical beat and the next; the whole line; a needed word in the beat before the critical
-// one (it arrives last); back-to-back beats; a primary with two secondary read targets and a
-// third read accepted after the primary's answer, which must all be answered after the last
-// beat (the FILL answers them) with the whole line.
+// cycles after them; the beats come GapSlow cycles apart, so that the difference shows. Cases: the
+// critical beat's words; one word; the critical beat and the next; the whole line; a needed word in
+// the beat before the critical one (it arrives last); back-to-back beats; a primary with two
+// secondary read targets and a third read accepted after the primary's answer, which must all be
+// answered after the last beat (the FILL answers them) with the whole line.
 localparam int unsigned RestartCases = 7;
 localparam int unsigned GapSlow = 24;  // cycles between two beats of a slow refill
 

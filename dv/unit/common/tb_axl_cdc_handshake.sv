@@ -5,9 +5,10 @@
 // once, in order and intact, that nothing arrives that was not sent, that one transfer at a
 // time is in flight (src_ready_o is low while two accepted payloads are undelivered: one may
 // wait at the destination output while the next crosses), that dst_valid_o holds with a
-// stable payload until taken and does not follow dst_ready_i within the cycle. Both domains are reset in the middle of traffic (asserted together,
-// released each on its own clock); the source offers nothing until both are out of reset.
-// At the end the source stops and everything accepted must be delivered.
+// stable payload until taken and does not follow dst_ready_i within the cycle. Both domains are
+// reset in the middle of traffic (asserted together, released each on its own clock); the source
+// offers nothing until both are out of reset. At the end the source stops and everything accepted
+// must be delivered.
 module tb_axl_cdc_handshake;
 
   localparam int unsigned NumDut = 2;
