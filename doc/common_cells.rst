@@ -108,14 +108,17 @@ Valid/ready handshake rule used throughout: a transfer happens in a cycle in whi
        of the address being written in the same cycle returns the old data. With ``AXL_ASAP7``
        defined, arrays over ``FlopMaxBits`` bits map onto the platform's one-read-one-write
        fakeregfile macros (tiled in width and depth); the flop form gates the clock of each word
-       and of the read data register.
+       and of the read data register. It is ``axl_ram_2p_be`` with every byte lane enabled
+       (instance ``u_be``), so the flop model, the tiling and the simulation fill exist once.
    * - ``axl_ram_2p_be``
-     - ``axl_ram_2p`` with byte write enables: a write stores the bytes whose ``wbe_i`` bit is
-       set. Parameters ``Width`` (whole bytes), ``Depth``, ``FlopMaxBits`` (as ``axl_ram_2p``).
+     - The two-port RAM with byte write enables: a write stores the byte lanes whose ``wbe_i``
+       bit is set (the last lane holds ``Width`` mod 8 bits when ``Width`` is not a whole number
+       of bytes). Parameters ``Width``, ``Depth``, ``FlopMaxBits`` (as ``axl_ram_2p``).
        Ports ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``, ``wbe_i``, ``re_i``, ``raddr_i``,
-       ``rdata_o``; same latency and old-data rule. On macros the byte enables drive the
-       fakeregfile macros' per-bit ``wmask_in``; the flop form is a flop array with a per-byte
-       enable (no clock gate per word). Used by the MSHR line buffer.
+       ``rdata_o``; same latency and old-data rule. On macros the lane enables drive the
+       fakeregfile macros' per-bit ``wmask_in``; the flop form gates the clock of each word (a
+       write clocks only its word, whose flops load the enabled lanes) and of the read data
+       register. Used by the MSHR line buffer and, with every lane enabled, by ``axl_ram_2p``.
    * - ``axl_clk_gate``
      - Clock gate wrapper (latch-based in the behavioural model, kept as a black box in
        Yosys elaboration). Ports ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
@@ -213,11 +216,14 @@ checks are ``gen_chk_*`` blocks.
   together. Assertions: ``a_src_stable`` (input handshake rule), ``a_src_payload_held``,
   ``a_src_known``, ``a_dst_stable``, ``a_dst_known``, each on its own clock and reset.
 
-``axl_ram_1p``, ``axl_ram_2p``
+``axl_ram_1p``, ``axl_ram_2p``, ``axl_ram_2p_be``
   Behavioural model: an unpacked array written in a plain ``always`` block (the simulation-only
   fill in an ``initial`` block also writes it, which ``always_ff`` forbids) and a registered read
-  that updates only on a read. The fill uses ``$urandom`` per 32-bit slice; ``+axl_ram_zero``
-  zero-fills. An out-of-range address is not checked (the cells have no reset, so such a check
+  that updates only on a read. The fill of every RAM model (these cells and the macro models
+  ``axl_fakeram_model`` and ``axl_fakeregfile_model``) is one package function,
+  ``axl_pkg::sim_ram_word``: each word from the model's own xorshift64 generator (started by
+  ``axl_pkg::sim_ram_seed`` from the instance path and ``+seed``), one draw per 64 bits, never
+  from the simulator's random stream; ``+axl_ram_zero`` zero-fills. An out-of-range address is not checked (the cells have no reset, so such a check
   would fire on random state before the units' reset); the model drops such a write. Assertions:
   ``a_known_req`` / ``a_known_wr`` / ``a_known_rd`` (address known when a request is known to be
   high).
@@ -264,13 +270,16 @@ checks are ``gen_chk_*`` blocks.
   written, so it does not depend on the last assumption; the MSHR line buffer does read an entry
   in the cycle a merge or a refill beat writes it, and overrides the read word with that write
   from a bypass register (``bank.rst``, MSHR "Storage"), which is right with old or new data. The flop array
-  of the behavioural ``axl_ram_2p`` is declared at module scope (``u_ram.mem``), where the
-  testbench's error injection writes it; with a macro it is unused and synthesis drops it.
+  of the behavioural ``axl_ram_2p_be`` is declared at module scope (``mem``; ``u_be.mem`` of an
+  ``axl_ram_2p``), where a testbench's error injection can write it; with a macro it is unused
+  and synthesis drops it.
 
-  Clock gating of the ``axl_ram_2p`` flop form (the form that serves simulation and the arrays
-  of at most ``FlopMaxBits`` bits on ASAP7): a generate loop over the words (``gen_word[w]``)
-  holds, per word, the decoded write enable ``word_we[w]``, one ``axl_clk_gate`` on it and one
-  plain ``always @(posedge clk_word)`` block that writes ``mem[w]`` only. Each element of ``mem``
+  Clock gating of the ``axl_ram_2p_be`` flop form (the form that serves simulation and the arrays
+  of at most ``FlopMaxBits`` bits on ASAP7, for ``axl_ram_2p`` too): a generate loop over the
+  words (``gen_word[w]``) holds, per word, the decoded write enable ``word_we[w]``, one
+  ``axl_clk_gate`` on it and one plain ``always @(posedge clk_word)`` block that writes ``mem[w]``
+  only, the enabled lanes from ``wdata_i`` and the others from ``mem[w]`` (with every lane
+  enabled, as from ``axl_ram_2p``, that select is constant and synthesis removes it). Each element of ``mem``
   thus has one driver, and ``mem`` stays the module-scope array that the testbenches and the
   ``initial`` fill write. slang ``-Weverything`` accepts this form (the ``always`` blocks are not
   ``always_ff``, and each writes a distinct constant element); Verilator's ``MULTIDRIVEN``

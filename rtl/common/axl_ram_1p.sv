@@ -130,20 +130,15 @@ module axl_ram_1p #(
     assign rdata_o = rdata_q;
 
     initial begin : p_fill
-      logic [Width-1:0] word;
+      // rng is read and advanced by sim_ram_word (inout), which Verilator does not count as a use.
+      /* verilator lint_off UNUSEDSIGNAL */
       longint unsigned rng;
+      /* verilator lint_on UNUSEDSIGNAL */
       bit zero;
       zero = $test$plusargs("axl_ram_zero") != 0;
       rng  = axl_pkg::sim_ram_seed($sformatf("%m"));
       for (int unsigned i = 0; i < Depth; i++) begin
-        word = '0;
-        if (!zero) begin
-          for (int unsigned j = 0; j < (Width + 63) / 64; j++) begin
-            rng  = axl_pkg::sim_ram_next(rng);
-            word = Width'({word, rng});
-          end
-        end
-        mem[i] = word;
+        mem[i] = Width'(axl_pkg::sim_ram_word(rng, Width, zero));
       end
     end
 `endif

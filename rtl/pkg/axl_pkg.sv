@@ -653,6 +653,25 @@ package axl_pkg;
     y = y ^ (y >> 7);
     return y ^ (y << 17);
   endfunction
+
+  // Widest word that sim_ram_word fills; bits of a wider word above it start at zero.
+  localparam int unsigned SimRamMaxW = 4096;
+
+  // Initial content of the next word of a RAM model of `width` bits (the low `width` bits of
+  // the result): the generator `rng` advanced once per 64 bits, the latest draw in the low bits;
+  // zero with `zero` (+axl_ram_zero). Every RAM model fills its array through this function.
+  function automatic logic [SimRamMaxW-1:0] sim_ram_word(inout longint unsigned rng,
+                                                         input int unsigned width, input bit zero);
+    logic [SimRamMaxW-1:0] word;
+    word = '0;
+    if (!zero) begin
+      for (int unsigned j = 0; j < (width + 63) / 64; j++) begin
+        rng  = sim_ram_next(rng);
+        word = {word[SimRamMaxW-65:0], rng};
+      end
+    end
+    return word;
+  endfunction
 `endif
 
 endpackage
