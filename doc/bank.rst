@@ -971,7 +971,8 @@ that two write-backs of one line never overlap downstream. ``wb_o``'s data, stro
 come from the RAM's output register (or, for a push that entered the stage directly, from a
 bypass register loaded at the push, since the RAM returns a word two cycles after its write),
 or with the data in flops from the entry named by the stage; the line from the entry's line
-register. A push can be handed over in the next cycle and a stream of write-backs leaves at one
+register. The select between the RAM and the bypass register is control state, reset to the RAM;
+the bypass register is datapath, loaded only at such a push. A push can be handed over in the next cycle and a stream of write-backs leaves at one
 per cycle, the same cycles as with the payload selected from flops. The wb handshake
 marks the record ``handed`` and the data entry ``handed``; the data entry is free one cycle later.
 That cycle matters: the S3 lookup vector of a miss reaches the MSHR's ``wb_wait`` at S4 through

@@ -264,8 +264,12 @@ module axl_wbuf #(
       .q_o  (byp_q)
   );
 
-  always_ff @(posedge clk_i) begin : p_byp_sel
-    if (ord_pop || out_byp) begin
+  // The select is control state: reset, so that wb_o never comes from a bypass register that
+  // no push loaded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_byp_sel
+    if (!rst_ni) begin
+      byp_sel_q <= 1'b0;
+    end else if (ord_pop || out_byp) begin
       byp_sel_q <= out_byp;
     end
   end
