@@ -270,14 +270,8 @@ unit test; 208 passed, 21 failed, before the rewritten poison tests and bank ben
 built), four more new tests failed where they had not run before, and are listed in
 ``dv/tests/known_failures.list``:
 
-- ``smoke/maint_clean_wb``: "case 2 never reached": on two banks of eight ways the test's
-  stimulus does not bring about its second case (a set/way CLEAN of a set whose dirty line was
-  just evicted). Passes on Controller.
 - ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
   expects 16 and 16. Passes on Controller and Gateway. Not examined.
-- ``smoke/pf_age``: at a 270-cycle gap between demand reads 16 prefetches were issued where a
-  saturated stream age (start depth 1) gives 2. Passes on Controller. Not examined; the
-  prefetcher's age on the smoke point is therefore not shown to saturate.
 - ``gateway/inj_random``: the bounded SLVERR check rejects one SLVERR (cycle 6874, port 0, line
   ``0021fd9d4`` word 6), whose line and word are those of an uncorrectable error record that a
   register injection produced; the check's tie of an answer to its injection misses this case
@@ -298,6 +292,25 @@ not load without ``en_i`` in test mode: its clock gate's test enable is tied low
 ``unit/tb_axl_test_mode_rst`` (``axl_rst_sync`` has no bypass: ``rst_no`` rises two edges after
 ``rst_ni``). Both passed seeds 1 and 2 on a copy of the cells with the port added as the guide
 specifies (not committed); they leave the list when the test-mode RTL is in.
+
+Two of those were faults of the tests' stimulus, not of the RTL, and pass now (smoke point,
+seed 1, ``make BUILD=... .../test/smoke/<test>.1.res``); they have left the list:
+
+- ``smoke/pf_age``: its first case was sent during the banks' reset sweep (``bank.rst``,
+  "Replacement state": no request is accepted for ``Sets * Ways`` cycles after reset, 512 on
+  the smoke point, 256 on Controller), so both demand reads, 270 cycles apart at the port,
+  reached the bank and the prefetcher a few cycles apart; the stream was confirmed at a small
+  age with the maximum depth (16 to 18 prefetches counted with re-issues, seeds 1 to 3), and
+  only the first case failed. The test now reads one line of each bank with hint none and waits
+  for the answers before its first case: all six cases pass (2, 2, 2, 2, 3, 3 prefetches).
+- ``smoke/maint_clean_wb``: case 2 issues a set/way CLEAN of every way of the dirty line's set
+  and then the CLEAN_INVAL by address, through the four-command queue. Every set/way command
+  ends with the write-back barrier, so the command of the line's way completes only after its
+  write-back; with eight ways and the line in an early way, the queue stays full until that
+  write-back is in memory, and the CLEAN_INVAL is issued too late for the case to count (0 of
+  3 trials). The line is now allocated in the set's last way (``PART_WAYS0`` holds that way
+  alone while the line is written, then is restored): 3 of 3 trials reach the case, and the
+  completions come after the write-backs.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.

@@ -16,7 +16,13 @@
 //    write-back is in memory.
 // 2. A set/way CLEAN of every way of a dirty line's set, then a CLEAN_INVAL by address of the
 //    line: the last command completes only after the line's write-back; the line read back
-//    (scoreboard) holds the value.
+//    (scoreboard) holds the value. The line is allocated in the set's last way (PART_WAYS0 of
+//    the test's partition holds that way alone while it is written; registers document,
+//    "Partition change"), so that the CLEAN of its way is the last set/way command: the
+//    commands of the other ways find nothing to write back and complete at once, and the
+//    CLEAN_INVAL enters the four-command queue while the write-back is in flight. With the
+//    line in a way cleaned early, the queue (full with eight ways) holds the CLEAN_INVAL back
+//    until that write-back is in memory, and the case is not reached.
 // 3. Two cleans of one dirty line in a row, by address and by set and way: the younger completes
 //    only after the write-back that the older pushed.
 // A case whose write-back reached memory before the command was issued is not counted; each
@@ -187,9 +193,15 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     longint t_cmd;
     int unsigned set;
     axl_axi_txn r;
+    bit [31:0] part_ways;
     set = 6 + 7 * trial;
     l   = fresh_line(set);
+    reg_rd(RegPartWays0, part_ways);
+    reg_wr(RegPartWays0, 32'(1) << (cfg.num_ways - 1));
+    wait_drain();
     dirty(1 % int'(cfg.num_ports), l, v);
+    reg_wr(RegPartWays0, part_ways);
+    wait_drain();
     watching = 1'b1;
     fork
       watch(l, v);

@@ -19,6 +19,11 @@
 // cycles (D = 2), below the saturation; both are well inside the band of ages (80 to 160) that
 // gives D = 2, since the age counts the cycles between the prefetcher's events, which follow the
 // AR handshakes by the bank's pipeline (the AR-to-AR gap is printed).
+//
+// Before the first case one line of each bank is read with hint none (no training) and waited
+// for: a bank accepts no request during its reset sweep (bank document, "Replacement state":
+// Sets * Ways cycles after reset, 512 on the smoke point), so demand reads sent before it ends
+// would reach the prefetcher a few cycles apart whatever their gap at the ports.
 class axl_test_pf_age extends axl_test_feat_base;
 
   localparam bit [33:0] PageBase = 34'h02C0_0000;
@@ -108,9 +113,27 @@ class axl_test_pf_age extends axl_test_feat_base;
     env.wait_quiet();
   endtask
 
+  // One line of each bank read with hint none, from the 4 KiB page below the cases' pages;
+  // returns once every bank has answered, so each bank has left its reset sweep.
+  task banks_ready();
+    axl_axi_txn t;
+    for (int unsigned b = 0; b < cfg.num_banks; b++) begin
+      bit [33:0] l;
+      l = PageBase - 34'd64;
+      while (env.ref_mem.map.bank_of(l) != b && l < PageBase - 34'd1) l++;
+      if (env.ref_mem.map.bank_of(l) != b)
+        fail($sformatf("no line of bank %0d below the pages", b));
+      t = gen.line_read(0, l, 6'd4);
+      t.user = {2'(axl_pkg::AXL_PF_NONE), 3'd0};
+      submit(t);
+    end
+    env.wait_quiet();
+  endtask
+
   virtual task body();
     bit [31:0] d;
     apb_start();
+    banks_ready();
     reg_rd(RegPfDepth, d);
     max_depth = int'(d[6:0]);
     note($sformatf("PF_DEPTH %h: MAX_DEPTH %0d, BUDGET %0d", d, d[6:0], d[14:8]));
