@@ -42,10 +42,13 @@
 //
 // Poison: an R beat overlapping a word the model holds poisoned must answer SLVERR (axl_ref_mem,
 // "Poison"). Register-armed injections at places the model does not know (inj_armed): an R
-// beat or an atomic answered SLVERR where the model expects OKAY is accepted only when it
-// overlaps a word that an earlier accepted SLVERR tied to a double-bit injection, or when a
-// double-bit injection armed before its completion in the beat's bank, at the beat's word
-// index, is not tied to a word yet (it is then tied to that word); anything else is a mismatch.
+// beat or an atomic answered SLVERR where the model expects OKAY is accepted only when every
+// such answer so far can be explained at once: each answer names a word of its byte range as
+// the poisoned one, and each word so named is tied to its own double-bit injection, armed before
+// every answer that names the word, in the word's bank at the word's index. A beat that spans
+// two words may have either poisoned, so the tie of an earlier answer is not final: when a new
+// answer finds no free injection, the ties of all answers are searched again; an answer with no
+// such explanation is a mismatch.
 //
 // Beat accounting: every R beat is checked. Each read's beat count on the bus (the monitor's
 // r_count) must be ARLEN+1, each check must examine that many beats, and at the report the R
@@ -100,9 +103,10 @@ class axl_scoreboard;
   // the AW"; the monitors do not report WLAST, so the test names these IDs).
   bit wlast_fault_id[SbPorts][NumIds];
   // Double-bit injections armed by register (bank, 64-bit word index of the line, cycle of
-  // arming) and the word each was tied to by the first SLVERR it explains (see the header).
-  // A beat or atomic so answered is not checked for data (an atomic so answered wrote nothing);
-  // data answered OKAY is checked as always.
+  // arming), the SLVERR answers they explain (one entry per distinct byte range of 64-bit
+  // words, with its bank and its earliest answer) and the current explanation: the word each
+  // injection is tied to (see the header). A beat or atomic so answered is not checked for data
+  // (an atomic so answered wrote nothing); data answered OKAY is checked as always.
   typedef struct {
     int unsigned bank;
     int unsigned word;
@@ -110,8 +114,15 @@ class axl_scoreboard;
     bit tied;
     bit [36:0] at;  // word address, once tied
   } inj_t;
+  typedef struct {
+    bit [36:0] lo;  // first and last 64-bit word address of the answer's bytes (one line)
+    bit [36:0] hi;
+    int unsigned bank;
+    longint t_done;
+  } inj_obs_t;
   inj_t inj_q[$];
-  bit inj_word[bit [36:0]];  // words tied to an injection
+  inj_obs_t inj_obs[$];
+  int inj_word[bit [36:0]];  // tied words: index into inj_q of the injection of each
   int unsigned n_slverr_inj;  // SLVERR beats and atomics accepted through an injection
 
   // R beats: handshakes counted per port apart from the monitor (count_r_beat), beats the
@@ -1269,22 +1280,124 @@ class axl_scoreboard;
     inj_q.push_back(e);
   endfunction
 
-  // Whether SLVERR on bytes [lo, hi] of one line, answered by `t_done`, is explained by a
-  // double-bit injection: a word of the range already tied to one, or a free injection armed
-  // by then in the line's bank at the index of a word of the range (which it is tied to).
+  // Whether SLVERR on bytes [lo, hi] of one line, answered by `t_done`, is explained together
+  // with every SLVERR accepted before it (see the header); if so it is recorded.
   function bit inj_explains(bit [39:0] lo, bit [39:0] hi, longint t_done);
-    int unsigned b;
-    for (bit [36:0] w = lo[39:3]; w <= hi[39:3]; w++) if (inj_word.exists(w)) return 1'b1;
-    b = ref_mem.map.bank_of(lo[39:6]);
-    foreach (inj_q[k]) begin
-      if (inj_q[k].tied || inj_q[k].bank != b || inj_q[k].t_arm > t_done) continue;
-      for (bit [36:0] w = lo[39:3]; w <= hi[39:3]; w++) begin
-        if (w[2:0] == 3'(inj_q[k].word)) begin
-          inj_q[k].tied = 1'b1;
-          inj_q[k].at   = w;
-          inj_word[w]   = 1'b1;
+    inj_obs_t o;
+    inj_t saved[$];
+    int saved_word[bit [36:0]];
+    o.lo = lo[39:3];
+    o.hi = hi[39:3];
+    o.bank = ref_mem.map.bank_of(lo[39:6]);
+    o.t_done = t_done;
+    // A word of the range already tied, by an injection armed by then: nothing changes.
+    for (bit [36:0] w = o.lo; w <= o.hi; w++) begin
+      if (inj_word.exists(w) && inj_q[inj_word[w]].t_arm <= t_done) begin
+        if (!inj_seen(o)) inj_obs.push_back(o);
+        return 1'b1;
+      end
+    end
+    // A free injection for a word of the range: tied to it.
+    for (bit [36:0] w = o.lo; w <= o.hi; w++) begin
+      if (inj_word.exists(w)) continue;
+      foreach (inj_q[k]) begin
+        if (inj_fits(k, w, o)) begin
+          inj_tie(k, w);
+          inj_obs.push_back(o);
           return 1'b1;
         end
+      end
+    end
+    // Else every tie is chosen again, for all answers at once; none found: the ties stay.
+    saved = inj_q;
+    saved_word = inj_word;
+    inj_obs.push_back(o);
+    foreach (inj_q[k]) inj_q[k].tied = 1'b0;
+    inj_word.delete();
+    if (inj_solve()) return 1'b1;
+    void'(inj_obs.pop_back());
+    inj_q = saved;
+    inj_word = saved_word;
+    return 1'b0;
+  endfunction
+
+  // Injection `k` is free and may have poisoned word `w` before answer `o`.
+  function bit inj_fits(int k, bit [36:0] w, inj_obs_t o);
+    return !inj_q[k].tied && inj_q[k].bank == o.bank && w[2:0] == 3'(inj_q[k].word)
+        && inj_q[k].t_arm <= o.t_done;
+  endfunction
+
+  function void inj_tie(int k, bit [36:0] w);
+    inj_q[k].tied = 1'b1;
+    inj_q[k].at   = w;
+    inj_word[w]   = k;
+  endfunction
+
+  // Explains every recorded answer at once: a depth-first search over the answers in order,
+  // each taking a word of its range that is tied already (by an injection armed by then) or a
+  // free injection that fits a word not tied; on a dead end the last choice is undone and the
+  // next one tried. Options of answer i are numbered j = word offset * (injections + 1) + 1 + k
+  // (k = -1: the word is tied already). The answers are few (distinct SLVERR ranges of a run)
+  // and span two words at most, so the search stays small.
+  function bit inj_solve();
+    int n;
+    int nk;
+    int i;
+    int j;
+    int k;
+    int nopt;
+    bit found;
+    bit [36:0] w;
+    inj_obs_t o;
+    int choice[];
+    int made[];
+    n = inj_obs.size();
+    nk = inj_q.size();
+    choice = new[n];
+    made = new[n];
+    i = 0;
+    j = 0;
+    while (i >= 0 && i < n) begin
+      o = inj_obs[i];
+      nopt = int'(o.hi - o.lo + 1) * (nk + 1);
+      found = 1'b0;
+      for (; j < nopt; j++) begin
+        w = o.lo + 37'(j / (nk + 1));
+        k = j % (nk + 1) - 1;
+        if (k < 0) begin
+          found = inj_word.exists(w) && inj_q[inj_word[w]].t_arm <= o.t_done;
+        end else if (!inj_word.exists(w) && inj_fits(k, w, o)) begin
+          inj_tie(k, w);
+          found = 1'b1;
+        end
+        if (found) break;
+      end
+      if (found) begin
+        choice[i] = j;
+        made[i]   = k;
+        i++;
+        j = 0;
+      end else begin
+        i--;
+        if (i >= 0) begin
+          if (made[i] >= 0) begin
+            inj_word.delete(inj_q[made[i]].at);
+            inj_q[made[i]].tied = 1'b0;
+          end
+          j = choice[i] + 1;
+        end
+      end
+    end
+    return i == n;
+  endfunction
+
+  // Whether an answer of the same range is recorded already; its time becomes the earlier of
+  // the two (the tie that explains `o` explains that range by then).
+  function bit inj_seen(inj_obs_t o);
+    foreach (inj_obs[i]) begin
+      if (inj_obs[i].lo == o.lo && inj_obs[i].hi == o.hi) begin
+        if (o.t_done < inj_obs[i].t_done) inj_obs[i].t_done = o.t_done;
+        return 1'b1;
       end
     end
     return 1'b0;

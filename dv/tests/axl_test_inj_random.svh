@@ -5,11 +5,13 @@
 // word index: the test tells the scoreboard of every double-bit injection before arming it
 // (axl_scoreboard::inj_armed), and the scoreboard accepts SLVERR only on an R beat or an
 // atomic that overlaps a word one such injection can have reached (its bank, its word index,
-// armed before the response), each injection explaining one word (an atomic so answered wrote
-// nothing); any other SLVERR is a mismatch. Every beat answered OKAY must carry exactly the
-// data the model allows: a corrected single-bit error must be invisible, and an uncorrectable
-// one must never come back as OKAY data. Ends with a read-back of the pool. +txns=N sets the
-// count.
+// armed before the response), each injection explaining one word, all answers explained at
+// once (a 128-bit beat spans two words, either of which may be the poisoned one; an atomic so
+// answered wrote nothing); any other SLVERR is a mismatch. Each double-bit injection is
+// printed when armed and, at the end, with the word it was found to explain. Every beat answered
+// OKAY must carry exactly the data the model allows: a corrected single-bit error must be
+// invisible, and an uncorrectable one must never come back as OKAY data. Ends with a read-back of
+// the pool. +txns=N sets the count.
 class axl_test_inj_random extends axl_test_ras_base;
 
   int n_txns;
@@ -52,7 +54,11 @@ class axl_test_inj_random extends axl_test_ras_base;
       word = $urandom_range(7, 0);
       bitpos = $urandom_range(70, 0);
       dbl = $urandom_range(3, 0) == 0;
-      if (dbl) env.sb.inj_armed(bank, word, env.sb.now);
+      if (dbl) begin
+        env.sb.inj_armed(bank, word, env.sb.now);
+        note($sformatf("double-bit injection armed: bank %0d word %0d bit %0d", bank, word, bitpos
+             ));
+      end
       inj_arm(bank, word, bitpos, dbl);
       n_inj++;
       if (dbl) n_dbl++;
@@ -73,6 +79,18 @@ class axl_test_inj_random extends axl_test_ras_base;
     note($sformatf(
          "%0d injections armed (%0d double-bit), %0d error records read", n_inj, n_dbl, recs.size()
          ));
+    foreach (env.sb.inj_q[k]) begin
+      if (env.sb.inj_q[k].tied) begin
+        note($sformatf(
+             "double-bit injection %0d (bank %0d word %0d) explains the SLVERR of line %h word %0d",
+             k,
+             env.sb.inj_q[k].bank,
+             env.sb.inj_q[k].word,
+             env.sb.inj_q[k].at[36:3],
+             env.sb.inj_q[k].at[2:0]
+             ));
+      end
+    end
   endtask
 
   virtual function void check();
