@@ -324,6 +324,12 @@ Verification gaps
 
    * - Fault
      - State
+   * - Two-port RAM unit test
+     - ``tb_axl_ram`` checks ``axl_ram_2p`` at widths of whole bytes (8, 64, 72) only, and has no
+       instance of ``axl_ram_2p_be``, whose flop form now serves both (byte lanes, a partial last
+       lane for other widths, a clock gate per word). Partial lanes and byte enables are exercised
+       at the top level only: the replacement state's 3-bit and 15-bit arrays and the MSHR line
+       buffer (the smoke point's list, seed 1, on this RTL).
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
        point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the

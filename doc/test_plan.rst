@@ -579,11 +579,19 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        SLVERR on word 2's beats. A line poisoned in the DRAM model: an 8-byte write hit of the
        word leaves it poisoned (SLVERR), its write-back leaves the DRAM image with that word
        poisoned and the refill answers SLVERR there; a full-line write hit clears it (OKAY), and
-       its write-back leaves no word of the line poisoned in the DRAM image (refill OKAY).
+       its write-back leaves the DRAM image with the full-line write's data and no word of the
+       line poisoned (refill OKAY). That last eviction sends its 2 * Ways misses one at a time,
+       each installed before the next, so that the tree pseudo-LRU must replace the line; the
+       other evictions send them at once.
    * - ``inj_random``
      - Random traffic with register-armed injections (one in four double-bit) in random banks,
-       words and bits; SLVERR accepted anywhere (the model cannot know the lines hit), every
-       OKAY beat's data checked.
+       words and bits; every OKAY beat's data checked. SLVERR is accepted only where the
+       double-bit injections explain every SLVERR answer of the run at once: each answer names
+       a 64-bit word of its bytes, each word so named has its own injection, armed before the
+       answers that name it, in the word's bank at the word's index (a 128-bit beat spans two
+       words and may have either poisoned, so earlier ties are searched again when a new answer
+       finds none free). Each double-bit injection is printed when armed and, at the end, with
+       the word it explains.
    * - ``scrub``
      - Patrol scrubber: switched on at interval 1 during back-to-back atomics to set 0 (dropped
        steps); register-armed single-bit errors found by the scrubber (record kind, source
@@ -740,7 +748,10 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        appears in the DRAM model's memory (applied when B is presented) against the first
        ``MNT_STATUS`` read whose ``DONE_COUNT`` includes the command. Cases: a set/way CLEAN of
        a set whose dirty line was just evicted (write-back in flight, checked); set/way CLEANs of
-       every way of a dirty line's set then a CLEAN_INVAL by address (line read back); two
+       every way of a dirty line's set then a CLEAN_INVAL by address (line read back; the line
+       is allocated in the set's last way, ``PART_WAYS0`` holding that way alone while it is
+       written, so that the CLEAN_INVAL enters the command queue while the write-back is in
+       flight); two
        cleans of one dirty line in a row, by address and by set and way. A case whose
        write-back was already in memory is not counted; each case must be reached once.
    * - ``excl_plain_read``
@@ -773,7 +784,9 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        prefetcher is switched off and on, a stream is opened by a demand read of line 0 of a
        fresh page and confirmed with stride 2 by a read of line 2 ``gap`` cycles later; the
        counter must read ``1 + min(MaxDepth, 1 + floor(160 / min(gap, 255)))``. Gaps 270, 300,
-       400 and 700 cycles (saturated age: two prefetches) and 100 and 130 (three).
+       400 and 700 cycles (saturated age: two prefetches) and 100 and 130 (three). Before the
+       first case one line of each bank is read with hint none and answered, so that no demand
+       read waits out a bank's reset sweep (which would bring the two reads together).
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
