@@ -162,7 +162,16 @@ scoreboard mismatches, ``driver_byte_write`` by scoreboard mismatches of ``sw_dr
 (Controller), ``pf_forced_off`` by the performance verdict of ``perf_prefetch`` (Gateway);
 ``poison_wr_hit_clear`` not run, since that copy's ``poison_partial`` still checked the rule
 before the one poison rule and failed unmodified. The rewritten ``poison_partial`` passes on the
-RTL (Controller, smoke point and Gateway); the row itself has not been run against it.
+RTL (Controller, smoke point and Gateway).
+
+``poison_wr_hit_clear`` on the final tree of this release (the one poison rule, the rewritten
+``poison_partial``): ``JOBS=1 dv/scripts/test_bugs.sh build/<b>/test_bugs poison_wr_hit_clear
+poison_line_wide``. The unmodified copy passed ``poison_partial`` and ``inj_random`` (smoke
+point, seed 1). ``poison_wr_hit_clear`` was caught: the first read after a 1-byte write hit to
+the poisoned word answered OKAY where SLVERR is due (scoreboard mismatch ``beat 1 RRESP 0,
+expected 2`` at cycle 728, and the test's own check ``word 1 after a 1-byte write: line
+002700000: SLVERR on words 00000000, expected 00000010``; 20 mismatches and 48 failed checks in
+the run).
 
 ``dv/scripts/test_bugs.sh build/testbugs/final`` ran every row (13 minutes, two Verilator build
 jobs), each against an unmodified copy that passed the same test first. That run predates the
