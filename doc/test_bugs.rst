@@ -172,6 +172,11 @@ the poisoned word answered OKAY where SLVERR is due (scoreboard mismatch ``beat 
 expected 2`` at cycle 728, and the test's own check ``word 1 after a 1-byte write: line
 002700000: SLVERR on words 00000000, expected 00000010``; 20 mismatches and 48 failed checks in
 the run).
+In the same run ``poison_line_wide`` (``inj_random``, smoke point, seed 1) was caught again
+after the scoreboard's change to explaining all SLVERR answers at once: 19 mismatches, the first
+``beat 0 RRESP 2, expected 0`` at cycle 4646 (a beat next to a poisoned word); the one
+double-bit injection of the run explained 3 answers on its one word ("2 deliberate test bugs, 2
+caught", 1,943 s with one build at a time on the shared machine).
 
 ``dv/scripts/test_bugs.sh build/testbugs/final`` ran every row (13 minutes, two Verilator build
 jobs), each against an unmodified copy that passed the same test first. That run predates the
