@@ -313,8 +313,11 @@ BUILD=... .../test/<cfg>/<test>.1.res``); they have left the list:
   way within ``Ways`` misses), and checks that the DRAM image holds the full-line write's data
   before its poison check: on Gateway the line is written back (bank 1: two write-backs, 67
   misses, the final read a refill answered OKAY) with no word poisoned, so the write-back after
-  a full-line write carries no stale poison. Controller and the smoke point pass with the same
-  change (smoke point run; Controller not run on this change).
+  a full-line write carries no stale poison. The smoke point passes with the same change.
+
+The four changed tests were run on Gateway (``inj_random``, ``poison_evict``) and on the smoke
+point (all four: its whole list, seed 1, 61 of 63 passed, the two failures ``port_user`` and
+``sw_driver`` listed); they were not run on Controller after the change.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
