@@ -319,6 +319,16 @@ The four changed tests were run on Gateway (``inj_random``, ``poison_evict``) an
 point (all four: its whole list, seed 1, 61 of 63 passed, the two failures ``port_user`` and
 ``sw_driver`` listed); they were not run on Controller after the change.
 
+Two new unit tests of the scan test mode, written from the integration guide's "Test and DFT"
+section before the RTL has the ``test_mode_i`` ports, fail on this RTL and are listed in
+``dv/tests/known_failures.list``: ``unit/tb_axl_test_mode_gate`` (the gated ``axl_cg_reg`` does
+not load without ``en_i`` in test mode: its clock gate's test enable is tied low) and
+``unit/tb_axl_test_mode_rst`` (``axl_rst_sync`` has no bypass: ``rst_no`` rises two edges after
+``rst_ni``). Both passed seeds 1 and 2 on a copy of the cells with the port added as the guide
+specifies (not committed), and on the test-mode RTL written beside them, not yet merged into
+this tree (its ``rtl/`` built with the bench by Verilator directly, outside the Makefile); they
+leave the list when that RTL is in.
+
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
 

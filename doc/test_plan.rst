@@ -947,7 +947,8 @@ Scan test mode of the clock gates (``tb_axl_test_mode_gate``, ``dv/unit/common/`
   builds on an RTL without ``test_mode_i``: on such an RTL (this branch before the test-mode
   ports) it fails at the first test-mode edge ("cg_reg 8 bits (gated form): q_o bd, expected 10
   (test mode 1, en 0)", seed 1); on a copy of the cells with ``test_mode_i`` added as the guide
-  specifies (not committed) it passed seeds 1 and 2.
+  specifies (not committed) and on the test-mode RTL written beside it (built with Verilator
+  directly) it passed seeds 1 and 2.
 
 Scan test mode of the reset synchronizer (``tb_axl_test_mode_rst``, ``dv/unit/common/``)
   ``axl_rst_sync`` with 2 and 3 stages, ``rst_ni`` pulses at random points (shorter than a
@@ -956,7 +957,7 @@ Scan test mode of the reset synchronizer (``tb_axl_test_mode_rst``, ``dv/unit/co
   again; test mode changes only while ``rst_ni`` is low. Connected with ``.*`` as above: on an
   RTL without ``test_mode_i`` it fails at the first release in test mode ("rst_sync 0: rst_no 0,
   expected 1 (test mode 1, rst_ni 1, 0 edges)", seed 1); on the copy with the bypass as specified
-  it passed seeds 1 and 2.
+  and on the test-mode RTL written beside it it passed seeds 1 and 2.
 
 RAM-backed FIFO (``tb_axl_fifo_ram``, ``dv/unit/common/``)
   Four instances of ``axl_fifo_ram`` (``Width`` x ``Depth``: 16 x 2, 70 x 5, 9 x 16, 32 x 100)
