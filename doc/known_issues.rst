@@ -273,8 +273,9 @@ built), four more new tests failed where they had not run before, and are listed
 - ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
   expects 16 and 16. Passes on Controller and Gateway. Not examined.
 
-Four of those were faults of the tests, not of the RTL, and pass now (seed 1, ``make
-BUILD=... .../test/<cfg>/<test>.1.res``); they have left the list:
+Three of those four and ``gateway/poison_evict`` (rewritten for the one poison rule, then run
+on Gateway) were faults of the tests and of the scoreboard, not of the RTL, and pass now (seed
+1, ``make BUILD=... .../test/<cfg>/<test>.1.res``); they have left the list:
 
 - ``smoke/pf_age``: its first case was sent during the banks' reset sweep (``bank.rst``,
   "Replacement state": no request is accepted for ``Sets * Ways`` cycles after reset, 512 on
