@@ -315,9 +315,6 @@ unit test; 208 passed, 21 failed, before the rewritten poison tests and bank ben
 built), four more new tests failed where they had not run before, and were listed in
 ``dv/tests/known_failures.list`` (``smoke/sw_driver`` has left it since):
 
-- ``smoke/maint_clean_wb``: "case 2 never reached": on two banks of eight ways the test's
-  stimulus does not bring about its second case (a set/way CLEAN of a set whose dirty line was
-  just evicted). Passes on Controller.
 - ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
   expects 16 and 16. The test's region was not fresh on the smoke point: read one line at a
   time (a debug copy of the test), lines 6 to 15 of it were resident before the read-out. Lines
@@ -326,21 +323,59 @@ built), four more new tests failed where they had not run before, and were liste
   them in their page, as the prefetcher fetches after such writes (not traced line by line). The read-out now uses region 128, beyond every line the earlier steps touch on
   the shipped configurations; the RTL is unchanged. With the change it passes on Controller and
   the smoke point (seed 1); Gateway was not run again.
-- ``smoke/pf_age``: at a 270-cycle gap between demand reads 16 prefetches were issued where a
-  saturated stream age (start depth 1) gives 2. Passes on Controller. Not examined; the
-  prefetcher's age on the smoke point is therefore not shown to saturate.
-- ``gateway/inj_random``: the bounded SLVERR check rejects one SLVERR (cycle 6874, port 0, line
-  ``0021fd9d4`` word 6), whose line and word are those of an uncorrectable error record that a
-  register injection produced; the check's tie of an answer to its injection misses this case
-  (the answer came before any error record was read). Not examined further; until it is, the
-  bounded check is not shown to hold on Gateway.
-- ``gateway/poison_evict`` (rewritten for the rule, then run on Gateway): "DRAM image, written
-  back after a full-line write: word 1 of line 002d00040 poisoned 1, expected 0". Controller and
-  the smoke point pass, and ``poison_partial`` on Gateway reads such a line back OKAY after its
-  full-line write. Whether the test's second eviction wrote the line back before its DRAM check
-  (16 ways and the bank hash on Gateway) or the write-back carried stale poison was not
-  examined; until it is, a stale poison mark in memory after a full-line write on Gateway is
-  not excluded.
+
+The other three and ``gateway/poison_evict`` (rewritten for the one poison rule, then run
+on Gateway) were faults of the tests and of the scoreboard, not of the RTL, and pass now (seed
+1, ``make BUILD=... .../test/<cfg>/<test>.1.res``); they have left the list:
+
+- ``smoke/pf_age``: its first case was sent during the banks' reset sweep (``bank.rst``,
+  "Replacement state": no request is accepted for ``Sets * Ways`` cycles after reset, 512 on
+  the smoke point, 256 on Controller), so both demand reads, 270 cycles apart at the port,
+  reached the bank and the prefetcher a few cycles apart; the stream was confirmed at a small
+  age with a large start depth (16, 17 and 18 prefetches counted at seeds 1 to 3, where 2 are
+  due), and only the first case failed. The test now reads one line of each bank with hint none and waits
+  for the answers before its first case: all six cases pass (2, 2, 2, 2, 3, 3 prefetches).
+- ``smoke/maint_clean_wb``: case 2 issues a set/way CLEAN of every way of the dirty line's set
+  and then the CLEAN_INVAL by address, through the four-command queue. Every set/way command
+  ends with the write-back barrier, so the command of the line's way completes only after its
+  write-back; with eight ways and the line in an early way, the queue stays full until that
+  write-back is in memory, and the CLEAN_INVAL is issued too late for the case to count (0 of
+  3 trials). The line is now allocated in the set's last way (``PART_WAYS0`` holds that way
+  alone while the line is written, then is restored): 3 of 3 trials reach the case, and the
+  completions come after the write-backs.
+- ``gateway/inj_random``: the scoreboard tied each double-bit injection to a word at the first
+  SLVERR it could explain, in the order the injections were armed. An SLVERR beat of line
+  ``0020f5fed`` covering its words 6 and 7 (128-bit port) took the injection armed at bank 1,
+  word 6, though the poisoned word there was 7 (the record of the eviction names word 7); the
+  later SLVERR of line ``0021fd9d4`` word 6, which that injection had reached (three error
+  records), then found no free injection and was rejected. The scoreboard now accepts an SLVERR
+  only when all SLVERR answers so far can be explained at once (each names a word of its range,
+  each word has its own injection of its bank and index, armed before the answers that name
+  it; a new answer without a free injection searches the earlier ties again). On Gateway the
+  run passes: the bank-1 word-6 injection explains ``0021fd9d4`` word 6 and the bank-1 word-7
+  one ``0020f5fed`` word 7 (5 SLVERR answers, 2 words, 5 double-bit injections armed); the
+  smoke point passes too. The RTL answered as specified.
+- ``gateway/poison_evict``: the eviction after the full-line write sent its 32 misses to the
+  line's set at once; they choose their victims at S3 among the ways no MSHR holds, before any
+  of them installs (the tree is updated at the install, ``bank.rst``, "Replacement"), and the
+  line stayed resident (bank 1: 66 misses and 3 read hits, the final read a hit; one write-back
+  of the line, the one after the whole-word write, whose poison the DRAM image still held). The
+  specification promises no eviction within a number of concurrent misses. That eviction now
+  sends its misses one at a time, each installed before the next (the tree then replaces every
+  way within ``Ways`` misses), and checks that the DRAM image holds the full-line write's data
+  before its poison check: on Gateway the line is written back (bank 1: two write-backs, 67
+  misses, the final read a refill answered OKAY) with no word poisoned, so the write-back after
+  a full-line write carries no stale poison. The smoke point passes with the same change.
+
+The four changed tests were run on Gateway (``inj_random``, ``poison_evict``) and on the smoke
+point (all four: its whole list, seed 1, 61 of 63 passed, the two failures ``port_user`` and
+``sw_driver`` listed); they were not run on Controller after the change.
+
+Two unit tests of the scan test mode, ``unit/tb_axl_test_mode_gate`` and
+``unit/tb_axl_test_mode_rst``, were written from the integration guide's "Test and DFT" section
+before the RTL had the ``test_mode_i`` ports and failed on the RTL without them (the gated
+``axl_cg_reg`` did not load without ``en_i`` in test mode; ``axl_rst_sync`` had no bypass); with
+the test-mode RTL merged they are no longer listed as failing.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -354,15 +389,12 @@ Verification gaps
 
    * - Fault
      - State
-   * - Mutant rows on the crossbar's request split
-     - ``m12`` and ``m19`` of ``dv/mutants/mutants.tsv`` name lines 60 and 112 of
-       ``rtl/xbar/axl_xbar_pkg.sv`` (``h.alloc = r.alloc`` in the crossbar's header split and
-       ``r.excl_slot = h.excl_slot`` in its join). Those functions moved into the one command
-       record of ``axl_pkg`` (``req_cmd``, ``req_join``), which the front end, the crossbar and
-       the bank all call, so the rows' old text is no longer on their lines and ``make
-       mutants`` cannot apply them; a fault in the shared function is not the same mutant (a
-       read request passes it twice). Not redrawn here (the table is drawn by the verification
-       side); ``make mutants`` was not run.
+   * - Two-port RAM unit test
+     - ``tb_axl_ram`` checks ``axl_ram_2p`` at widths of whole bytes (8, 64, 72) only, and has no
+       instance of ``axl_ram_2p_be``, whose flop form now serves both (byte lanes, a partial last
+       lane for other widths, a clock gate per word). Partial lanes and byte enables are exercised
+       at the top level only: the replacement state's 3-bit and 15-bit arrays and the MSHR line
+       buffer (the smoke point's list, seed 1, on this RTL).
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
        point. With the scan test mode and the stand-in parameter checks in the RTL, both pass
@@ -483,11 +515,6 @@ Weaknesses found by review, probes or measurement
        SDC's input and output delays (20% of the period each side); the paths between units
        of the Controller top level are timed by those budgets only, and no layout of the top
        level (units placed together, with the bank and front ends) exists.
-   * - Simulation fill of the RAM models
-     - The simulation-only fill of a RAM's content (``axl_pkg::sim_ram_seed`` and
-       ``sim_ram_next``, or zero under ``+axl_ram_zero``) is written out in each RAM model:
-       ``axl_ram_1p``, ``axl_ram_2p``, the new ``axl_ram_2p_be`` and the two ASAP7 macro models.
-       One shared task would serve them all; not done in this release.
    * - Gate-level testbench top
      - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
        of the RTL, kept in step by hand; a change of the RTL testbench top that is not carried

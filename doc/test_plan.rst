@@ -586,11 +586,19 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        SLVERR on word 2's beats. A line poisoned in the DRAM model: an 8-byte write hit of the
        word leaves it poisoned (SLVERR), its write-back leaves the DRAM image with that word
        poisoned and the refill answers SLVERR there; a full-line write hit clears it (OKAY), and
-       its write-back leaves no word of the line poisoned in the DRAM image (refill OKAY).
+       its write-back leaves the DRAM image with the full-line write's data and no word of the
+       line poisoned (refill OKAY). That last eviction sends its 2 * Ways misses one at a time,
+       each installed before the next, so that the tree pseudo-LRU must replace the line; the
+       other evictions send them at once.
    * - ``inj_random``
      - Random traffic with register-armed injections (one in four double-bit) in random banks,
-       words and bits; SLVERR accepted anywhere (the model cannot know the lines hit), every
-       OKAY beat's data checked.
+       words and bits; every OKAY beat's data checked. SLVERR is accepted only where the
+       double-bit injections explain every SLVERR answer of the run at once: each answer names
+       a 64-bit word of its bytes, each word so named has its own injection, armed before the
+       answers that name it, in the word's bank at the word's index (a 128-bit beat spans two
+       words and may have either poisoned, so earlier ties are searched again when a new answer
+       finds none free). Each double-bit injection is printed when armed and, at the end, with
+       the word it explains.
    * - ``scrub``
      - Patrol scrubber: switched on at interval 1 during back-to-back atomics to set 0 (dropped
        steps); register-armed single-bit errors found by the scrubber (record kind, source
@@ -747,7 +755,10 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        appears in the DRAM model's memory (applied when B is presented) against the first
        ``MNT_STATUS`` read whose ``DONE_COUNT`` includes the command. Cases: a set/way CLEAN of
        a set whose dirty line was just evicted (write-back in flight, checked); set/way CLEANs of
-       every way of a dirty line's set then a CLEAN_INVAL by address (line read back); two
+       every way of a dirty line's set then a CLEAN_INVAL by address (line read back; the line
+       is allocated in the set's last way, ``PART_WAYS0`` holding that way alone while it is
+       written, so that the CLEAN_INVAL enters the command queue while the write-back is in
+       flight); two
        cleans of one dirty line in a row, by address and by set and way. A case whose
        write-back was already in memory is not counted; each case must be reached once.
    * - ``excl_plain_read``
@@ -780,7 +791,9 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        prefetcher is switched off and on, a stream is opened by a demand read of line 0 of a
        fresh page and confirmed with stride 2 by a read of line 2 ``gap`` cycles later; the
        counter must read ``1 + min(MaxDepth, 1 + floor(160 / min(gap, 255)))``. Gaps 270, 300,
-       400 and 700 cycles (saturated age: two prefetches) and 100 and 130 (three).
+       400 and 700 cycles (saturated age: two prefetches) and 100 and 130 (three). Before the
+       first case one line of each bank is read with hint none and answered, so that no demand
+       read waits out a bank's reset sweep (which would bring the two reads together).
 
 Runs of the ordering, exclusive, atomic, acceptance and error-containment tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -927,6 +940,31 @@ Clock-gated register group (``tb_axl_cg_reg``, ``dv/unit/common/``)
   least a fifth of the 10,000 cycles. Shown on copies of the cell (seed 1, not in
   ``dv/mutants/``): a gate without the enable latch (``clk & en``), an enable form that ignores
   ``en_i`` and a gated form that loads on the falling edge each fail the bench.
+
+Scan test mode of the clock gates (``tb_axl_test_mode_gate``, ``dv/unit/common/``)
+  From the integration guide's "Test and DFT" table: ``axl_clk_gate`` with ``test_en_i`` on the
+  test mode, an ``axl_cg_reg`` of 8 bits (gated form) and one of 2 bits (enable form), all on one
+  random ``en_i`` (high in about a fifth of the cycles) and ``d_i``. Three phases of 3,000
+  cycles: test mode off, on (set in a low phase and held), off. ``clk_o`` against
+  ``clk_i`` and the enable latched in the low phase (in test mode: every high phase passes),
+  at every time step away from the edges; each register after every rising edge against the
+  cell's rule (gated form: loads at every edge in test mode; enable form: only with ``en_i``).
+  Fails unless the gated register loaded without ``en_i`` in at least half of the test-mode
+  cycles. The cells are connected with ``.*`` to signals named as their ports, so the bench also
+  builds on an RTL without ``test_mode_i``: on such an RTL (this branch before the test-mode
+  ports) it fails at the first test-mode edge ("cg_reg 8 bits (gated form): q_o bd, expected 10
+  (test mode 1, en 0)", seed 1); on a copy of the cells with ``test_mode_i`` added as the guide
+  specifies (not committed) and on the test-mode RTL written beside it (built with Verilator
+  directly) it passed seeds 1 and 2.
+
+Scan test mode of the reset synchronizer (``tb_axl_test_mode_rst``, ``dv/unit/common/``)
+  ``axl_rst_sync`` with 2 and 3 stages, ``rst_ni`` pulses at random points (shorter than a
+  period included), 300 per phase: test mode off (the synchronized model), on with the clock
+  running, on with the clock stopped (``rst_no = rst_ni`` at every step, no clock needed), off
+  again; test mode changes only while ``rst_ni`` is low. Connected with ``.*`` as above: on an
+  RTL without ``test_mode_i`` it fails at the first release in test mode ("rst_sync 0: rst_no 0,
+  expected 1 (test mode 1, rst_ni 1, 0 edges)", seed 1); on the copy with the bypass as specified
+  and on the test-mode RTL written beside it it passed seeds 1 and 2.
 
 RAM-backed FIFO (``tb_axl_fifo_ram``, ``dv/unit/common/``)
   Four instances of ``axl_fifo_ram`` (``Width`` x ``Depth``: 16 x 2, 70 x 5, 9 x 16, 32 x 100)
