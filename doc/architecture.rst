@@ -82,6 +82,42 @@ Configurations
      - 8
      - 2
      - 4
+   * - Bank wait table (``wait_depth``: ``NumMshr``, at most 8)
+     - 8
+     - 4
+     - 8
+   * - Bank write data store (``wds_depth``: window 4 + S4, S5 + wait table)
+     - 14
+     - 10
+     - 14
+   * - Bank write merge buffer (``wmb_depth``: 4 with more than two ports, else 3)
+     - 4
+     - 3
+     - 4
+   * - Atomic misses tracked per bank (``amo_miss_depth``: ``NumMshr / 4``, at least 2)
+     - 4
+     - 2
+     - 2
+   * - Bank response queue (``RspDepth``: S2 to S5, own entry, ready turnaround)
+     - 6
+     - 6
+     - 6
+   * - PMU counters x width, error record queue (register map, ``registers.rst``)
+     - 8 x 48, 4
+     - 8 x 48, 4
+     - 8 x 48, 4
+
+The rows below the partitions are derived in ``axl_bank_pkg`` from the configuration; the bank
+document argues each (``bank.rst``, "Wait table", "Atomics", "Write merge buffer", "Queues and
+backpressure"). The wait table holds a request that waits for an install, a free MSHR or a free
+write-back or merge-buffer entry: one per MSHR covers what one refill round trip can release,
+and more only park again. The merge buffer covers the line writes that S3 reserves in S4 and S5
+plus the result awaiting its drain, and one more entry for write bursts from more than two
+ports. The atomic miss table lets atomic misses to different lines overlap while reads keep most
+MSHRs. The response queue follows the pipeline depth. The PMU counters and the error record queue
+are the register map's figures on every configuration: a configuration with fewer would have to
+change the map (``PMUn`` registers, ``PMU_OVF`` and the queue's behaviour that software relies
+on), so none is derived smaller (``known_issues.rst``).
 
 The line is 64 bytes in every configuration; addresses are 40 bits; subordinate and manager IDs
 are 6 bits. ``axl_pkg::cfg_legal`` and the top level's elaboration checks reject: ports outside

@@ -58,7 +58,7 @@ Files
    * - ``rtl/wbuf/axl_wbuf.sv``
      - eviction and write-back buffer
    * - ``rtl/amo/axl_amo.sv``
-     - atomic unit: S5 to S6 registers, ALU instance, result line, atomic miss tracking
+     - atomic unit: S5-to-S6 word register, ALU instance, atomic miss table
    * - ``rtl/amo/axl_amo_alu.sv``
      - 8-byte atomic ALU (combinational, S6)
    * - ``rtl/ecc/axl_scrub.sv``
@@ -247,11 +247,12 @@ merge buffer drain).
        byte merge of a write into the merge buffer; push of a victim, a cleaned line or a
        non-allocating write into the write-back buffer; response into the response queue (its
        output register is ``rsp_valid_o``); error record; write observation; prefetch event. An
-       atomic hit registers the line it read and its operands for S6.
+       atomic hit writes the line it read into the merge buffer and registers the 64-bit word of
+       its address and its operands for S6; a line read at S4 with a corrected single-bit error
+       is written into the merge buffer (in-place correction).
    * - S6
-     - Atomic ALU on the 64-bit word of the atomic's address; the line with the new word is
-       written into the merge buffer at the end of the cycle. Otherwise, a line read at S4 with a
-       corrected single-bit error is written into the merge buffer (in-place correction).
+     - Atomic ALU on the 64-bit word of the atomic's address; the new word is written into the
+       merge-buffer entry of the line (written at S5) at the end of the cycle.
 
 A read hit leaves ``req_i`` in cycle ``c`` (S1) and is on ``rsp_valid_o`` in cycle ``c + 5``.
 
@@ -296,8 +297,9 @@ matches; a way with an uncorrectable tag error is neither a hit nor valid):
        that hits or finds an MSHR of its line is answered PF_DONE with ``pf_drop = 0``
    * - ATOMIC, hit
      - AMO (needs a merge-buffer entry): S4 read, S5 answer with the old line (SLVERR if
-       its operand word is uncorrectable: see "Errors"), S6 compute and write the result line into
-       the merge buffer; ``dirty`` set at S4 if it was clear. The operation is ``upd`` for S4 to S6,
+       its operand word is uncorrectable: see "Errors") and write the line into the merge
+       buffer, S6 compute and write the result word into that entry; ``dirty`` set at S4 if it
+       was clear. The operation is ``upd`` for S4 to S6,
        which locks the line (see "Atomics")
    * - ATOMIC, MSHR of the line
      - squash and wait for the install
@@ -436,7 +438,8 @@ written again); ``a_lnd_word_current`` compares the landed word read at S2 with 
 shadow.
 
 Merge-buffer ordering is handled without a squash: the buffer is read at S5 and written at S5
-(write merge) or S6 (atomic result, corrected line), so every older write to the line is in it
+(write merge, atomic line, corrected line) or S6 (atomic result word), so every older write to
+the line is in it
 (or drained into the array before the S4 read) when a younger operation reads it at S5.
 
 Wait table
@@ -447,8 +450,17 @@ A request that cannot complete at S3 for want of an event is parked in the wait 
 killed and requests to other lines keep passing S3 (architecture, "Waiting requests").
 
 Size
-  ``wait_depth(NumMshr)`` entries (``axl_bank_pkg``): 8 with 16 MSHRs (Gateway), 4 with 8 to 15
-  (smoke point), 2 below (Controller).
+  ``wait_depth(Cfg)`` entries (``axl_bank_pkg``): one per MSHR, at most ``MaxWait`` = 8: 8 on
+  Gateway and the smoke point, 4 on Controller. Argument: a parked request waits for an install,
+  a free MSHR, a free write-back or merge-buffer entry, or an older parked request of its line.
+  With every MSHR busy each install frees one MSHR and answers its targets, so the requests that
+  one refill round trip can turn into commits are bounded by the MSHRs; more entries than MSHRs
+  hold requests that replay only to park again, while fewer make the window hold (the fall-back
+  below), which stops every request behind the oldest one, hits included. Gateway keeps 8 of its
+  16 (the record index ``WaitIdxW`` is 3 bits and the write data store index 4 bits; 16 entries
+  would need 5 and 22 store entries). Measured with the simulation-only occupancy count of
+  ``axl_bank_wait`` (plusarg ``+axl_wait_stats``, which prints the cycles spent at each number of
+  valid entries; figures in "Wait table occupancy" below).
 
 Entry
   ``{valid, inflight, ready, wake, dep, setlike, amo_own, resp, req}``. ``req`` is the bank's
@@ -473,11 +485,12 @@ Which requests park (the S3 wait conditions of the action table)
        - ``set``: a FILL of a line of its set
      * - miss (READ, allocating WRITE, ATOMIC) without a free MSHR or without a victim way
        - ``fill``: any FILL (an MSHR and its reserved way are freed)
-     * - ATOMIC miss while another atomic miss allocates or waits for its install (the atomic
-         unit tracks one atomic miss at a time)
-       - ``amo``: the atomic unit tracks no miss (``amo_busy`` low, a level: the FILL of the
-         tracked line has cleared it). Waking such an atomic at every FILL would replay it at
-         each install of another line, each replay taking an S1 slot and parking again
+     * - ATOMIC miss while every entry of the atomic unit's miss table is taken, counting an
+         allocation in S4 (``amo_miss_depth`` entries, see "Atomics")
+       - ``amo``: an entry is free (``amo_busy`` low, a level: the FILL of a tracked line, or
+         the commit of the atomic that takes its failed refill, has freed one). Waking such an
+         atomic at every FILL would replay it at each install of another line, each replay
+         taking an S1 slot and parking again
      * - miss with a dirty victim and no write-back entry; WRITE without allocation or clean of
          a dirty line without a write-back entry; clean by address of a line (absent, or present
          and clean) with a write-back of it not yet acknowledged (``lk_busy``)
@@ -556,6 +569,38 @@ Bounded waits (assertions)
   100-cycle memory model is about 110 cycles, a full MSHR file of 16 refills behind one manager
   port a few hundred), so only an event that never comes trips them.
 
+Wait table occupancy
+  Measured on Controller with the plusarg ``+axl_wait_stats`` (cycles after reset spent with
+  0, 1, ... valid entries, printed by ``axl_bank_wait`` at the end of the run), the testbench
+  binary of ``make BUILD=<b> <b>/test/controller/obj/Vaxl_tb_top`` run by hand through
+  ``dv/scripts/run_test.sh`` with ``+test=NAME`` and the seed. Before: the RTL with a 2-entry
+  table (``wait_depth`` was 2 below 8 MSHRs), with this RTL's other depths as they were then.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Run (Controller)
+       - Cycles
+       - Table full, 2 entries (before)
+     * - ``random`` seed 1
+       - 21,817
+       - 14,068 (64.5%)
+     * - ``random`` seed 2
+       - 20,556
+       - 13,209 (64.3%)
+     * - ``wr_park`` seed 1
+       - 16,815
+       - 10,433 (62.0%)
+     * - ``wr_park`` seed 2
+       - 15,519
+       - 9,513 (61.3%)
+     * - ``perf_hit_under_miss`` seed 1
+       - 7,425
+       - 3,639 (49.0%)
+     * - ``perf_miss_bw_dirty`` seed 1
+       - 19,459
+       - 17,845 (91.7%)
+
 Write data store
 ----------------
 
@@ -603,8 +648,8 @@ Release
   either; its replay does.
 
 Size
-  ``NumWds = wds_depth(NumMshr) = WinDepth + 2 + wait_depth(NumMshr)``: 14 on Gateway, 10 at
-  the smoke point, 8 on Controller. At any time a taken entry belongs to exactly one request in
+  ``NumWds = wds_depth(Cfg) = WinDepth + 2 + wait_depth(Cfg)``: 14 on Gateway and the smoke
+  point, 10 on Controller. At any time a taken entry belongs to exactly one request in
   one of these places: the window (at most ``WinDepth`` requests; a request in S2 or S3 that
   came from the window is still in it), S4 or S5 (committed, out of the window and the table;
   at most two), or the wait table (at most ``wait_depth`` entries; a replay in S2 or S3 is still
@@ -702,9 +747,12 @@ has committed no entry holds that line, so of competing exclusive writes at most
 Atomics
 -------
 
-The bank is the atomic unit (``axl_amo`` holds its S6 stage; its S6 payload, the line read, the
-operand word and operands, about 750 bits, is one clock-gated register group loaded by an atomic
-hit or a line to correct in S5). The front end sends one ATOMIC
+The bank is the atomic unit (``axl_amo`` holds its S6 stage and the atomic miss table). Its S6
+payload is what the 8-byte ALU needs and where its result goes: the old 64-bit word of the
+address, the operand word, the compare value, the operation, size, byte offset and endianness,
+the word index, the way and the line address (the last for the forwarding check at S3): 243 bits
+on every configuration, one clock-gated register group loaded by an atomic hit in S5. No line is
+held at S6. The front end sends one ATOMIC
 request per AXI atomic with the exact address, ``amo_op``, ``amo_size`` (log2 of the operand
 bytes, 1 to 8 bytes), ``amo_ret``, the operand (the swap value for AtomicCompare) in ``wdata`` at
 the lanes of the address, and the compare value in ``amo_cmp`` at its lanes of the 64-bit word.
@@ -715,11 +763,14 @@ the acknowledgement.
 Hit
   S3 decides AMO; S4 reads the line (the dirty bit is set if it was clear); S5 decodes and
   corrects it, or takes it from the merge buffer, answers with it (SLVERR when its
-  operand word is uncorrectable or poisoned), and registers the line, the 64-bit word of the address
-  and the operands. S6 runs ``axl_amo_alu`` on that word (add, clear, exclusive or, set, signed and
-  unsigned maximum and minimum, swap, compare and swap; carries stop at the operand's top byte) and
-  writes the line with the new word into the merge buffer at the end of S6. An atomic whose operand
-  word is uncorrectable or poisoned writes nothing. The result is therefore in the merge buffer
+  operand word is uncorrectable or poisoned), writes that line into the merge buffer (the entry
+  of its ``{set, way}``, else a free one reserved at S3, with the flags of its uncorrectable
+  words) and registers the 64-bit word of the address and the operands. S6 runs
+  ``axl_amo_alu`` on that word (add, clear, exclusive or, set, signed and unsigned maximum and
+  minimum, swap, compare and swap; carries stop at the operand's top byte) and writes the new word
+  into that entry at the end of S6, a word write that leaves the entry's other words and its
+  poison flags (the operand word is clean). An atomic whose operand word is uncorrectable or
+  poisoned writes nothing, neither at S5 nor at S6. The result is therefore in the merge buffer
   before any younger operation to the line reads it at S5.
 Lock
   The atomic is ``upd`` while it is in S4, S5 and S6, so every younger operation on its set is
@@ -731,20 +782,38 @@ Miss
   S4 ends the wait, the atomic is replayed and runs as a hit. If the refill failed, the wait
   table entry keeps the response and the replayed atomic is answered with it, without
   allocating again (with the table full, the atomic waits in the window and ``axl_amo`` keeps
-  the response in its one register, as only the oldest window request can wait there). An
-  atomic that finds an MSHR of its line parks until its install. One atomic miss allocates at a
-  time (``axl_amo`` tracks one): another atomic miss parks, without allocating, until the FILL
-  of the tracked line has freed ``axl_amo`` (wake-up reason ``amo``), not at every FILL.
+  the response in the miss table). An atomic that finds an MSHR of its line parks until its
+  install.
+Atomic miss table
+  ``amo_miss_depth(Cfg)`` entries ``{pend, err, line, resp}`` (``axl_bank_pkg``): a quarter of
+  the MSHRs, at least two: 4 on Gateway, 2 on Controller and the smoke point. An atomic miss
+  allocates an MSHR and the lowest free entry (``pend``); the FILL of its line clears ``pend``
+  and, for a failed refill, sets ``err`` with the response, which any atomic of that line then
+  finds at S3 (``err_hit``) and is answered with; the commit of an atomic of the line clears
+  ``err``. An entry is free when neither bit is set. At most one entry holds a line: an atomic
+  allocates only when its line has no MSHR, and one that finds ``err`` for its line answers
+  without allocating. With every entry taken (an allocation in S4 counts), another atomic miss
+  parks without allocating until an entry is free (wake-up reason ``amo``), not at every FILL.
+  Atomic misses to different lines therefore overlap up to the table size; to one line they
+  wait for its install as before. Sizing: an atomic miss takes an MSHR for a refill round trip
+  like a read miss and adds only the answer's write at S5 and S6; a quarter of the MSHRs leaves
+  the rest to reads (the prefetcher keeps its own quarter free, ``pf.rst``), and two entries on
+  the small configurations let two ports' atomic misses overlap. Ordering is unchanged: the
+  atomics of one line still commit at S3 in arrival order (window and wait-table order), and the
+  lock of S4 to S6 is per hit as before.
 
 Back-to-back atomics to one line (forwarding)
   A second atomic to the same line would normally meet the first one's set hazard at S3 and
   pay a replay of three cycles. Two measures avoid it. At S1 an atomic is held for one cycle
-  while an atomic of the same set is in S2, so that it reaches S3 when the first one is in S5.
+  while an atomic is in S2, so that it reaches S3 when the first one is in S5 (the hold is for
+  an atomic of any set: two atomics in consecutive stages would write the merge buffer in one
+  cycle, the younger one's line at S5 and the older one's word at S6; S3 squashes an atomic
+  while an atomic is in S4, which the hold makes rare).
   At S3 an atomic is not squashed for an atomic hit on its own line in S5 or S6: that atomic's
   result is written into the merge buffer at the end of its S6, which is the cycle of the second
   atomic's S4, and the second atomic reads the line at its S5 from the merge buffer. The
-  forwarding path is therefore S6 (ALU result) into the merge buffer, read at S5 by the next
-  atomic: no array round trip and no replay. The S4 stage is never exempt, since the first
+  forwarding path is therefore S6 (ALU result word) into the merge-buffer entry that the first
+  atomic's S5 wrote, read at S5 by the next atomic: no array round trip and no replay. The S4 stage is never exempt, since the first
   atomic's result does not exist yet when the second one would read it at S5. The second
   atomic's tag read at S1 predates the first one's dirty-bit write at S4; its word takes that
   write at S2 (set-word forwarding), so it finds the line dirty and writes no tag. A write
@@ -782,11 +851,28 @@ Back-to-back atomics to one line (forwarding)
 Write merge buffer
 ------------------
 
-Four entries (``WmbDepth``) of ``{valid, set, way, poison, line data}``, one per ``{set, way}``.
-Lookup and drop are at the S5 address; one write per cycle, at its own address: the S5 merge of
-a write, else the S6 atomic result, else a corrected line of S6 (which yields to both, and also
-when the S5 operation drops that entry or when no entry is left beyond those reserved by S4 and
-S5). A write hit at S5 merges its bytes into the line (entry of the same ``{set, way}`` if any,
+``wmb_depth(Cfg)`` entries (``axl_bank_pkg``) of ``{valid, set, way, poison, line data}``, one
+per ``{set, way}``: 4 on Gateway and the smoke point, 3 on Controller. Lookup and drop are at the
+S5 address; one write per cycle, at its own address: a line at S5 (the merge of a write hit, the
+line of an atomic hit, or a corrected line, which yields to an S6 word and is skipped unless two
+entries are left beyond the one reserved by S4: the S3 check of the same cycle does not count
+it, so one is kept for a write that S3 admits then), or the result word of the S6 atomic into the entry
+its S5 wrote (a word write: one 64-bit word of the entry is loaded, its other words and its
+poison flags stay). S3 keeps the two apart: a write merge or an atomic decided at S3 while an
+atomic is in S4 is squashed (and S1 holds an atomic behind an atomic in S2, so the atomic case
+does not arise in a stream).
+
+Size argument. The S3 check reserves an entry for each line write in S4 and S5; the entry an
+atomic writes at S5 is already counted when its word is written at S6. Three entries let one
+atomic per two cycles pass S3 to one line (the previous result, held until a drain, is the entry
+of the same line) and a write hit pass while an older result waits for its drain. Entries drain
+only in cycles whose S4 does not use the array, and every write hit reads the array at S4, so a
+stream of write hits is bounded by the array at one per two cycles whatever the depth; the
+buffer only absorbs bursts. A fourth entry covers a burst of write hits from more than two ports
+arriving in consecutive cycles (``NumPorts > 2``); with two ports (Controller) three entries
+cover the writes of both. Controller thereby stores 528 flops fewer.
+
+A write hit at S5 merges its bytes into the line (entry of the same ``{set, way}`` if any,
 else the array data just read and corrected) and stores the result; it is acknowledged then. Reads,
 victims, cleans and fill targets at S5 take the line from a matching entry instead of the array.
 An eviction (ALLOC) or an invalidation drops the entry of its ``{set, way}``. An entry drains
@@ -798,18 +884,21 @@ drained nor dropped in this cycle is chosen, its index registered in the merge b
 content of that cycle. A drain and a merge into the same entry in one cycle keep the entry, with
 the merged data; a drop in the drain cycle removes it (the array gets the line as it was), as
 before. The S3 check
-reserves an entry for every write in S4, S5 and S6 (merges, atomics, a pending corrected
-line). ``poison`` has one flag per 64-bit word: the S5 merge sets it for the words of the line it
+reserves an entry for every line write in S4 and S5 (merges, atomics); a corrected line takes one
+only if one is left. ``poison`` has one flag per 64-bit word: the S5 merge sets it for the words of the line it
 merged into that were uncorrectable or poisoned, unless the write is a full-line write, which
-replaces the line and clears every flag (a write of a whole word leaves its flag); an atomic result keeps the
-flags of the line it read (its own operand word is clean, or it writes nothing); a corrected
-line of S6 carries the flags of its uncorrectable words. A drain (and a FILL install, with the
+replaces the line and clears every flag (a write of a whole word leaves its flag); an atomic's
+line carries the flags of the line it read and its result word leaves them (its own operand word
+is clean, or it writes nothing); a corrected line carries the flags of its uncorrectable
+words. A drain (and a FILL install, with the
 fill's poisoned words) encodes each word on its own and stores every flagged word with the
 poison mark, so the array holds exactly the poisoned words of the entry (see "Errors").
 
-Storage: each entry's ``{set, way, poison, line}`` is one clock-gated register group
-(``axl_cg_reg``, 532 flops on Gateway, one clock gate) loaded by the write of that entry, so the
-line needs no enable multiplexer; the valid bits are reset flops.
+Storage: each entry's ``{set, way, poison}`` is one clock-gated register group (``axl_cg_reg``)
+loaded by a line write of that entry, and each of its eight 64-bit words is another, loaded by a
+line write or by a word write of that word (nine clock gates per entry), so neither the line nor
+the word write needs an enable multiplexer; the write data is the line, or the result word
+repeated in every word position (wiring, no shifter). The valid bits are reset flops.
 
 MSHR file (``axl_mshr``)
 ------------------------
@@ -1037,15 +1126,17 @@ Queues and backpressure
    * - request window
      - 4
      - ``req_ready_o`` low when full or during the reset sweep
-   * - wait table
-     - 8 / 4 / 2 (Gateway / smoke / Controller)
+   * - wait table (``wait_depth``)
+     - 8 / 8 / 4 (Gateway / smoke / Controller)
      - full: a window request that must wait holds the window
-   * - write data store
-     - 14 / 10 / 8 (Gateway / smoke / Controller)
+   * - write data store (``wds_depth``)
+     - 14 / 14 / 10 (Gateway / smoke / Controller)
      - none needed: sized so that a request with data always finds an entry (see "Write data
        store")
-   * - response queue (``axl_fifo``)
-     - 6
+   * - response queue (``axl_fifo``, ``RspDepth``)
+     - 6 on every configuration: the four stages S2 to S5 that an answering operation may
+       occupy after its S1, its own entry, and one for the cycle ``rsp_ready_i`` takes to stop
+       S1 (the depth follows the pipeline, not the configuration)
      - S1 issues nothing that answers unless there is room for it and everything in S2 to S5;
        ``rsp_ready_i`` low therefore stops issue, never drops a response
    * - fill queue (``axl_fifo`` of ``{mshr, resp}``)
@@ -1054,9 +1145,12 @@ Queues and backpressure
    * - fill target sequencer
      - 4 targets
      - a FILL is issued only when it is empty
-   * - write merge buffer
-     - 4
+   * - write merge buffer (``wmb_depth``)
+     - 4 / 4 / 3 (Gateway / smoke / Controller)
      - S3 squash and wait; forced bubble at S1 when nearly full
+   * - atomic miss table (``amo_miss_depth``)
+     - 4 / 2 / 2 (Gateway / smoke / Controller)
+     - an atomic miss with every entry taken parks (wake-up reason ``amo``)
    * - MSHR file
      - ``NumMshr``
      - S3 squash and wait; ``mshr_free_o``
@@ -1173,7 +1267,7 @@ Errors
     upsets of a good word do; that is beyond SECDED.
   - A fresh double-bit error (even parity, not the mark) is one upset away from a
     miscorrection. A read, fill target, clean or scrub step that finds one rewrites the line
-    through the merge buffer at S6 like a corrected line, and the drain stores the word with
+    through the merge buffer at S5 like a corrected line, and the drain stores the word with
     the mark; so does a line with a corrected word and poisoned words, whose poisoned words
     keep the mark (in-place correction never clears the poison of another word).
 - Where poison is kept: the data array (the mark), the merge buffer (one flag per word), the
@@ -1273,8 +1367,10 @@ Known limitations
   poisoned line is reported at every access, so a hot poisoned line can fill the queue.
 - A single-bit tag error in a second way of the same set, or in a way other than the one the
   operation writes, is corrected by a later access or scrub step, not by this one.
-- In-place data correction is skipped when the merge buffer has no entry to spare at S6 or the
-  S5 operation uses its write port; the next read or scrub step corrects the line.
+- In-place data correction is skipped when the merge buffer has fewer than two entries to spare
+  at S5 or an
+  atomic's result word uses its write port at S6; the next read or scrub step corrects the
+  line.
 - An atomic whose operand word is uncorrectable or poisoned answers SLVERR and writes nothing;
   the AXI reference documents leave the memory effect of a failed atomic to the
   implementation.
@@ -1450,9 +1546,10 @@ synthesized.
 S6: the ALU's operands are registers (the word of the address is selected at S5, after the data
 decode and forwarding mux: about 18 levels to the register); its critical path is the masking,
 the 64-bit add, a four-way result select and the lane merge (about 1.7 ns at the slow corner by
-the ALU's own estimate), followed by the one-level word insert into the line and the merge
-buffer's write-enable mux: little margin in the 2 ns stage. If it fails, the result line can be
-registered and written at S7, which lengthens the back-to-back atomic period to three cycles.
+the ALU's own estimate), followed by the merge buffer's two-input write-data select (line or
+word) into the word registers: little margin in the 2 ns stage. If it fails, the result word can
+be registered and written at S7, which lengthens the back-to-back atomic period to three cycles.
+The corrected line is written at S5, after the decode, like a write hit's merged line.
 S3 gains the atomic hazard exemption (two 34-bit compares of registered line addresses, in
 parallel with the tag decode) and the in-place tag correction select (parallel to the
 decision).
@@ -1556,7 +1653,7 @@ Signals in ``axl_bank`` for a passive coverage monitor (one-cycle strobes unless
   answered later by an MRSP)
 - ``obs_scrub``: a scrub step passes S3
 - ``obs_tag_fix``: an in-place tag correction at S4; ``obs_data_fix``: a corrected line written
-  into the merge buffer at S6
+  into the merge buffer at S5
 - ``obs_wr_valid``, ``obs_wr_line``: a write ordered at S5 (merge buffer, MSHR pending data or
   write-back buffer) and its line
 - ``obs_park``: a request parked in a new wait-table entry (``obs_park_behind`` when it parked

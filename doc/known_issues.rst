@@ -25,8 +25,8 @@ Features not built
        (every configuration), the MSHR line buffer (two RAMs with byte write enables, one for
        the merged writes and one for the refill beats, every configuration), the replacement
        state (Gateway; Controller's 64 x 3 bits stay in flops), the manager's write-back line
-       buffer. Still flops: the write merge buffer (gated per entry), the reorder buffer's slot
-       attributes and the crossbar's queues (gated). Several macros are mostly empty (the
+       buffer. Still flops: the write merge buffer (gated per entry and word), the reorder
+       buffer's slot attributes and the crossbar's queues (gated). Several macros are mostly empty (the
        write-back data and the response queue use 8 and 4 of a ``fakeregfile_32x46``'s 32
        words; the MSHR line buffer 16 of 32 on Gateway, 4 on Controller, each RAM 12 macros).
    * - Response path narrower than a line
@@ -544,13 +544,20 @@ Weaknesses found by review, probes or measurement
        seed 2); the top-level lists of both configurations ran on the MSHR change before it, not
        on this one. Controller now has 13 mostly empty macros (2 of 32 words) for 1,168 flops.
    * - Depths from the configuration
-     - Not built: the merge buffer has four entries (``WmbDepth``) on every configuration, the
-       wait table ``wait_depth(NumMshr)`` entries (2 on Controller; no other size was
-       measured), the PMU eight counters and the error record queue four entries on every configuration, and one atomic
-       miss per bank is tracked (atomic misses serialize).
+     - Built for the bank (``axl_bank_pkg``: ``wait_depth``, ``wds_depth``, ``wmb_depth``,
+       ``amo_miss_depth``; ``bank.rst``): Controller's wait table has 4 entries (2 before), its
+       merge buffer 3 (4 before), every bank tracks two or more atomic misses (one before). Not
+       derived smaller: the PMU's eight 48-bit counters and the error record queue's four
+       entries, which the register map and its tests fix on every configuration
+       (``registers.rst``), so Controller's register block keeps their cost; the response queue
+       (6), which follows the pipeline depth. Gateway's wait table stays at 8 of its 16 MSHRs
+       (the record index is 3 bits); no Gateway occupancy figure was taken.
    * - Atomic S6 register (``axl_amo``)
-     - Not built: S6 still registers the whole line (753 bits on Gateway) for the 8-byte ALU,
-       since the atomic result and the corrected line go into the merge buffer as whole lines.
+     - Built: S6 holds the 8-byte ALU's word, operands and command (243 bits) instead of the
+       line (753 bits); the atomic writes its line into the merge buffer at S5 and its result
+       word at S6, and a corrected line is written at S5. Not synthesized: no cell or slack
+       figure of the change exists. An atomic directly behind an atomic of another set now
+       waits one cycle at S1 (it passed before).
    * - Bank S3/S4 timing, register slices
      - Not built: the S3 decision in one stage (tag decode, compare, victim choice, resource
        checks and their fan-out), the unregistered data macros' write data, the CRIT path from
@@ -673,8 +680,9 @@ Weaknesses found by review, probes or measurement
        choice are checked only through data; atomics are kept out of the refill-error phase.
    * - Bank
      - A request that must wait is parked in the wait table (``bank.rst``, "Wait table"); with the
-       table full (8 entries on Gateway, 2 on Controller) it holds the request window and no other
-       request passes S3 meanwhile. Table sizes other than these were not measured.
+       table full (8 entries on Gateway and the smoke point, 4 on Controller) it holds the request
+       window and no other request passes S3 meanwhile. Occupancy was measured on Controller only
+       (``bank.rst``, "Wait table occupancy").
    * - Bank
      - A clean of an absent line that waited for another write-back of its line (a victim or a
        write around) is answered OKAY even if that write-back was answered with an error (the
@@ -715,9 +723,11 @@ Weaknesses found by review, probes or measurement
        ``unit/tb_axl_bank_smoke`` and seed 3 of Controller pass. Cause (bench or RTL) not
        analysed.
    * - Bank, parked atomics
-     - An atomic miss that parks because the atomic unit tracks another atomic miss now wakes
-       when the unit is free (wake reason ``amo``), no longer at every FILL; the repeated parks
-       this removes were not counted again on this RTL.
+     - An atomic miss that parks because every entry of the atomic miss table is taken wakes
+       when one is free (wake reason ``amo``), no longer at every FILL; the repeated parks this
+       removes were not counted again on this RTL. An entry whose refill failed stays taken until
+       an atomic of its line commits at S3; the atomic that allocated it always replays, so it
+       is freed, but while it waits the table has one entry fewer.
    * - Bank, tag arrays
      - Every configuration's tag array is one single-port RAM, Controller's too: in the cycle in
        which a tag write lands no FILL or scrub step, and no request of another set than the

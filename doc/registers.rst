@@ -253,6 +253,12 @@ Error record queue
   when known; for a tag error found before the address is known, the set index in the low bits.
   Every record, queued or lost, raises ``IRQ_STATUS.ERR_CORR`` (kinds 0 and 2) or ``ERR_UNCORR``
   (every other kind). The fields of a released record are not kept.
+  Depth: four records on every configuration (``axl_regs_pkg::ErrQueueDepth``). Four is this
+  map's minimum: software handles a record per interrupt, and the queue must hold the records
+  that one access can raise across the banks (one per bank, four banks) while the handler
+  releases the head. Controller's single bank would need fewer, but the depth is what software
+  and the tests see (``ERR_LOST``, ``OF``), so it is not derived smaller
+  (``known_issues.rst``).
 
 Corrected-error counters
   ``ERR_CE_COUNTk`` counts the corrected records (kinds 0 and 2) of bank ``k``, queued or lost,
@@ -286,6 +292,10 @@ Performance counters
   ``PMU_OVF`` bit. ``PMU_CTRL.RESET`` clears the counters and ``PMU_OVF``. Reading
   ``PMUn_CNT_LO`` latches bits [47:32] of the same counter at the same instant into one shadow
   register, which every ``PMUn_CNT_HI`` returns: read LO, then HI, with nothing between.
+  Count and width: eight counters of 48 bits on every configuration (``axl_pkg::PmuCounters``,
+  ``axl_regs_pkg::PmuCntW``). Eight counter slots are fixed in the map (``PMUn_*`` at 0x280 +
+  0x10 n, ``PMU_OVF`` bits 7:0), and 48 bits do not wrap within a day at 500 MHz with four banks
+  counting: that is this map's minimum, so no configuration has fewer (``known_issues.rst``).
 
 Partition occupancy
   ``PMU_OCCn`` counts the resident lines of partition n over all banks (installs ``occ_inc``
