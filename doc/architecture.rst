@@ -692,6 +692,32 @@ Prefetch (90% of demand hits after each stream's first four lines, eight ascendi
   or more (``pf.rst``). The prefetch test states its demand rate; at higher rates the budget, not
   the mechanism, limits the figure.
 
+Controller under misses (measured; no target)
+  The specification's throughput targets are Gateway's. On Controller two figures are measured
+  and explained here, with ``make BUILD=<b> <b>/test/controller/<test>.1.res`` (seed 1; the
+  figures are the tests' ``PERF`` lines). Before: the RTL with a 2-entry wait table, one atomic
+  miss per bank and a 4-entry merge buffer; after: the depths of the configuration table.
+
+  ``perf_hit_under_miss``: port 1's hit bandwidth while port 0 misses, relative to port 0 idle,
+  0.787 before and 0.834 after (Gateway's target of 0.95 is not Controller's). Controller has one
+  bank, so port 0's misses and port 1's hits share one request window, one wait table and four
+  MSHRs. Port 0 sends more misses than there are MSHRs, atomic misses and stores to lines in
+  flight: each waits, first in the wait table and, once it is full, by holding the window, which
+  stops port 1's hits behind it until an install or another freed resource lets the oldest
+  request go. The table was full in 49.0% of the run's cycles with two entries and 32.9% with
+  four (``bank.rst``, "Wait table occupancy"), and two atomic misses now overlap; the rest of the
+  loss is the holds that remain, since every miss beyond the fourth waits for an install, about
+  110 cycles, and the installs, targets and critical answers of the refills take S1 slots ahead
+  of requests. Closing the gap would need more MSHRs (the configuration's four) or a wait table
+  that parks every waiting miss; neither was built.
+
+  ``perf_miss_bw_dirty``: 0.272 R beats per cycle on the one 64-bit manager port with every
+  victim dirty, before and after. Little's law bounds it: four MSHRs, each holding a refill for
+  the 100-cycle memory plus about 18 cycles of cache and manager latency, give 4 lines x 8 beats
+  / 118 cycles = 0.27 beats per cycle. The write-backs do not limit it (the write channel carried
+  0.124 W beats per cycle). Depths of the wait table or merge buffer cannot change it; only
+  ``NumMshr`` does, and 0.9 beats per cycle would need about 14 refills in flight.
+
 Record widths and where they are stored
 ---------------------------------------
 

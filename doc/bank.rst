@@ -573,33 +573,43 @@ Wait table occupancy
   Measured on Controller with the plusarg ``+axl_wait_stats`` (cycles after reset spent with
   0, 1, ... valid entries, printed by ``axl_bank_wait`` at the end of the run), the testbench
   binary of ``make BUILD=<b> <b>/test/controller/obj/Vaxl_tb_top`` run by hand through
-  ``dv/scripts/run_test.sh`` with ``+test=NAME`` and the seed. Before: the RTL with a 2-entry
-  table (``wait_depth`` was 2 below 8 MSHRs), with this RTL's other depths as they were then.
+  ``dv/scripts/run_test.sh`` with ``+test=NAME`` and the seed. Before: the RTL before the depth
+  change with the same count added, a 2-entry table (``wait_depth`` was 2 below 8 MSHRs), a
+  4-entry merge buffer, one atomic miss, the line-wide S6. After: this RTL, 4 entries.
+  The runs take other cycle counts after the change, so the fractions are of each run's own
+  cycles.
 
   .. list-table::
      :header-rows: 1
 
      * - Run (Controller)
-       - Cycles
-       - Table full, 2 entries (before)
+       - Before: cycles, full (2 of 2)
+       - After: cycles, full (4 of 4), 3 or more
      * - ``random`` seed 1
-       - 21,817
-       - 14,068 (64.5%)
+       - 21,817; 14,068 (64.5%)
+       - 20,999; 8,777 (41.8%), 15,128 (72.0%)
      * - ``random`` seed 2
-       - 20,556
-       - 13,209 (64.3%)
+       - 20,556; 13,209 (64.3%)
+       - 19,842; 7,613 (38.4%), 13,503 (68.1%)
      * - ``wr_park`` seed 1
-       - 16,815
-       - 10,433 (62.0%)
+       - 16,815; 10,433 (62.0%)
+       - 17,418; 10,632 (61.0%), 11,759 (67.5%)
      * - ``wr_park`` seed 2
-       - 15,519
-       - 9,513 (61.3%)
+       - 15,519; 9,513 (61.3%)
+       - 15,046; 8,623 (57.3%), 9,698 (64.5%)
      * - ``perf_hit_under_miss`` seed 1
-       - 7,425
-       - 3,639 (49.0%)
+       - 7,425; 3,639 (49.0%)
+       - 7,108; 2,339 (32.9%), 3,580 (50.4%)
      * - ``perf_miss_bw_dirty`` seed 1
-       - 19,459
-       - 17,845 (91.7%)
+       - 19,459; 17,845 (91.7%)
+       - 19,313; 15,888 (82.3%), 16,920 (87.6%)
+
+  The table is still full for a third to four fifths of these runs: they are built to send more
+  misses than the four MSHRs take (``wr_park``, ``perf_miss_bw_dirty``) or park by design, and a
+  parked miss waits for an MSHR whatever the table size. A fifth entry would hold a fifth
+  request that waits for one of the same four installs. The hit bandwidth under misses rose
+  from 0.787 to 0.834 (architecture, "Throughput arguments"); the dirty miss bandwidth stayed
+  0.272, the four MSHRs' limit. Gateway's occupancy was not measured.
 
 Write data store
 ----------------

@@ -558,6 +558,12 @@ Weaknesses found by review, probes or measurement
        word at S6, and a corrected line is written at S5. Not synthesized: no cell or slack
        figure of the change exists. An atomic directly behind an atomic of another set now
        waits one cycle at S1 (it passed before).
+   * - Mutant and test-bug tables after the atomic and merge-buffer change
+     - Mutant ``m01`` (``rtl/amo/axl_amo.sv`` line 182, ``pend_q <= 1'b0;``) and test bug
+       ``drop_wstrb_merge`` (the ``s5_merged`` line of ``axl_bank_s5.sv``) name RTL text that
+       this change rewrote (the atomic miss table is per entry, the merge gates the strobes to
+       write hits), so ``make mutants`` and ``make test-bugs`` cannot apply those two rows until
+       they are redrawn from the new lines; neither target was run here.
    * - Bank S3/S4 timing, register slices
      - Not built: the S3 decision in one stage (tag decode, compare, victim choice, resource
        checks and their fan-out), the unregistered data macros' write data, the CRIT path from

@@ -69,6 +69,7 @@ module axl_bank #(
   localparam int unsigned SetLo = cfg_bank_sel_w(Cfg);
   localparam int unsigned MshrCntW = $clog2(NumMshr + 1);
   localparam int unsigned WbCntW = $clog2(Cfg.NumWb + 1);
+  localparam int unsigned WmbDepth = wmb_depth(Cfg);
   localparam int unsigned WmbCntW = $clog2(WmbDepth + 1);
   localparam int unsigned RspCntW = $clog2(RspDepth + 1);
   localparam int unsigned FqCntW = $clog2(NumMshr + 1);
@@ -298,7 +299,6 @@ module axl_bank #(
       .tag_blocked_i(tag_blocked),
       .tag_land_set_i(tag_land_set),
       .s2_amo_i(s2_valid_q && (s2_op_q.kind == AXL_BK_REQ) && (s2_op_q.req.op == AXL_OP_ATOMIC)),
-      .s2_set_i(set_of(s2_op_q.req.addr)),
       .rp_valid_i(rp_valid),
       .rp_idx_i(rp_idx),
       .rp_req_i(rp_req),
@@ -346,7 +346,7 @@ module axl_bank #(
   end
 
   axl_bank_wds #(
-      .Depth(wds_depth(NumMshr))
+      .Depth(wds_depth(Cfg))
   ) u_wds (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -512,7 +512,7 @@ module axl_bank #(
   // S3: decision
   // =============================================================================================
   logic [1:0] wb_resv;
-  logic [2:0] wmb_resv;
+  logic [1:0] wmb_resv;
   // Configuration (partition and scratchpad ways, prefetch MSHR reserve, scrubber settings),
   // registered once at the bank's input: the S3 decision and the scrubber start from a flop,
   // not from the register block's wires. A change takes effect one cycle later than the
@@ -537,13 +537,14 @@ module axl_bank #(
   logic s5_wb_push;
   logic s4_fill_push;  // failed FILL in S4 with pending write bytes
   logic s5_amo;  // atomic hit in S5
-  logic s6_amo;  // atomic result written into the merge buffer at S6
-  logic s6_fix;  // corrected line to write into the merge buffer at S6
-  logic s6_fix_wr;  // that write happens
-  logic [WaySelW-1:0] s6_way;  // its way
+  logic s5_amo_poison;  // the atomic's operand word is uncorrectable
+  logic s6_amo;  // atomic result word written into the merge buffer at S6
+  logic s5_fix;  // line read with an error to rewrite through the merge buffer at S5
+  logic s5_fix_wr;  // that write happens
+  logic [WaySelW-1:0] s6_way;  // way of the S6 atomic
   logic [LineAddrW-1:0] s6_line;  // its line
-  logic [LineBits-1:0] s6_data;  // the line to write
-  logic [WordsPerLine-1:0] s6_poison_q;  // its uncorrectable words
+  logic [LineWordW-1:0] s6_widx;  // its word
+  logic [63:0] s6_word;  // the new word
   logic amo_err_hit;  // the S3 atomic's refill failed
   axl_resp_e amo_err_resp;  // response of that refill
 
@@ -551,7 +552,6 @@ module axl_bank #(
   assign wb_resv[1]  = s5_wb_push;
   assign wmb_resv[0] = s4_valid_q && (s4_dec_q.wmb_wr || s4_dec_q.amo);
   assign wmb_resv[1] = s5_valid_q && (s5_dec_q.wmb_wr || s5_dec_q.amo);
-  assign wmb_resv[2] = s6_amo || s6_fix;
   assign hz_valid    = {s6_upd_q, s5_valid_q && s5_dec_q.upd, s4_valid_q && s4_dec_q.upd};
   assign hz_set      = {s6_set_q, set_of(s5_op_q.req.addr), s4_set};
   // Atomic hits in S5 and S6 on the line of S3 (the S4 entry is never exempt).
@@ -587,7 +587,7 @@ module axl_bank #(
   // A write merging into the MSHR of the FILL in S3; a SYNC pending or in S4, S5.
   logic s4_mrg_fill;
   logic sync_busy;
-  logic amo_busy;  // an atomic miss allocates in S4 or waits for its install
+  logic amo_busy;  // no atomic miss entry is left, counting an allocation in S4
   assign s4_mrg_fill = s4_valid_q && (s4_op_q.kind == AXL_BK_REQ) &&
                        (s4_dec_q.act == AXL_ACT_MERGE_WR) && (s4_dec_q.mshr == s3_op_q.mshr);
   assign sync_busy = wb_sync_busy || (s4_valid_q && (s4_dec_q.act == AXL_ACT_SYNC)) ||
@@ -863,29 +863,34 @@ module axl_bank #(
   assign s5_rd_err = s5_valid_q && s5_dec_q.data_rd && !d_fwd && d_err;
   assign s5_amo = s5_req && (s5_dec_q.act == AXL_ACT_AMO);
 
-  // Merge-buffer ports. Lookup and drop at the S5 address; one write per cycle: the S5 merge of
-  // a write, else the S6 atomic result (S3 never lets a merge at S5 meet an atomic at S6), else
-  // a corrected line of S6, which yields to both.
+  // Merge-buffer ports. Lookup and drop at the S5 address; one write per cycle: a line at S5 (the
+  // merge of a write, the line of an atomic hit, a corrected line), else the word of the S6
+  // atomic result. S3 never lets a write merge or an atomic at S5 meet an atomic at S6; a
+  // corrected line yields to the S6 word. The atomic's line at S5 carries no write bytes: the
+  // merge is of the write's strobes only for WR_HIT (axl_bank_s5).
   logic                    s5_wmb_wr;
+  logic                    s5_amo_wr;  // the line of an atomic hit at S5
   logic                    s5_wmb_drop;
   logic                    wmb_wr;
+  logic                    wmb_word;
   logic [SetW+WaySelW-1:0] wmb_addr;
   logic [    LineBits-1:0] wmb_data;
   logic [WordsPerLine-1:0] wmb_poison;
 
   assign s5_wmb_wr   = s5_req && (s5_dec_q.act == AXL_ACT_WR_HIT);
+  assign s5_amo_wr   = s5_amo && !s5_amo_poison;
 
   assign s5_wmb_drop = s5_req && s5_dec_q.wmb_drop;
 
   always_comb begin : p_wmb_port
-    wmb_wr     = s5_wmb_wr || s6_amo || s6_fix_wr;
+    wmb_wr     = s5_wmb_wr || s5_amo_wr || s5_fix_wr || s6_amo;
+    wmb_word   = !(s5_wmb_wr || s5_amo_wr || s5_fix_wr);
     wmb_addr   = {s5_set, s5_dec_q.way[WaySelW-1:0]};
     wmb_data   = s5_merged;
-    wmb_poison = s5_merged_poison;
-    if (!s5_wmb_wr) begin
-      wmb_addr   = {s6_set_q, s6_way};
-      wmb_data   = s6_data;
-      wmb_poison = s6_poison_q;
+    wmb_poison = s5_wmb_wr ? s5_merged_poison : d_base_poison;
+    if (wmb_word) begin
+      wmb_addr = {s6_set_q, s6_way};
+      wmb_data = {WordsPerLine{s6_word}};
     end
   end
 
@@ -926,6 +931,8 @@ module axl_bank #(
       .arr_syn_o     (d_syn),
       .arr_word_o    (d_word),
       .wmb_wr_i      (wmb_wr),
+      .wmb_word_i    (wmb_word),
+      .wmb_widx_i    (s6_widx),
       .wmb_addr_i    (wmb_addr),
       .wmb_data_i    (wmb_data),
       .wmb_poison_i  (wmb_poison),
@@ -935,17 +942,15 @@ module axl_bank #(
   );
 
   // =============================================================================================
-  // S6: atomic unit; atomic result or corrected line into the merge buffer
+  // S6: atomic unit; atomic result word into the merge buffer
   // =============================================================================================
   // A line read at S4 with a corrected single-bit error, or with an uncorrectable word not yet
   // stored with the poison mark, that stays in the array is written back through the merge buffer
-  // at S6 (in-place correction; its uncorrectable words are written poisoned), unless the S5
-  // operation writes the merge buffer or drops that entry, or the merge buffer has no entry left
-  // beyond those reserved by S4 and S5.
-  logic                     s5_fix;
-  logic                     s5_amo_poison;  // the atomic's operand word is uncorrectable
+  // at S5 (in-place correction; its uncorrectable words are written poisoned), unless an atomic
+  // result takes the port at S6 or the merge buffer has no entry left beyond the one reserved by
+  // S4 and one for the write S3 may admit in this cycle.
   logic                     s6_cmp_eq;
-  logic                     s6_fix_room;
+  logic                     s5_fix_room;
   // Way at record width; bits above the way count are zero.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [axl_pkg::WayW-1:0] s6_way_rec;
@@ -960,19 +965,13 @@ module axl_bank #(
   assign s4_amo_alloc = s4_req && (s4_dec_q.act == AXL_ACT_ALLOC) &&
                         (s4_op_q.req.op == AXL_OP_ATOMIC);
 
-
-  // Poison of the line written at S6: the atomic's line keeps the poison of its other words (its
-  // operand word is clean, or nothing is written); a corrected line keeps its uncorrectable words.
-  always_ff @(posedge clk_i) begin : p_s6_poison
-    if (s5_amo || s5_fix) s6_poison_q <= d_base_poison;
-  end
-
-  axl_amo u_amo (
+  axl_amo #(
+      .Cfg(Cfg)
+  ) u_amo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .s5_amo_i      (s5_amo),
       .s5_poison_i   (s5_amo_poison),
-      .s5_fix_i      (s5_fix),
       .s5_line_i     (d_base),
       .s5_way_i      (s5_dec_q.way),
       .s5_line_addr_i(s5_line),
@@ -983,10 +982,10 @@ module axl_bank #(
       .s5_size_i     (s5_op_q.req.amo_size),
       .s5_be_i       (s5_op_q.req.amo_be),
       .s6_amo_o      (s6_amo),
-      .s6_fix_o      (s6_fix),
       .s6_way_o      (s6_way_rec),
       .s6_line_addr_o(s6_line),
-      .s6_data_o     (s6_data),
+      .s6_widx_o     (s6_widx),
+      .s6_word_o     (s6_word),
       .s6_cmp_eq_o   (s6_cmp_eq),
       .alloc_i       (s4_amo_alloc),
       .alloc_line_i  (s4_line),
@@ -997,17 +996,15 @@ module axl_bank #(
       .clear_i       (commit && amo_err_hit && (s3_op_q.req.op == AXL_OP_ATOMIC)),
       .err_hit_o     (amo_err_hit),
       .err_resp_o    (amo_err_resp),
-      .pend_o        (amo_pend)
+      .pend_o        (amo_pend),
+      .busy_o        (amo_busy)
   );
 
-  assign amo_busy = amo_pend || s4_amo_alloc;
-
   assign s6_way = s6_way_rec[WaySelW-1:0];
-  assign s6_fix_room = (WmbDepth - 32'(wmb_count)) >
-                       (32'(wmb_resv[0]) + 32'(s5_valid_q && s5_dec_q.amo));
-  assign s6_fix_wr = s6_fix && !s5_wmb_wr && s6_fix_room &&
-                     !(s5_wmb_drop && (s5_set == s6_set_q) &&
-                       (s5_dec_q.way[WaySelW-1:0] == s6_way));
+  // Room beyond the entry reserved by a line write in S4 and one for a write that S3 admits in
+  // this cycle (its check does not see this opportunistic write).
+  assign s5_fix_room = (WmbDepth - 32'(wmb_count)) > (32'(wmb_resv[0]) + 1);
+  assign s5_fix_wr = s5_fix && !s6_amo && s5_fix_room;
 
   // Patrol scrubber: steps enter at S1 at the lowest priority.
   logic sc_drop;
@@ -1196,7 +1193,7 @@ module axl_bank #(
   assign idle_o = !sweep_en && win_empty && wt_empty && tgt_empty && !s2_valid_q && !s3_valid_q &&
                   !s4_valid_q && !s5_valid_q && (m_valid == '0) && wb_empty &&
                   (wmb_count == '0) && (fq_count == '0) && (rspq_count == '0) && !refill_valid_o &&
-                  !s6_amo && !s6_fix;
+                  !s6_amo;
 
   // =============================================================================================
   // Observation points for a passive coverage monitor
@@ -1265,7 +1262,7 @@ module axl_bank #(
   assign obs_maint_wb = obs_maint && s5_dec_q.victim_wb;
   assign obs_scrub = sc_done;
   assign obs_tag_fix = s4_valid_q && s4_dec_q.fix_we;
-  assign obs_data_fix = s6_fix_wr;
+  assign obs_data_fix = s5_fix_wr;
   assign obs_err_drop = err_drop;
   // Every write is ordered at S5 (merge buffer, MSHR pending data or write-back buffer).
   assign obs_wr_valid = s5_req && ((s5_dec_q.act == AXL_ACT_WR_HIT) ||
@@ -1304,7 +1301,7 @@ module axl_bank #(
   // once, by S5 of its own operation, of its FILL, of its TGT or, for a clean that pushed its
   // line, of its MRSP after the write-back acknowledgement.
   localparam int unsigned MaxOutstanding = WinDepth + wait_depth(
-      NumMshr
+      Cfg
   ) + NumMshr * MaxTgt + RspDepth + cfg_wb_out(
       Cfg
   ) + 8;
@@ -1466,8 +1463,9 @@ module axl_bank #(
   `AXL_ASSERT_NEVER(
       a_wb_poison, wb_push && s5_dec_q.data_rd && !d_fwd && ((d_uncorr_w & ~wb_push_poison) != '0))
   `AXL_ASSERT(a_amo_poison_no_write, s5_amo && s5_amo_poison |=> !s6_amo)
-  // The merge buffer has one write port: S3 never lets a merge at S5 meet an atomic at S6.
-  `AXL_ASSERT_NEVER(a_wmb_one_writer, s6_amo && s5_wmb_wr)
+  // The merge buffer has one write port: S3 never lets a merge or an atomic at S5 meet an atomic
+  // at S6.
+  `AXL_ASSERT_NEVER(a_wmb_one_writer, s6_amo && (s5_wmb_wr || s5_amo))
   // An atomic waiting for the install of its miss has an MSHR in flight.
   `AXL_ASSERT(a_amo_pend_mshr, amo_pend |-> (m_valid != '0))
   // An atomic exempt from the hazard of an atomic in S5 or S6 uses the same way.

@@ -21,7 +21,8 @@ module axl_bank_ctl #(
     localparam int unsigned WayW = axl_pkg::cfg_way_w(Cfg),
     localparam int unsigned MshrCntW = $clog2(Cfg.NumMshr + 1),
     localparam int unsigned WbCntW = $clog2(Cfg.NumWb + 1),
-    localparam int unsigned WmbCntW = $clog2(axl_bank_pkg::WmbDepth + 1)
+    localparam int unsigned WmbDepth = axl_bank_pkg::wmb_depth(Cfg),
+    localparam int unsigned WmbCntW = $clog2(WmbDepth + 1)
 ) (
     input logic clk_i,  // clock (assertions only)
     input logic rst_ni,  // reset (assertions only)
@@ -60,7 +61,7 @@ module axl_bank_ctl #(
     // Reservations of the operations in S4 and S5
     input logic s4_alloc_i,  // S4 allocates an MSHR
     input logic [1:0] wb_resv_i,  // S4, S5 push a write-back
-    input logic [2:0] wmb_resv_i,  // S4, S5, S6 write the merge buffer
+    input logic [1:0] wmb_resv_i,  // S4, S5 write a line into the merge buffer
     input logic s4_amo_i,  // S4 holds an atomic (merge-buffer write at S6)
     input logic [WmbCntW-1:0] wmb_count_i,  // merge-buffer entries held
     // Set hazard: operations in S4, S5, S6 that change the lookup of their set
@@ -70,7 +71,7 @@ module axl_bank_ctl #(
     // Atomic miss whose refill failed
     input logic amo_err_i,  // the refill of the line of S3 failed for a waiting atomic
     input axl_pkg::axl_resp_e amo_err_resp_i,  // its response
-    input logic amo_busy_i,  // an atomic miss allocated and waits for its install (one at a time)
+    input logic amo_busy_i,  // no atomic miss entry is free (axl_amo)
     // Wait table: the op in S3 follows a parked request of its line (not for a replay)
     input logic behind_i,  // a parked entry matches
     // Exclusive reservation of the request in S3
@@ -449,7 +450,7 @@ module axl_bank_ctl #(
       da_wait = 1'b1;
       da_keep = alloc_ok && !amo_busy_i;
       // After its allocation the atomic waits for the install of its line.
-      // The atomic unit tracks one atomic miss: another one waits until it is free.
+      // With every atomic miss entry of the atomic unit taken, it waits until one is free.
       da_wake = !alloc_ok ? alloc_wake : amo_busy_i ?
       '{amo: 1'b1, default: 1'b0}
       :
@@ -557,8 +558,9 @@ module axl_bank_ctl #(
     end
   end
 
-  // The merge buffer has one write port: a write at S5 may not meet an atomic's write at S6.
-  assign amo_clash = d.wmb_wr && s4_amo_i;
+  // The merge buffer has one write port: a write merge or an atomic's line at S5 may not meet an
+  // atomic's result word at S6 (S1 holds an atomic behind an atomic in S2, so this rarely fires).
+  assign amo_clash = (d.wmb_wr || d.amo) && s4_amo_i;
 
   // In-place correction of a tag entry with a single-bit error, when the operation writes no
   // tag itself (a tag written by the operation carries the corrected entry anyway).

@@ -15,14 +15,16 @@
 // S5: the read data is decoded and corrected; a merge-buffer entry of the same {set, way}
 // replaces it (forwarding). base_o is the current line for the operation in S5, base_poison_o
 // its uncorrectable or poisoned words. Merge buffer: lookup and drop at the S5 address, one write
-// per cycle at wmb_addr_i (S5 merge, or S6 atomic result or corrected line).
+// per cycle at wmb_addr_i (S5: a merged write, an atomic's line or a corrected line; S6: the word
+// of an atomic result).
 // Latency: read at S4, base_o at S5 (combinational after the RAM output).
 `include "axl_assert.svh"
 
 module axl_bank_data #(
     parameter axl_pkg::axl_cfg_t Cfg = axl_pkg::CfgGateway,  // configuration
     localparam int unsigned AddrW = axl_pkg::cfg_set_w(Cfg) + axl_pkg::cfg_way_w(Cfg),
-    localparam int unsigned WmbCntW = $clog2(axl_bank_pkg::WmbDepth + 1),
+    localparam int unsigned WmbDepth = axl_bank_pkg::wmb_depth(Cfg),
+    localparam int unsigned WmbCntW = $clog2(WmbDepth + 1),
     localparam int unsigned WordIdxW = $clog2(axl_pkg::WordsPerLine)
 ) (
     input logic clk_i,  // clock
@@ -55,8 +57,10 @@ module axl_bank_data #(
     output logic [7:0] arr_syn_o,  // syndrome of the reported word
     output logic [WordIdxW-1:0] arr_word_o,  // reported word
     input logic wmb_wr_i,  // store wmb_data_i for wmb_addr_i
+    input logic wmb_word_i,  // only its word wmb_widx_i (atomic result)
+    input logic [axl_bank_pkg::LineWordW-1:0] wmb_widx_i,  // that word
     input logic [AddrW-1:0] wmb_addr_i,  // {set, way} of the write
-    input logic [axl_pkg::LineBits-1:0] wmb_data_i,  // merged line
+    input logic [axl_pkg::LineBits-1:0] wmb_data_i,  // line, or the word in every word
     input logic [axl_pkg::WordsPerLine-1:0] wmb_poison_i,  // its uncorrectable words
     input logic wmb_drop_i,  // drop the entry of s5_addr_i
     // Merge-buffer status
@@ -65,7 +69,6 @@ module axl_bank_data #(
 );
 
   import axl_pkg::*;
-  import axl_bank_pkg::*;
 
   localparam int unsigned Words = cfg_sets(Cfg) * Cfg.NumWays;
   localparam int unsigned SetW = cfg_set_w(Cfg);
@@ -282,6 +285,8 @@ module axl_bank_data #(
       .lk_data_o        (wmb_line),
       .lk_poison_o      (wmb_poison),
       .wr_i             (wmb_wr_i),
+      .wr_word_i        (wmb_word_i),
+      .wr_widx_i        (wmb_widx_i),
       .wr_addr_i        (wmb_addr_i),
       .wr_data_i        (wmb_data_i),
       .wr_poison_i      (wmb_poison_i),

@@ -16,7 +16,7 @@
 // owes a CRIT).
 // S1 priority: reset sweep, TGT, CRIT, FILL (fill queue head, else an MSHR without refill), MRSP,
 // forced bubble, replay, request, scrub step (ahead of requests when urgent). An atomic is held
-// at S1 for one cycle while an atomic to its set is in S2 (see the set hazard of axl_bank_ctl).
+// at S1 for one cycle while an atomic is in S2 (set hazard and merge-buffer port of axl_bank_ctl).
 // While a tag write lands (tag_blocked_i) no FILL or SCRUB is issued, and a request only if its
 // set is the landing set (tag_land_set_i), whose word the tag array forwards.
 // The reset sweep runs Sets * Ways cycles after reset, one {set, way} per cycle (tags of the
@@ -58,7 +58,6 @@ module axl_bank_front #(
     input logic tag_blocked_i,  // tag RAM port busy writing: no FILL or SCRUB
     input logic [SetW-1:0] tag_land_set_i,  // set written: a REQ of it may issue (forwarded)
     input logic s2_amo_i,  // S2 holds an atomic request
-    input logic [SetW-1:0] s2_set_i,  // its set
     // Replays from the wait table
     input logic rp_valid_i,  // a parked request is eligible
     input logic [axl_bank_pkg::WaitIdxW-1:0] rp_idx_i,  // its entry
@@ -161,10 +160,12 @@ module axl_bank_front #(
   assign bypass = (iss_q == cnt_q);
   assign req_avail = bypass ? push : 1'b1;
   assign cand = bypass ? req_i : win_q[iss_idx];
-  assign amo_hold    = (cand.op == AXL_OP_ATOMIC) && s2_amo_i &&
-                       (cand.addr[OffW+SetLo+:SetW] == s2_set_i);
-  assign rp_amo_hold = (rp_req_i.op == AXL_OP_ATOMIC) && s2_amo_i &&
-                       (rp_req_i.addr[OffW+SetLo+:SetW] == s2_set_i);
+  // An atomic is held for one cycle while an atomic is in S2. Of the same set, it then reaches S3
+  // with the older one in S5 and is exempt from its hazard (forwarding); of any set, it writes
+  // its line into the merge buffer at S5 a cycle after the older one's result word at S6, so the
+  // S3 clash check (one merge-buffer write per cycle) never replays it.
+  assign amo_hold = (cand.op == AXL_OP_ATOMIC) && s2_amo_i;
+  assign rp_amo_hold = (rp_req_i.op == AXL_OP_ATOMIC) && s2_amo_i;
   // Same shape as the atomic hold: a set compare against a register, in parallel with it. A
   // FILL that waits only for a landing write holds the requests too, so that no operation that
   // writes a tag issues while it waits: a write issued at S1 in cycle c lands in c + 4, so the

@@ -20,22 +20,49 @@ package axl_bank_pkg;
 
   localparam int unsigned WinDepth = 4;  // request window entries
   localparam int unsigned WinIdxW = 2;  // request window index width
-  localparam int unsigned WmbDepth = 4;  // write merge buffer entries
-  localparam int unsigned RspDepth = 6;  // response queue entries
+  localparam int unsigned RspDepth = 6;  // response queue entries (S1 to S5 in flight, plus one)
   localparam int unsigned MaxTgt = MshrTargets + 1;  // targets per MSHR: primary + secondary
   localparam int unsigned TgtCntW = 3;  // target count width (0 to MaxTgt)
-  localparam int unsigned WaitIdxW = 3;  // wait table index width (at most 8 entries)
+  localparam int unsigned MaxWait = 8;  // wait table entries at most
+  localparam int unsigned WaitIdxW = 3;  // wait table index width (MaxWait)
+  localparam int unsigned MaxWmb = 4;  // write merge buffer entries at most
 
-  // Wait table entries: 8 with 16 MSHRs, 4 with 8 to 15, 2 below (Gateway 8, Controller 2).
-  function automatic int unsigned wait_depth(int unsigned num_mshr);
-    return (num_mshr >= 16) ? 8 : (num_mshr >= 8) ? 4 : 2;
+  // The functions below read only the fields they name of the configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Wait table entries (doc/bank.rst, "Wait table", "Size"): one per MSHR, at most MaxWait.
+  // A parked request waits for an install, a free MSHR or a free write-back or merge-buffer
+  // entry; with every MSHR busy each refill frees at most one MSHR, so more parked requests
+  // than MSHRs replay only to park again. Gateway 8, smoke point 8, Controller 4.
+  function automatic int unsigned wait_depth(axl_cfg_t c);
+    return (c.NumMshr < MaxWait) ? c.NumMshr : MaxWait;
   endfunction
 
+  // Write merge buffer entries (doc/bank.rst, "Write merge buffer"): three cover the writes in
+  // S4, S5 and S6 that the S3 check reserves, so that atomics to one line pass one per two
+  // cycles and a write hit passes S3 while an older result waits for its drain; a fourth
+  // absorbs the write hits of more than two ports arriving in consecutive cycles. Gateway 4,
+  // smoke point 4, Controller 3.
+  function automatic int unsigned wmb_depth(axl_cfg_t c);
+    return (c.NumPorts > 2) ? MaxWmb : MaxWmb - 1;
+  endfunction
+
+  // Atomic misses tracked at once (doc/bank.rst, "Atomics", "Miss"): a quarter of the MSHRs,
+  // at least two, so that atomic misses to different lines overlap while reads and prefetches
+  // keep most MSHRs. Gateway 4, smoke point 2, Controller 2.
+  function automatic int unsigned amo_miss_depth(axl_cfg_t c);
+    return (c.NumMshr / 4 > 2) ? c.NumMshr / 4 : 2;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned LineWordW = $clog2(WordsPerLine);  // 64-bit word index in a line
+
   // Write data store entries: one per request that can hold one at a time, the window's, S4's,
-  // S5's and the wait table's (doc/bank.rst, "Write data store"): 14 on Gateway, 8 on Controller.
+  // S5's and the wait table's (doc/bank.rst, "Write data store"): 14 on Gateway and the smoke
+  // point, 10 on Controller.
   localparam int unsigned WdsIdxW = 4;  // write data store index width in records
-  function automatic int unsigned wds_depth(int unsigned num_mshr);
-    return WinDepth + 2 + wait_depth(num_mshr);
+  function automatic int unsigned wds_depth(axl_cfg_t c);
+    return WinDepth + 2 + wait_depth(c);
   endfunction
 
   // Operations whose request carries write data, strobes or a compare value.
@@ -132,7 +159,7 @@ package axl_bank_pkg;
     logic fill;  // any install (an MSHR or a reserved way is freed)
     logic wb;    // a write-back entry is freed
     logic wmb;   // a merge-buffer entry is freed
-    logic amo;   // the atomic unit tracks no atomic miss (its tracked miss was installed)
+    logic amo;   // an entry of the atomic unit's atomic miss table is free
   } axl_bk_wake_t;
 
   // Fill queue entry: an MSHR whose refill has completed (last beat) and its response. The line

@@ -88,8 +88,12 @@ module axl_bank_s5 (
   logic [LineBits-1:0] s5_merged;
   logic s5_amo_poison;
 
-  assign s5_line   = s5_op_i.req.addr[AddrW-1:OffW];
-  assign s5_merged = merge_bytes(base_i, s5_wd_i.wdata, s5_wd_i.wstrb);
+  assign s5_line = s5_op_i.req.addr[AddrW-1:OffW];
+  // Only a write hit merges its bytes; the line of an atomic or of a correction is written as
+  // read (the strobes are gated, not the 512 data bits).
+  assign s5_merged = merge_bytes(
+      base_i, s5_wd_i.wdata, s5_wd_i.wstrb & {LineBytes{s5_dec_i.act == AXL_ACT_WR_HIT}}
+  );
 
   // Poison is per 64-bit word and judged per request (architecture, "Poison and error
   // containment"): a write leaves every poisoned word poisoned, a whole-word write included;

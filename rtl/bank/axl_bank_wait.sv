@@ -21,7 +21,7 @@
 
 module axl_bank_wait #(
     parameter axl_pkg::axl_cfg_t Cfg = axl_pkg::CfgGateway,  // configuration
-    localparam int unsigned Depth = axl_bank_pkg::wait_depth(Cfg.NumMshr),
+    localparam int unsigned Depth = axl_bank_pkg::wait_depth(Cfg),
     localparam int unsigned SetW = axl_pkg::cfg_set_w(Cfg)
 ) (
     input logic clk_i,  // clock
@@ -258,7 +258,8 @@ module axl_bank_wait #(
   // ---------------------------------------------------------------------------------------------
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_cfg, axl_pkg::cfg_legal(Cfg), "illegal configuration")
-  `AXL_ELAB_CHECK(gen_chk_depth, (Depth >= 2) && (Depth <= (1 << WaitIdxW)), "wait table depth")
+  `AXL_ELAB_CHECK(gen_chk_depth, (Depth >= 2) && (Depth <= MaxWait) && (MaxWait <= (1 << WaitIdxW)),
+                  "wait table depth")
   `AXL_ASSERT_NEVER(a_park_full, park_i && !free_any)
   `AXL_ASSERT_NEVER(a_park_two, park_i && park_again_i)
   `AXL_ASSERT(a_again_valid,
@@ -294,5 +295,34 @@ module axl_bank_wait #(
   end
 `endif
   /* verilator lint_on SYNCASYNCNET */
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------------------------
+  // Simulation only: occupancy statistics
+  // ---------------------------------------------------------------------------------------------
+  // With the plusarg +axl_wait_stats the table counts, per cycle after the reset, how many
+  // entries are valid, and prints the histogram at the end of the run: the measurement from
+  // which the table is sized (doc/bank.rst, "Wait table").
+  bit stats_on;
+  longint unsigned stats_cycles;
+  longint unsigned stats_hist[Depth+1];
+  initial stats_on = $test$plusargs("axl_wait_stats");
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stats
+    if (!rst_ni) begin
+      stats_cycles <= 0;
+      for (int unsigned n = 0; n <= Depth; n++) stats_hist[n] <= 0;
+    end else if (stats_on) begin
+      stats_cycles <= stats_cycles + 1;
+      stats_hist[$countones(valid_q)] <= stats_hist[$countones(valid_q)] + 1;
+    end
+  end
+  final begin
+    if (stats_on && (stats_cycles != 0)) begin
+      $write("WAIT_STATS %m depth %0d cycles %0d used", Depth, stats_cycles);
+      for (int unsigned n = 0; n <= Depth; n++) $write(" %0d:%0d", n, stats_hist[n]);
+      $write("\n");
+    end
+  end
+`endif
 
 endmodule
