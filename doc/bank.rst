@@ -807,7 +807,7 @@ Atomic miss table
   Atomic misses to different lines therefore overlap up to the table size; to one line they
   wait for its install as before. Sizing: an atomic miss takes an MSHR for a refill round trip
   like a read miss and adds only the answer's write at S5 and S6; a quarter of the MSHRs leaves
-  the rest to reads (the prefetcher keeps its own quarter free, ``pf.rst``), and two entries on
+  the rest to reads (beside the MSHRs a prefetch leaves free, ``pf.rst``), and two entries on
   the small configurations let two ports' atomic misses overlap. Ordering is unchanged: the
   atomics of one line still commit at S3 in arrival order (window and wait-table order), and the
   lock of S4 to S6 is per hit as before.
