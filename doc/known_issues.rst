@@ -563,7 +563,9 @@ Weaknesses found by review, probes or measurement
        ``drop_wstrb_merge`` (the ``s5_merged`` line of ``axl_bank_s5.sv``) name RTL text that
        this change rewrote (the atomic miss table is per entry, the merge gates the strobes to
        write hits), so ``make mutants`` and ``make test-bugs`` cannot apply those two rows until
-       they are redrawn from the new lines; neither target was run here.
+       they are redrawn from the new lines; neither target was run here. Mutants ``m15`` and
+       ``m23`` (``axl_bank_ctl.sv`` lines 365 and 400) have moved down one line (to 366 and 401)
+       with the new ``WmbDepth`` parameter of that module's header.
    * - Bank S3/S4 timing, register slices
      - Not built: the S3 decision in one stage (tag decode, compare, victim choice, resource
        checks and their fan-out), the unregistered data macros' write data, the CRIT path from
