@@ -82,6 +82,42 @@ Configurations
      - 8
      - 2
      - 4
+   * - Bank wait table (``wait_depth``: ``NumMshr``, at most 8)
+     - 8
+     - 4
+     - 8
+   * - Bank write data store (``wds_depth``: window 4 + S4, S5 + wait table)
+     - 14
+     - 10
+     - 14
+   * - Bank write merge buffer (``wmb_depth``: 4 with more than two ports, else 3)
+     - 4
+     - 3
+     - 4
+   * - Atomic misses tracked per bank (``amo_miss_depth``: ``NumMshr / 4``, at least 2)
+     - 4
+     - 2
+     - 2
+   * - Bank response queue (``RspDepth``: S2 to S5, own entry, ready turnaround)
+     - 6
+     - 6
+     - 6
+   * - PMU counters x width, error record queue (register map, ``registers.rst``)
+     - 8 x 48, 4
+     - 8 x 48, 4
+     - 8 x 48, 4
+
+The rows below the partitions are derived in ``axl_bank_pkg`` from the configuration; the bank
+document argues each (``bank.rst``, "Wait table", "Atomics", "Write merge buffer", "Queues and
+backpressure"). The wait table holds a request that waits for an install, a free MSHR or a free
+write-back or merge-buffer entry: one per MSHR covers what one refill round trip can release,
+and more only park again. The merge buffer covers the line writes that S3 reserves in S4 and S5
+plus the result awaiting its drain, and one more entry for write bursts from more than two
+ports. The atomic miss table lets atomic misses to different lines overlap while reads keep most
+MSHRs. The response queue follows the pipeline depth. The PMU counters and the error record queue
+are the register map's figures on every configuration: a configuration with fewer would have to
+change the map (``PMUn`` registers, ``PMU_OVF`` and the queue's behaviour that software relies
+on), so none is derived smaller (``known_issues.rst``).
 
 The line is 64 bytes in every configuration; addresses are 40 bits; subordinate and manager IDs
 are 6 bits. ``axl_pkg::cfg_legal`` and the top level's elaboration checks reject: ports outside
@@ -655,6 +691,32 @@ Prefetch (90% of demand hits after each stream's first four lines, eight ascendi
   the start of a stream costs about seven lines, so the figure holds for streams of about 74 lines
   or more (``pf.rst``). The prefetch test states its demand rate; at higher rates the budget, not
   the mechanism, limits the figure.
+
+Controller under misses (measured; no target)
+  The specification's throughput targets are Gateway's. On Controller two figures are measured
+  and explained here, with ``make BUILD=<b> <b>/test/controller/<test>.1.res`` (seed 1; the
+  figures are the tests' ``PERF`` lines). Before: the RTL with a 2-entry wait table, one atomic
+  miss per bank and a 4-entry merge buffer; after: the depths of the configuration table.
+
+  ``perf_hit_under_miss``: port 1's hit bandwidth while port 0 misses, relative to port 0 idle,
+  0.787 before and 0.834 after (Gateway's target of 0.95 is not Controller's). Controller has one
+  bank, so port 0's misses and port 1's hits share one request window, one wait table and four
+  MSHRs. Port 0 sends more misses than there are MSHRs, atomic misses and stores to lines in
+  flight: each waits, first in the wait table and, once it is full, by holding the window, which
+  stops port 1's hits behind it until an install or another freed resource lets the oldest
+  request go. The table was full in 49.0% of the run's cycles with two entries and 32.9% with
+  four (``bank.rst``, "Wait table occupancy"), and two atomic misses now overlap; the rest of the
+  loss is the holds that remain, since every miss beyond the fourth waits for an install, about
+  110 cycles, and the installs, targets and critical answers of the refills take S1 slots ahead
+  of requests. Closing the gap would need more MSHRs (the configuration's four) or a wait table
+  that parks every waiting miss; neither was built.
+
+  ``perf_miss_bw_dirty``: 0.272 R beats per cycle on the one 64-bit manager port with every
+  victim dirty, before and after. Little's law bounds it: four MSHRs, each holding a refill for
+  the 100-cycle memory plus about 18 cycles of cache and manager latency, give 4 lines x 8 beats
+  / 118 cycles = 0.27 beats per cycle. The write-backs do not limit it (the write channel carried
+  0.124 W beats per cycle). Depths of the wait table or merge buffer cannot change it; only
+  ``NumMshr`` does, and 0.9 beats per cycle would need about 14 refills in flight.
 
 Record widths and where they are stored
 ---------------------------------------
