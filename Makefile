@@ -222,10 +222,11 @@ $(BUILD)/lint/%/$(TOP).ok: $(ALL_SRCS) cfg.mk $(wildcard lint/*) | tools
 # ------------------------------------------------------------------------------------------
 # elab
 # ------------------------------------------------------------------------------------------
-# $(1): log folder, $(2): top, $(3): files, $(4): read_slang parameters, $(5): slang ones.
+# $(1): log folder, $(2): top, $(3): files, $(4): read_slang parameters, $(5): slang ones,
+# $(6): Yosys' own defines and files, read before $(3).
 define elab_cmds
 	@mkdir -p $(1)
-	@$(YOSYS) -q -l $(1)/yosys.log -p 'read_slang -D SYNTHESIS $(3) --top $(2) $(4); \
+	@$(YOSYS) -q -l $(1)/yosys.log -p 'read_slang -D SYNTHESIS $(6) $(3) --top $(2) $(4); \
 	    hierarchy -check -top $(2); script syn/elab.ys' > /dev/null 2>&1 \
 	    || { tail -n 30 $(1)/yosys.log; echo "ERROR: Yosys elaboration of $(1) failed" >&2; \
 	         exit 1; }
@@ -248,9 +249,26 @@ $(BUILD)/elab/unit/%/ok: $(ALL_SRCS) syn/elab.ys lint/slang_elab.f | tools
 
 elab-top: design $(foreach c,$(CONFIGS),$(BUILD)/elab/$(c)/ok)
 
-$(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f | tools
+# The top level's Yosys run reads the design as the layout flow does (AXL_ASAP7, the wrappers of
+# rtl/common/asap7 first, as make macros): a RAM over the wrappers' flop limit is a tiling of the
+# platform's macros, black boxes here; a smaller one stays the wrapper's flop array (clock-gated
+# register groups); a clock gate is the flow's cell OPENROAD_CLKGATE, a black box here. Read with
+# every RAM as a flop array instead, Gateway (1 MiB of data) took Yosys past 14.8 GB of memory
+# and was killed by the kernel (doc/test_plan.rst, "CI time"). What this leaves to other runs:
+# the flop arrays of the RAMs over the limit, which elab-units elaborates in each RAM wrapper at
+# its default shape and the slang checks of the top level (no AXL_ASAP7) read at every shape.
+ELAB_TOP_ICG = $(BUILD)/elab/icg_stub.sv
+ELAB_TOP_YOSYS = -D AXL_ASAP7 $(ELAB_TOP_ICG) -f rtl/common/asap7/asap7.f
+
+$(ELAB_TOP_ICG): | tools
+	@mkdir -p $(@D)
+	@printf '%s\n' '(* blackbox *)' 'module OPENROAD_CLKGATE (' '    input  CK,' '    input  E,' \
+	    '    output GCK' ');' 'endmodule' > $@
+
+$(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f $(ELAB_TOP_ICG) | tools
 	@echo "elab $(TOP) configuration $*"
-	$(call elab_cmds,$(@D),$(TOP),-f $(DESIGN_F),$(call sl_params,$*),$(call sl_params,$*))
+	$(call elab_cmds,$(@D),$(TOP),-f $(DESIGN_F),$(call sl_params,$*),$(call sl_params,$*),\
+	    $(ELAB_TOP_YOSYS))
 
 # ------------------------------------------------------------------------------------------
 # test
@@ -444,18 +462,16 @@ mutants-draw:
 
 # ------------------------------------------------------------------------------------------
 # ci: the steps of .ci/run side by side under this make's job server (JOBS jobs in all): lint,
-# formal, mutants and test-bugs need nothing of make test, and coverage needs its runs. elab
-# needs nothing of it either, but starts after it: the Yosys elaboration of Gateway alone took
-# over 13 GB of memory (killed there by the kernel on the shared 23 GB machine), too much beside
-# make test's builds. Each step is a make of its own (.ci/step) whose output goes to
-# $(BUILD)/ci/<step>.log and is printed when the step ends, with its time and CPU seconds;
-# $(BUILD)/ci/<step>.status holds its verdict. make test is listed first, since the Gateway
-# testbench build is the longest chain; the mutant and test-bug tables next.
+# elab, formal, mutants and test-bugs need nothing of make test and start with it; coverage
+# needs its runs. (elab's Yosys elaboration of Gateway, with the RAMs as macros, peaks at about
+# 1.1 GB: doc/test_plan.rst, "CI time".) Each step is a make of its own (.ci/step) whose output
+# goes to $(BUILD)/ci/<step>.log and is printed when the step ends, with its time and CPU
+# seconds; $(BUILD)/ci/<step>.status holds its verdict. make test is listed first, since the
+# Gateway testbench build is the longest chain; the mutant and test-bug tables next.
 # ------------------------------------------------------------------------------------------
 CI_STEPS := test mutants test-bugs elab formal lint coverage
 ci: $(addprefix ci-,$(CI_STEPS))
 ci-coverage: ci-test
-ci-elab: ci-test
 $(addprefix ci-,$(CI_STEPS)): ci-%: FORCE
 	+@MAKE='$(MAKE)' .ci/step $* $(BUILD)/ci
 

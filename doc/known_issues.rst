@@ -365,16 +365,23 @@ Verification gaps
        16 groups (the Controller testbench's C++ from about 1,130 to 375 CPU s), shares one
        baseline between the mutant and test-bug tables, and no longer gives the model's and
        the one-time code's precompiled headers the same compiler-cache key in the copies (the
-       first rows of a configuration compiled every model file again); ``elab`` starts after
-       ``test`` (its Gateway elaboration's memory, below). Of the testbench builds with groups
-       only Controller's and the smoke point's were measured; the unit benches and ``make
-       elab`` to its end were not.
-   * - CI, memory of the Gateway elaboration
-     - ``make elab``'s Yosys elaboration of Gateway reached 14.8 GB and was killed by the kernel
-       on the shared 23 GB machine (other builds beside it), in its ``opt_clean`` pass after
-       441 CPU s (``test_plan.rst``, "CI time"); whether it passes on this RTL was not seen.
-       ``make ci`` starts ``elab`` after ``make test`` for that reason, which puts the
-       elaboration's time after the test step's instead of beside it (not measured).
+       first rows of a configuration compiled every model file again); ``elab`` starts with
+       ``test`` again since its Gateway elaboration reads the RAMs as macros (below). Of the
+       testbench builds with groups only Controller's and the smoke point's were measured;
+       the unit benches were not.
+   * - CI, the top level's Yosys elaboration reads the RAMs as macros
+     - Read with every RAM as its behavioural flop array, ``make elab``'s Yosys elaboration of
+       Gateway reached 14.8 GB and was killed by the kernel after 441 CPU s. It now reads the
+       design as the layout flow does (``AXL_ASAP7``: a RAM over 4,096 bits is a tiling of
+       macros, black boxes) and peaks at 1.1 GB in 58 CPU s (``test_plan.rst``, "CI time"), and
+       ``make ci`` starts ``elab`` beside ``make test``. What the Yosys checks of the top level
+       no longer see: the flop array of a RAM over the limit at its top-level shape (the flop
+       path of ``axl_ram_1p``, ``axl_ram_2p`` and ``axl_ram_2p_be`` is Yosys-checked in
+       ``elab-units`` at the wrappers' default shapes only; the slang checks of the top level
+       still read every shape without ``AXL_ASAP7``). That flop path is the one the layout
+       never uses over the limit. The whole ``make elab`` (units and the three configurations
+       in one run) was not timed on this release, only the three top-level runs side by side
+       (``test_plan.rst``).
    * - CI, Verilator on the register unit bench
      - Verilator took 1,832 s of wall time to write the C++ of ``dv/unit/regs/tb_axl_regs.sv``
        (three instances of ``axl_regs``) in the clean-clone run of main started at 04:19 UTC

@@ -1303,24 +1303,23 @@ Target (specification): ``.ci/run`` from a clean clone with an empty HOME in at 
 on 8 cores and at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or
 test-bug tables removed and no test shortened below what its check needs.
 
-How ``.ci/run`` runs the steps (``Makefile``, "ci"; ``.ci/step``): one ``make ci`` with
-``nproc`` jobs, whose goals are the seven steps, each a make of its own that takes its jobs
-from the outer make's job server (a make started under a job server no longer forces its own
-``--jobs``, so the compiles of every step, Verilator's sub-makes and the mutant and test-bug
-copies' builds all share the ``nproc`` jobs). ``lint``, ``formal``, ``mutants`` and
-``test-bugs`` need nothing of ``make test`` and start with it; ``coverage`` starts when ``make
-test`` has passed, and so does ``elab``, which needs nothing of it but memory: its Yosys
-elaboration of Gateway alone went past 13 GB (below), too much beside the testbench builds on
-a 23 GB machine. ``test`` is the first goal, since the Gateway testbench build is the longest
-chain. Every step runs to its end; its output goes to ``build/ci/<step>.log`` and is printed
-when it ends, followed by one line with its wall time, its CPU seconds (user and system of
-everything it ran, from the shell's ``times``) and the load average at its start and end. At
-the end ``.ci/run`` prints a table of every step's verdict, wall time and CPU seconds, the total
-time and the total CPU seconds, and fails when any step failed or did not run. A 2-core time
-is estimated from the CPU seconds only where it was not measured. Not measured: the job
-server does not count the rows that ``mutants.sh`` and ``test_bugs.sh`` run side by side
-(``MUTANT_JOBS`` and ``TEST_BUG_JOBS``, half of ``nproc``): each row's make runs one job
-without a token, so up to ``nproc - 2`` jobs more than ``nproc`` can run at once.
+How ``.ci/run`` runs the steps (``Makefile``, "ci"; ``.ci/step``): one ``make ci`` with ``nproc``
+jobs, whose goals are the seven steps, each a make of its own that takes its jobs from the outer
+make's job server (a make started under a job server no longer forces its own ``--jobs``, so the
+compiles of every step, Verilator's sub-makes and the mutant and test-bug copies' builds all share
+the ``nproc`` jobs). ``lint``, ``elab``, ``formal``, ``mutants`` and ``test-bugs`` need nothing of
+``make test`` and start with it; ``coverage`` starts when ``make test`` has passed. (``elab``
+started after ``make test`` until its Yosys elaboration of Gateway went from past 14.8 GB of memory
+to 1.1 GB, below.) ``test`` is the first goal, since the Gateway testbench build is the longest
+chain. Every step runs to its end; its output goes to ``build/ci/<step>.log`` and is printed when it
+ends, followed by one line with its wall time, its CPU seconds (user and system of everything it
+ran, from the shell's ``times``) and the load average at its start and end. At the end ``.ci/run``
+prints a table of every step's verdict, wall time and CPU seconds, the total time and the total CPU
+seconds, and fails when any step failed or did not run. A 2-core time is estimated from the CPU
+seconds only where it was not measured. Not measured: the job server does not count the rows that
+``mutants.sh`` and ``test_bugs.sh`` run side by side (``MUTANT_JOBS`` and ``TEST_BUG_JOBS``, half of
+``nproc``): each row's make runs one job without a token, so up to ``nproc - 2`` jobs more than
+``nproc`` can run at once.
 
 How the steps share their work:
 
@@ -1341,13 +1340,41 @@ How the steps share their work:
   test and seed run once, under locks, so that the two steps side by side do not build or run
   the same baseline twice; the baseline's build fills the compiler cache for the rows.
 - ``make elab`` elaborates the units and the three configurations as independent targets of one
-  ``make -j``, so they run side by side. Its longest chain is the Yosys elaboration of Gateway:
-  run alone (``make BUILD=build/ci/e JOBS=1 build/ci/e/elab/gateway/ok``, load average 28 to
-  33) it had used 441 CPU s in 1,086 s of wall time and reached 14.8 GB of memory in its
-  ``opt_clean`` pass (after Yosys' "Couldn't topologically sort cells" on the flattened
-  ``axl_l2c``) when the kernel killed it for want of memory; the same for Controller took 26
-  CPU s and 0.6 GB, for the smoke point 58 CPU s and 1.6 GB. Its time to the end on Gateway was
-  not measured.
+  ``make -j``, so they run side by side. The top level's Yosys run reads the design as the layout
+  flow does (``AXL_ASAP7``, ``rtl/common/asap7/asap7.f`` first, as ``make macros``; ``Makefile``,
+  "elab"): a RAM over the wrappers' flop limit (4,096 bits) is a tiling of the platform's macros,
+  black boxes to Yosys, a smaller one the wrapper's flop array, and a clock gate the flow's cell
+  ``OPENROAD_CLKGATE``, a black box. Read with every RAM as a flop array (as before), the Yosys
+  run of Gateway alone (``make BUILD=build/ci/e JOBS=1 build/ci/e/elab/gateway/ok``, load average
+  28 to 33) had used 441 CPU s in 1,086 s of wall time and reached 14.8 GB of memory in its
+  ``opt_clean`` pass when the kernel killed it. The flop arrays of the RAMs over the limit are
+  left to the RAM wrappers' own elaboration (``elab-units``, at their default shape) and to the
+  slang checks of the top level, which still read the design without ``AXL_ASAP7``; a
+  combinational loop planted in a copy of ``axl_ram_1p_asap7`` (its read data fed back into
+  itself) failed the Controller run's ``check -assert`` (two logic loops). Measured with
+  ``/usr/bin/time -v`` (CPU s user and system of Yosys and slang; peak memory of the largest
+  process), on the shared machine at load average 22 to 27:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Configuration (``make BUILD=build/ci2 JOBS=1 build/ci2/elab/<cfg>/ok``)
+       - Flop arrays: CPU s, peak memory
+       - Macros: CPU s, wall, peak memory
+     * - Gateway
+       - killed at 14.8 GB after 441 CPU s (above)
+       - 58 CPU s, 119 s, 1.09 GB; passed
+     * - Smoke point
+       - 58 CPU s, 1.6 GB (an earlier run, Yosys only)
+       - 28 CPU s, 52 s, 0.57 GB; passed
+     * - Controller
+       - 25 CPU s, 0.58 GB (Yosys only)
+       - 16 CPU s, 39 s, 0.34 GB; passed
+
+  The three side by side (``make BUILD=build/ci2 JOBS=3 elab-top``, load average 24 to 25) took
+  238 s of wall time and 94 CPU s, the largest process 1.08 GB. The Controller run counted 425
+  macro and clock-gate cells (``select -count t:fakeram* t:fakeregfile* t:OPENROAD_CLKGATE``). So
+  ``elab`` now fits beside the testbench builds, and ``make ci`` starts it with the other steps.
 
 Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
 model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
