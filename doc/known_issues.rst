@@ -391,6 +391,17 @@ Verification gaps
        of the Makefile), Verilator took 236 s of wall time and 220 CPU s, 213 s of them in one
        pass, ``V3Gate`` (gate-level wire elimination), and 0.3 GB. Whether ``-fno-gate`` for
        this bench saves that without slowing its runs was not measured.
+   * - CI, bank unit benches built once per bench, not once per configuration
+     - The six bank benches (``tb_axl_bank_{gw,ctl,smoke}`` and ``tb_axl_bank_ecc_{gw,ctl,smoke}``)
+       are six builds of ``axl_bank``, two on each configuration (Gateway, Controller, the
+       smoke point, bank 0 each), 496 to 1,328 s of wall time each in the clean-clone run of
+       ``036b452`` (``test_plan.rst``, "CI time"). The two bodies of one configuration
+       (``tb_axl_bank_body``, ``tb_axl_bank_ecc_body``) each hold their own ``axl_bank``
+       instance (``tb_axl_bank_dut.svh``), clock, watchdog and ``$finish``, so that one binary
+       per configuration with the body chosen by a plusarg needs each body's processes gated
+       by that plusarg and a plusarg column in ``dv/unit/unit_tests.list``; whether Verilator
+       then keeps one ``axl_bank`` model for the two instances (and the build halves) was not
+       measured. Not done in this release.
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each

@@ -1575,6 +1575,6 @@ Controller, plus the same classes, which gave 600 for the smoke point), the runs
 about 3,250 (at ``-Os``), the unit benches' builds not estimated, the mutant and test-bug baselines
 and their 42 rows about 4,000 to 6,000 (a row's Verilator run of 25 to 150 CPU s by configuration, a
 few compiles, its test, a failing test running to its end), lint, formal and elab about 1,000
-(Gateway's elaboration alone over 441). That is 11,500 to 13,500 CPU s plus the unit benches'
-builds: on 2 cores over the 100-minute target by this estimate, and on 8 cores near the 30-minute
-one only with the cores kept busy throughout.
+(Gateway's elaboration alone over 441 then; 58 since it reads the RAMs as macros, above). That is
+11,500 to 13,500 CPU s plus the unit benches' builds: on 2 cores over the 100-minute target by this
+estimate, and on 8 cores near the 30-minute one only with the cores kept busy throughout.
