@@ -303,6 +303,11 @@ VL_EXTRA ?=
 # command to the compiler cache, which then keeps one header for both, and every later build
 # of a copy misses on the other's files.
 VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_GLOBAL=-O0
+# More Verilator options of one unit bench: VL_UNIT_EXTRA_<tb>. The register bench's env tasks
+# reach the env's own signals, so Verilator inlines them at every call: with gate-level wire
+# elimination on, Verilator took 232 CPU s, nearly all in that pass (V3Gate); with -fno-gate
+# 21 CPU s, for the same size of C++, and seeds 1 to 3 passed (doc/test_plan.rst, "CI time").
+VL_UNIT_EXTRA_tb_axl_regs ?= -fno-gate
 # C++ optimization of the top-level builds: -O1 for the model (Verilator's default is -Os),
 # none for the code that runs once; the mutant and test-bug copies build at -O0, since each
 # compiles once and runs one test. Measured on the Controller testbench (doc/test_plan.rst, "CI
@@ -340,8 +345,8 @@ unit_srcs = $(call unit_files,$(if $(filter common,$(call unit_of,$(1))),rtl/com
 
 define unit_build_rule
 $(call unit_bin,$(1)): $(ALL_SRCS)
-$(call vl_build,$(call unit_obj,$(1)),$(notdir $(1)),$(call unit_srcs,$(1)),$(VL_UNIT_OPT),\
-    unit test $(1))
+$(call vl_build,$(call unit_obj,$(1)),$(notdir $(1)),$(call unit_srcs,$(1)) \
+    $(VL_UNIT_EXTRA_$(notdir $(1))),$(VL_UNIT_OPT),unit test $(1))
 endef
 $(foreach t,$(UNIT_TBS),$(eval $(call unit_build_rule,$(t))))
 

@@ -383,14 +383,17 @@ Verification gaps
        in one run) was not timed on this release, only the three top-level runs side by side
        (``test_plan.rst``).
    * - CI, Verilator on the register unit bench
-     - Verilator took 1,832 s of wall time to write the C++ of ``dv/unit/regs/tb_axl_regs.sv``
-       (three instances of ``axl_regs``) in the clean-clone run of main started at 04:19 UTC
-       (niced, load average 20 to 33), against 162 s for the largest bank bench in the same
-       run; its C++ took 1,462 s more, and its three runs 160 CPU s each at ``-O0`` in the
-       integrated ``make test``. Run alone with ``--stats`` (the bench's own Verilator command
-       of the Makefile), Verilator took 236 s of wall time and 220 CPU s, 213 s of them in one
-       pass, ``V3Gate`` (gate-level wire elimination), and 0.3 GB. Whether ``-fno-gate`` for
-       this bench saves that without slowing its runs was not measured.
+     - The env's tasks of ``dv/unit/regs`` reach the env's own signals, so Verilator inlines
+       them at every call (three instances of ``axl_regs``) and writes three C++ files of 11 MB.
+       With gate-level wire elimination (``V3Gate``) on, Verilator took 232 CPU s, 739 s of its
+       803 s of wall time in that pass (load average 22 to 27); the bench now builds with
+       ``-fno-gate`` (``VL_UNIT_EXTRA_tb_axl_regs``, ``Makefile``): 21 CPU s, the same C++
+       (38.5 MB against 38.8 MB, 26 files), and seeds 1 to 3 passed at 141 to 145 CPU s a run
+       (``test_plan.rst``, "CI time"). Verilator warns that ``-fno-gate`` "may cause ordering
+       problems"; none showed in the three seeds. Still open: the C++ of the three large files
+       (473 s of wall time for the build's C++ at ``-O0`` under load); a restructure of the
+       env's common tasks into a class with a virtual interface, which would stop the inlining,
+       was not tried. No test-bug row is on this bench.
    * - CI, bank unit benches built once per bench, not once per configuration
      - The six bank benches (``tb_axl_bank_{gw,ctl,smoke}`` and ``tb_axl_bank_ecc_{gw,ctl,smoke}``)
        are six builds of ``axl_bank``, two on each configuration (Gateway, Controller, the

@@ -1359,16 +1359,16 @@ How the steps share their work:
      :header-rows: 1
 
      * - Configuration (``make BUILD=build/ci2 JOBS=1 build/ci2/elab/<cfg>/ok``)
-       - Flop arrays: CPU s, peak memory
+       - Flop arrays (its former Yosys command): CPU s, wall, peak memory
        - Macros: CPU s, wall, peak memory
      * - Gateway
        - killed at 14.8 GB after 441 CPU s (above)
        - 58 CPU s, 119 s, 1.09 GB; passed
      * - Smoke point
-       - 58 CPU s, 1.6 GB (an earlier run, Yosys only)
+       - 54 CPU s, 131 s, 1.59 GB (Yosys only)
        - 28 CPU s, 52 s, 0.57 GB; passed
      * - Controller
-       - 25 CPU s, 0.58 GB (Yosys only)
+       - 25 CPU s, 62 s, 0.58 GB (Yosys only)
        - 16 CPU s, 39 s, 0.34 GB; passed
 
   The three side by side (``make BUILD=build/ci2 JOBS=3 elab-top``, load average 24 to 25) took
@@ -1564,6 +1564,15 @@ Runs of ``.ci/run`` and of its parts:
   Verilator's 1,832 s on the register bench (three instances of ``axl_regs``) is longer than
   its run on the whole Gateway testbench (144 CPU s, above): run alone with ``--stats`` it took
   220 CPU s, 213 of them in its ``V3Gate`` pass (``known_issues.rst``).
+- The register bench with ``-fno-gate`` (``VL_UNIT_EXTRA_tb_axl_regs``; its Verilator command
+  with ``--stats`` run under ``/usr/bin/time -v``, load average 22 to 27): without the option
+  Verilator took 232 CPU s and 803 s of wall time, 739 s of it in ``V3Gate``; with it 21 CPU s
+  and 58 s, writing the same C++ (38.5 MB against 38.8 MB in 26 files, the three largest 10.6
+  to 11.4 MB). ``make BUILD=build/ci2 JOBS=3 build/ci2/test/unit/tb_axl_regs.{1,2,3}.res``
+  (coverage on, ``-O0``, load average 15 to 25): the build took 538 s of wall time (Verilator
+  65 s, C++ 473 s); seeds 1 to 3 passed, 141 to 145 CPU s each, against 160 CPU s each without
+  the option in the integrated ``make test`` (another load). That make used 783 CPU s in all, 431
+  of them the three runs, so about 350 for the build.
 - No clean-clone ``.ci/run`` of this release was made: the machine stayed at a load average of
   20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
   0,1``) could be measured to its end before the release. Neither target is shown met.
