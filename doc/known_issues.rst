@@ -379,9 +379,10 @@ Verification gaps
        path of ``axl_ram_1p``, ``axl_ram_2p`` and ``axl_ram_2p_be`` is Yosys-checked in
        ``elab-units`` at the wrappers' default shapes only; the slang checks of the top level
        still read every shape without ``AXL_ASAP7``). That flop path is the one the layout
-       never uses over the limit. The whole ``make elab`` (units and the three configurations
-       in one run) was not timed on this release, only the three top-level runs side by side
-       (``test_plan.rst``).
+       never uses over the limit. The largest process of ``make elab`` is now the unit run of
+       ``axl_bank`` (Gateway's bank, its RAMs as flop arrays): 3.5 GB and 136 CPU s. The whole
+       ``make elab`` in one run was not timed on this release: the three top-level runs side by
+       side and the unit runs apart (``test_plan.rst``).
    * - CI, Verilator on the register unit bench
      - The env's tasks of ``dv/unit/regs`` reach the env's own signals, so Verilator inlines
        them at every call (three instances of ``axl_regs``) and writes three C++ files of 11 MB.

@@ -1375,6 +1375,9 @@ How the steps share their work:
   238 s of wall time and 94 CPU s, the largest process 1.08 GB. The Controller run counted 425
   macro and clock-gate cells (``select -count t:fakeram* t:fakeregfile* t:OPENROAD_CLKGATE``). So
   ``elab`` now fits beside the testbench builds, and ``make ci`` starts it with the other steps.
+  Then ``make BUILD=build/ci2 JOBS=3 elab`` (the top-level stamps up to date, so the unit runs
+  only) passed in 131 s of wall time and 150 CPU s; its largest process, the Yosys run of the
+  unit ``axl_bank`` (Gateway's bank, RAMs as flop arrays), peaked at 3.5 GB in 136 CPU s.
 
 Measured, the C++ of the testbench builds (``make test``'s options, coverage on; bytes of the
 model code that Verilator compiles at ``OPT_FAST``, default ``-Os``, and of the one-time code,
