@@ -399,13 +399,17 @@ Verification gaps
      - The six bank benches (``tb_axl_bank_{gw,ctl,smoke}`` and ``tb_axl_bank_ecc_{gw,ctl,smoke}``)
        are six builds of ``axl_bank``, two on each configuration (Gateway, Controller, the
        smoke point, bank 0 each), 496 to 1,328 s of wall time each in the clean-clone run of
-       ``036b452`` (``test_plan.rst``, "CI time"). The two bodies of one configuration
-       (``tb_axl_bank_body``, ``tb_axl_bank_ecc_body``) each hold their own ``axl_bank``
-       instance (``tb_axl_bank_dut.svh``), clock, watchdog and ``$finish``, so that one binary
-       per configuration with the body chosen by a plusarg needs each body's processes gated
-       by that plusarg and a plusarg column in ``dv/unit/unit_tests.list``; whether Verilator
-       then keeps one ``axl_bank`` model for the two instances (and the build halves) was not
-       measured. Not done in this release.
+       ``036b452`` (``test_plan.rst``, "CI time"). One binary per configuration, the body
+       chosen by a plusarg, would not halve them: in a trial top holding both Controller
+       bodies (a copy under ``build/``, Verilator only) Verilator flattened both ``axl_bank``
+       instances into its root class and wrote 30.4 MB of C++ in 54 files, against 15.3 MB in
+       35 files and 20.1 MB in 37 for ``tb_axl_bank_ctl`` and ``tb_axl_bank_ecc_ctl`` built
+       apart (35.4 MB), so about a seventh less code to compile. Not done. The sharing would
+       also need the include guards of ``tb_axl_bank_dut.svh`` and ``tb_axl_bank_mem.svh``
+       dropped (with both bodies in one compile the second body gets no DUT), each body's
+       processes gated by the plusarg, and a plusarg column in ``dv/unit/unit_tests.list``.
+       Not tried: keeping ``axl_bank`` one model for the two instances (Verilator's
+       ``no_inline`` for the module), whose effect on the build and the runs is not known.
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each

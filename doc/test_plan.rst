@@ -1576,6 +1576,13 @@ Runs of ``.ci/run`` and of its parts:
   65 s, C++ 473 s); seeds 1 to 3 passed, 141 to 145 CPU s each, against 160 CPU s each without
   the option in the integrated ``make test`` (another load). That make used 783 CPU s in all, 431
   of them the three runs, so about 350 for the build.
+- The bank benches, two on each configuration: Verilator alone (make test's options, coverage
+  on) wrote 15.3 MB of C++ in 35 files for ``tb_axl_bank_ctl`` and 20.1 MB in 37 for
+  ``tb_axl_bank_ecc_ctl``; a trial top holding both bodies (a copy of ``dv/unit/bank`` under
+  ``build/ci2`` with the two include guards of the DUT and memory files taken out) wrote 30.4
+  MB in 54 files, both ``axl_bank`` instances flattened into the root class. One build per
+  configuration would so save about a seventh of the C++, not half, and was not made
+  (``known_issues.rst``).
 - No clean-clone ``.ci/run`` of this release was made: the machine stayed at a load average of
   20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
   0,1``) could be measured to its end before the release. Neither target is shown met.
