@@ -408,8 +408,9 @@ Verification gaps
        also need the include guards of ``tb_axl_bank_dut.svh`` and ``tb_axl_bank_mem.svh``
        dropped (with both bodies in one compile the second body gets no DUT), each body's
        processes gated by the plusarg, and a plusarg column in ``dv/unit/unit_tests.list``.
-       Not tried: keeping ``axl_bank`` one model for the two instances (Verilator's
-       ``no_inline`` for the module), whose effect on the build and the runs is not known.
+       A Verilator configuration file with ``no_inline -module "axl_bank"`` on that trial top
+       changed nothing (again 30.4 MB in 54 files, both instances in the root class); why
+       Verilator does not keep the module was not found.
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each
