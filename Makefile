@@ -228,10 +228,11 @@ $(BUILD)/lint/%/$(TOP).ok: $(ALL_SRCS) cfg.mk $(wildcard lint/*) | tools
 # ------------------------------------------------------------------------------------------
 # elab
 # ------------------------------------------------------------------------------------------
-# $(1): log folder, $(2): top, $(3): files, $(4): read_slang parameters, $(5): slang ones.
+# $(1): log folder, $(2): top, $(3): files, $(4): read_slang parameters, $(5): slang ones,
+# $(6): Yosys' own defines and files, read before $(3).
 define elab_cmds
 	@mkdir -p $(1)
-	@$(YOSYS) -q -l $(1)/yosys.log -p 'read_slang -D SYNTHESIS $(3) --top $(2) $(4); \
+	@$(YOSYS) -q -l $(1)/yosys.log -p 'read_slang -D SYNTHESIS $(6) $(3) --top $(2) $(4); \
 	    hierarchy -check -top $(2); script syn/elab.ys' > /dev/null 2>&1 \
 	    || { tail -n 30 $(1)/yosys.log; echo "ERROR: Yosys elaboration of $(1) failed" >&2; \
 	         exit 1; }
@@ -254,9 +255,26 @@ $(BUILD)/elab/unit/%/ok: $(ALL_SRCS) syn/elab.ys lint/slang_elab.f | tools
 
 elab-top: design $(foreach c,$(CONFIGS),$(BUILD)/elab/$(c)/ok)
 
-$(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f | tools
+# The top level's Yosys run reads the design as the layout flow does (AXL_ASAP7, the wrappers of
+# rtl/common/asap7 first, as make macros): a RAM over the wrappers' flop limit is a tiling of the
+# platform's macros, black boxes here; a smaller one stays the wrapper's flop array (clock-gated
+# register groups); a clock gate is the flow's cell OPENROAD_CLKGATE, a black box here. Read with
+# every RAM as a flop array instead, Gateway (1 MiB of data) took Yosys past 14.8 GB of memory
+# and was killed by the kernel (doc/test_plan.rst, "CI time"). What this leaves to other runs:
+# the flop arrays of the RAMs over the limit, which elab-units elaborates in each RAM wrapper at
+# its default shape and the slang checks of the top level (no AXL_ASAP7) read at every shape.
+ELAB_TOP_ICG = $(BUILD)/elab/icg_stub.sv
+ELAB_TOP_YOSYS = -D AXL_ASAP7 $(ELAB_TOP_ICG) -f rtl/common/asap7/asap7.f
+
+$(ELAB_TOP_ICG): | tools
+	@mkdir -p $(@D)
+	@printf '%s\n' '(* blackbox *)' 'module OPENROAD_CLKGATE (' '    input  CK,' '    input  E,' \
+	    '    output GCK' ');' 'endmodule' > $@
+
+$(BUILD)/elab/%/ok: $(ALL_SRCS) cfg.mk syn/elab.ys lint/slang_elab.f $(ELAB_TOP_ICG) | tools
 	@echo "elab $(TOP) configuration $*"
-	$(call elab_cmds,$(@D),$(TOP),-f $(DESIGN_F),$(call sl_params,$*),$(call sl_params,$*))
+	$(call elab_cmds,$(@D),$(TOP),-f $(DESIGN_F),$(call sl_params,$*),$(call sl_params,$*),\
+	    $(ELAB_TOP_YOSYS))
 
 # ------------------------------------------------------------------------------------------
 # test
@@ -291,6 +309,11 @@ VL_EXTRA ?=
 # command to the compiler cache, which then keeps one header for both, and every later build
 # of a copy misses on the other's files.
 VL_UNIT_OPT ?= OPT_FAST=-O0 OPT_GLOBAL=-O0
+# More Verilator options of one unit bench: VL_UNIT_EXTRA_<tb>. The register bench's env tasks
+# reach the env's own signals, so Verilator inlines them at every call: with gate-level wire
+# elimination on, Verilator took 232 CPU s, nearly all in that pass (V3Gate); with -fno-gate
+# 21 CPU s, for the same size of C++, and seeds 1 to 3 passed (doc/test_plan.rst, "CI time").
+VL_UNIT_EXTRA_tb_axl_regs ?= -fno-gate
 # C++ optimization of the top-level builds: -O1 for the model (Verilator's default is -Os),
 # none for the code that runs once; the mutant and test-bug copies build at -O0, since each
 # compiles once and runs one test. Measured on the Controller testbench (doc/test_plan.rst, "CI
@@ -328,8 +351,8 @@ unit_srcs = $(call unit_files,$(if $(filter common,$(call unit_of,$(1))),rtl/com
 
 define unit_build_rule
 $(call unit_bin,$(1)): $(ALL_SRCS)
-$(call vl_build,$(call unit_obj,$(1)),$(notdir $(1)),$(call unit_srcs,$(1)),$(VL_UNIT_OPT),\
-    unit test $(1))
+$(call vl_build,$(call unit_obj,$(1)),$(notdir $(1)),$(call unit_srcs,$(1)) \
+    $(VL_UNIT_EXTRA_$(notdir $(1))),$(VL_UNIT_OPT),unit test $(1))
 endef
 $(foreach t,$(UNIT_TBS),$(eval $(call unit_build_rule,$(t))))
 
@@ -450,18 +473,16 @@ mutants-draw:
 
 # ------------------------------------------------------------------------------------------
 # ci: the steps of .ci/run side by side under this make's job server (JOBS jobs in all): lint,
-# formal, mutants and test-bugs need nothing of make test, and coverage needs its runs. elab
-# needs nothing of it either, but starts after it: the Yosys elaboration of Gateway alone took
-# over 13 GB of memory (killed there by the kernel on the shared 23 GB machine), too much beside
-# make test's builds. Each step is a make of its own (.ci/step) whose output goes to
-# $(BUILD)/ci/<step>.log and is printed when the step ends, with its time and CPU seconds;
-# $(BUILD)/ci/<step>.status holds its verdict. make test is listed first, since the Gateway
-# testbench build is the longest chain; the mutant and test-bug tables next.
+# elab, formal, mutants and test-bugs need nothing of make test and start with it; coverage
+# needs its runs. (elab's Yosys elaboration of Gateway, with the RAMs as macros, peaks at about
+# 1.1 GB: doc/test_plan.rst, "CI time".) Each step is a make of its own (.ci/step) whose output
+# goes to $(BUILD)/ci/<step>.log and is printed when the step ends, with its time and CPU
+# seconds; $(BUILD)/ci/<step>.status holds its verdict. make test is listed first, since the
+# Gateway testbench build is the longest chain; the mutant and test-bug tables next.
 # ------------------------------------------------------------------------------------------
 CI_STEPS := test mutants test-bugs elab formal lint coverage
 ci: $(addprefix ci-,$(CI_STEPS))
 ci-coverage: ci-test
-ci-elab: ci-test
 $(addprefix ci-,$(CI_STEPS)): ci-%: FORCE
 	+@MAKE='$(MAKE)' .ci/step $* $(BUILD)/ci
 

@@ -448,25 +448,52 @@ Verification gaps
        16 groups (the Controller testbench's C++ from about 1,130 to 375 CPU s), shares one
        baseline between the mutant and test-bug tables, and no longer gives the model's and
        the one-time code's precompiled headers the same compiler-cache key in the copies (the
-       first rows of a configuration compiled every model file again); ``elab`` starts after
-       ``test`` (its Gateway elaboration's memory, below). Of the testbench builds with groups
-       only Controller's and the smoke point's were measured; the unit benches and ``make
-       elab`` to its end were not.
-   * - CI, memory of the Gateway elaboration
-     - ``make elab``'s Yosys elaboration of Gateway reached 14.8 GB and was killed by the kernel
-       on the shared 23 GB machine (other builds beside it), in its ``opt_clean`` pass after
-       441 CPU s (``test_plan.rst``, "CI time"); whether it passes on this RTL was not seen.
-       ``make ci`` starts ``elab`` after ``make test`` for that reason, which puts the
-       elaboration's time after the test step's instead of beside it (not measured).
+       first rows of a configuration compiled every model file again); ``elab`` starts with
+       ``test`` again since its Gateway elaboration reads the RAMs as macros (below). Of the
+       testbench builds with groups only Controller's and the smoke point's were measured;
+       the unit benches were not.
+   * - CI, the top level's Yosys elaboration reads the RAMs as macros
+     - Read with every RAM as its behavioural flop array, ``make elab``'s Yosys elaboration of
+       Gateway reached 14.8 GB and was killed by the kernel after 441 CPU s. It now reads the
+       design as the layout flow does (``AXL_ASAP7``: a RAM over 4,096 bits is a tiling of
+       macros, black boxes) and peaks at 1.1 GB in 58 CPU s (``test_plan.rst``, "CI time"), and
+       ``make ci`` starts ``elab`` beside ``make test``. What the Yosys checks of the top level
+       no longer see: the flop array of a RAM over the limit at its top-level shape (the flop
+       path of ``axl_ram_1p``, ``axl_ram_2p`` and ``axl_ram_2p_be`` is Yosys-checked in
+       ``elab-units`` at the wrappers' default shapes only; the slang checks of the top level
+       still read every shape without ``AXL_ASAP7``). That flop path is the one the layout
+       never uses over the limit. The largest process of ``make elab`` is now the unit run of
+       ``axl_bank`` (Gateway's bank, its RAMs as flop arrays): 3.5 GB and 136 CPU s. The whole
+       ``make elab`` in one run was not timed on this release: the three top-level runs side by
+       side and the unit runs apart (``test_plan.rst``).
    * - CI, Verilator on the register unit bench
-     - Verilator took 1,832 s of wall time to write the C++ of ``dv/unit/regs/tb_axl_regs.sv``
-       (three instances of ``axl_regs``) in the clean-clone run of main started at 04:19 UTC
-       (niced, load average 20 to 33), against 162 s for the largest bank bench in the same
-       run; its C++ took 1,462 s more, and its three runs 160 CPU s each at ``-O0`` in the
-       integrated ``make test``. Run alone with ``--stats`` (the bench's own Verilator command
-       of the Makefile), Verilator took 236 s of wall time and 220 CPU s, 213 s of them in one
-       pass, ``V3Gate`` (gate-level wire elimination), and 0.3 GB. Whether ``-fno-gate`` for
-       this bench saves that without slowing its runs was not measured.
+     - The env's tasks of ``dv/unit/regs`` reach the env's own signals, so Verilator inlines
+       them at every call (three instances of ``axl_regs``) and writes three C++ files of 11 MB.
+       With gate-level wire elimination (``V3Gate``) on, Verilator took 232 CPU s, 739 s of its
+       803 s of wall time in that pass (load average 22 to 27); the bench now builds with
+       ``-fno-gate`` (``VL_UNIT_EXTRA_tb_axl_regs``, ``Makefile``): 21 CPU s, the same C++
+       (38.5 MB against 38.8 MB, 26 files), and seeds 1 to 3 passed at 141 to 145 CPU s a run
+       (``test_plan.rst``, "CI time"). Verilator warns that ``-fno-gate`` "may cause ordering
+       problems"; none showed in the three seeds. Still open: the C++ of the three large files
+       (473 s of wall time for the build's C++ at ``-O0`` under load); a restructure of the
+       env's common tasks into a class with a virtual interface, which would stop the inlining,
+       was not tried. No test-bug row is on this bench.
+   * - CI, bank unit benches built once per bench, not once per configuration
+     - The six bank benches (``tb_axl_bank_{gw,ctl,smoke}`` and ``tb_axl_bank_ecc_{gw,ctl,smoke}``)
+       are six builds of ``axl_bank``, two on each configuration (Gateway, Controller, the
+       smoke point, bank 0 each), 496 to 1,328 s of wall time each in the clean-clone run of
+       ``036b452`` (``test_plan.rst``, "CI time"). One binary per configuration, the body
+       chosen by a plusarg, would not halve them: in a trial top holding both Controller
+       bodies (a copy under ``build/``, Verilator only) Verilator flattened both ``axl_bank``
+       instances into its root class and wrote 30.4 MB of C++ in 54 files, against 15.3 MB in
+       35 files and 20.1 MB in 37 for ``tb_axl_bank_ctl`` and ``tb_axl_bank_ecc_ctl`` built
+       apart (35.4 MB), so about a seventh less code to compile. Not done. The sharing would
+       also need the include guards of ``tb_axl_bank_dut.svh`` and ``tb_axl_bank_mem.svh``
+       dropped (with both bodies in one compile the second body gets no DUT), each body's
+       processes gated by the plusarg, and a plusarg column in ``dv/unit/unit_tests.list``.
+       A Verilator configuration file with ``no_inline -module "axl_bank"`` on that trial top
+       changed nothing (again 30.4 MB in 54 files, both instances in the root class); why
+       Verilator does not keep the module was not found.
    * - CI, rows outside the job server
      - ``dv/scripts/mutants.sh`` and ``dv/scripts/test_bugs.sh`` run ``MUTANT_JOBS`` and
        ``TEST_BUG_JOBS`` rows (half of ``nproc`` each) side by side through ``xargs``; each
