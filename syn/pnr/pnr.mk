@@ -58,7 +58,7 @@ GL_VL_WAIVE := -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Wno-lint -Wno-style -Wno-MULTI
 # The netlist is large generated C++ for a short run: compiled without optimization.
 GL_VL_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
-.PHONY: gatesim gatesim-test gatesim-xreset
+.PHONY: gatesim gatesim-test gatesim-xreset gatesim-xreset-bug
 gatesim: gatesim-test gatesim-xreset
 
 $(GL_DIR)/synth/results/asap7/axl_l2c_controller/base/1_2_yosys.v: $(ALL_SRCS) cfg.mk \
@@ -95,17 +95,48 @@ gatesim-test: $(GL_DIR)/obj/Vaxl_gl_tb_top
 GL_IV_FILES := dv/gl/axl_gl_xreset_tb.sv dv/gl/x/axl_fakeram_model.v \
     dv/gl/x/axl_fakeregfile_model.v \
     $(wildcard rtl/common/asap7/fake*.sv)
-gatesim-xreset: $(GL_NETLIST) $(GL_IV_FILES)
-	@mkdir -p $(GL_DIR)/xreset
-	@echo "gatesim: Icarus reset check: $(GL_DIR)/xreset/"
+# The Icarus build and run of the reset check on netlist $(1) in folder $(2): leaves $(2)/run.log
+# and fails only when the build fails, the ports do not match or the run times out or crashes
+# (the run's verdict is read by the caller).
+define gl_xreset_run
+	@mkdir -p $(2)
+	@echo "gatesim: Icarus reset check of $(1): $(2)/"
 	@iverilog -g2012 -D AXL_ASSERT_OFF -I rtl/include -s axl_gl_xreset_tb \
-	    -o $(GL_DIR)/xreset/xreset.vvp $(GL_IV_FILES) $(GL_CELLS) $(GL_NETLIST) \
-	    > $(GL_DIR)/xreset/build.log 2>&1 \
-	    || { echo "gatesim: Icarus build failed: $(GL_DIR)/xreset/build.log" >&2; exit 1; }
-	@! grep -i 'port .*expects\|padding\|width' $(GL_DIR)/xreset/build.log \
-	    || { echo "gatesim: port width mismatch: $(GL_DIR)/xreset/build.log" >&2; exit 1; }
+	    -o $(2)/xreset.vvp $(GL_IV_FILES) $(GL_CELLS) $(1) \
+	    > $(2)/build.log 2>&1 \
+	    || { echo "gatesim: Icarus build failed: $(2)/build.log" >&2; exit 1; }
+	@! grep -i 'port .*expects\|padding\|width' $(2)/build.log \
+	    || { echo "gatesim: port width mismatch: $(2)/build.log" >&2; exit 1; }
 	@start=$$(date +%s); timeout $(or $(GL_XRESET_TIMEOUT),3600) \
-	    vvp -n $(GL_DIR)/xreset/xreset.vvp > $(GL_DIR)/xreset/run.log 2>&1; st=$$?; \
+	    vvp -n $(2)/xreset.vvp > $(2)/run.log 2>&1; st=$$?; \
 	    echo "gatesim: Icarus run $$(( $$(date +%s) - start )) s, status $$st"; \
-	    cat $(GL_DIR)/xreset/run.log | grep -v '^VCD' | tail -40; \
-	    [ $$st -eq 0 ] && grep -q '^XRESET PASSED' $(GL_DIR)/xreset/run.log
+	    grep -v '^VCD' $(2)/run.log | tail -40; \
+	    grep -q '^XRESET \(PASSED\|FAILED\)' $(2)/run.log \
+	    || { echo "gatesim: the reset check gave no verdict: $(2)/run.log" >&2; exit 1; }
+endef
+
+gatesim-xreset: $(GL_NETLIST) $(GL_IV_FILES)
+	$(call gl_xreset_run,$(GL_NETLIST),$(GL_DIR)/xreset)
+	@grep -q '^XRESET PASSED' $(GL_DIR)/xreset/run.log
+
+# gatesim-xreset-bug: the reset check shown failing on a deliberate test bug (doc/test_bugs.rst,
+# "Gate level"): dv/gl/xreset_bug.py copies the netlist with the asynchronous reset of the one
+# flop named by GL_XBUG_INST inside the module named by GL_XBUG_MODULE (regular expressions)
+# tied inactive, and the check on that copy must fail and name GL_XBUG_OUTPUT among the unknown
+# outputs. The netlist itself is not changed. Default: the B valid register of port 0's write
+# response table (axl_fe_wr_resp's b_valid_q, which the flow names after the output it drives).
+GL_XBUG_MODULE ?= ^axl_fe_wr_resp\$$axl_l2c\.gen_port\[0\]\.
+GL_XBUG_INST ?= ^b_valid_o\$$
+GL_XBUG_OUTPUT ?= s_axi_bvalid_o[0]
+gatesim-xreset-bug: $(GL_NETLIST) $(GL_IV_FILES) dv/gl/xreset_bug.py
+	@mkdir -p $(GL_DIR)/xreset_bug
+	@dv/gl/xreset_bug.py $(GL_NETLIST) $(GL_DIR)/xreset_bug/netlist.v '$(GL_XBUG_MODULE)' \
+	    '$(GL_XBUG_INST)'
+	$(call gl_xreset_run,$(GL_DIR)/xreset_bug/netlist.v,$(GL_DIR)/xreset_bug)
+	@if grep -q '^XRESET FAILED' $(GL_DIR)/xreset_bug/run.log \
+	    && grep -qF 'unknown after reset: $(GL_XBUG_OUTPUT) ' $(GL_DIR)/xreset_bug/run.log; then \
+	  echo "gatesim-xreset-bug: CAUGHT: $(GL_XBUG_OUTPUT) unknown after reset"; \
+	else \
+	  echo "gatesim-xreset-bug: NOT CAUGHT: the check did not name $(GL_XBUG_OUTPUT)" >&2; \
+	  exit 1; \
+	fi
