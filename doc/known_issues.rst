@@ -557,18 +557,22 @@ Weaknesses found by review, probes or measurement
        S1 into the S4 register, and the optional per-channel register slices at the
        subordinate and manager ports.
    * - Controller whole top, ``make synth``
-     - Missed after two attempts (``synthesis.rst``, "Results of this release, Controller"):
-       229,535 cells against at most 60,000 (3.8 times; 409,582 in the first attempt, on the
-       earlier RTL); setup at ``WC`` +103.7 ps worst (port 1's AR inputs into the reorder
-       buffer's bypass-candidate registers) and +167.1 ps register to register (the bank's S3
-       tag word through the S3 decision into the request window's issue pointer) against at
-       least +200 ps (first attempt -308.1 and -176.4 ps); macro paths +442.1 ps, met; hold at
-       ``BC`` -2.3 ps (the data macros' per-column address and enable registers, the tag write
-       register, straight into the macros' pins, 50 ps macro hold), before layout. What is left
-       of the count is mostly line-wide flops: the MSHR line buffer, the merge buffer, the
-       crossbar's and the front ends' request and response registers and the reorder buffer's
-       slot control; the response path still moves a whole line per transfer ("Features not
-       built").
+     - Missed (``synthesis.rst``, "Results of this release, Controller"; ``make synth
+       SYNTH_TOPS=controller`` on the RTL of commit ``036b452``): 220,278 cells against at most
+       60,000 (3.7 times; 229,535 in the previous run, 409,582 in the first attempt); unit
+       instances over 40,000 cells: the bank 68,940 and the port front ends 55,413 and 55,041;
+       setup at ``WC`` -913.2 ps worst and register to register, -377.6 ps on the macro write
+       path, against at least +200 ps: all 143 failing endpoints (TNS -55,533.8 ps) are on the
+       MSHR's refill byte enables (``u_mshr/beat_be``), each driven before layout by one
+       ``INVx1`` with 72 loads (2,090.7 ps on that net alone, from the fill beat register of
+       ``u_mem_mgr.u_fill``) into the refill-beat RAM's ``wmask_in``, ``ppoison_q`` and
+       ``arr_q``; the next endpoint +216.0 ps; the front ends' AR inputs into the bypass
+       candidates +113.5 ps under the 400 ps input delay. Synthesis neither buffers nor resizes,
+       so the figure is mostly that one fan-out; whether the layout flow's repair closes it is
+       not known (the bank is not laid out). A register per group of byte-enable loads, or the
+       enables decoded from a registered beat position, would take it out of the measurement.
+       Hold at ``BC`` -2.3 ps (1,858 endpoints, the data macros' address registers straight into
+       ``addr_in``), before layout.
    * - Gateway whole top, ``make synth``
      - Not measured on this release's RTL: the first run stayed in Yosys's FSM passes for over
        half an hour and was stopped (``synthesis.rst``, "Results of this release, Gateway"); the

@@ -100,15 +100,13 @@ macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoi
 Results of this release, Controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d syn/top``), 2026-12-19,
-on the RTL of commit ``48ff4be``; the later commits of this release add ``fsm_encoding``
-attributes to three state registers (no logic, a synthesis directive that the Controller run
-did not need) and change documents. Flow settings of ``syn/flow.mk``: hierarchy kept,
-hierarchical optimization (``SYNTH_OPT_HIER``: constants and unused outputs cross the kept
-module boundaries), ``OPENROAD_CLKGATE`` defined (the clock-gate wrapper becomes the platform's
-``ICGx1_ASAP7_75t_R``; without the define the flow's map file makes it a wire, and every gated
-group would load in every cycle). Yosys 594 s of synthesis, 0.72 GB peak; then OpenSTA at
-``WC`` and ``BC``.
+``make BUILD=build/pnr synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d
+syn/top``), 2026-12-20, on the RTL of commit ``036b452`` (the MSHR fill data and the write-back
+data in RAM, clock gates per register group, no per-byte gates). Flow settings of
+``syn/flow.mk``: hierarchy kept, hierarchical optimization (``SYNTH_OPT_HIER``), ``OPENROAD_CLKGATE``
+defined (the clock-gate wrapper becomes the platform's ``ICGx1_ASAP7_75t_R``). Yosys 20 min 53 s
+(0.69 GB peak) on the shared machine (load average 20 to 30), 1,294 s with OpenSTA at ``WC``
+(setup) and ``BC`` (hold). The target exits 1: the design has negative setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -125,134 +123,140 @@ group would load in every cycle). Yosys 594 s of synthesis, 0.72 GB peak; then O
      - Failing endpoints
      - WNS hold, BC (ps)
    * - (top level)
-     - 1,768
-     - 430
+     - 1,791
+     - 428
      - 0
      - 276
      - 0
-     - +534.4
+     - +536.0
      - 0.0
      - 0
      - +446.9
    * - ``gen_bank[0].u_bank``
-     - 78,235
-     - 13,217
-     - 30
-     - 11,255
-     - 11,916
-     - +167.1
-     - 0.0
-     - 0
+     - 68,940
+     - 11,237
+     - 67
+     - 9,862
+     - 14,965
+     - -913.2
+     - -55,531.0
+     - 143
      - -2.3
    * - ``gen_mem[0].u_mem_mgr``
      - 3,419
      - 837
      - 13
-     - 570
+     - 569
      - 1,071
-     - +1,139.3
+     - +1,145.9
      - 0.0
      - 0
-     - +18.1
+     - +29.2
    * - ``gen_port[0].u_fe``
-     - 54,994
+     - 55,413
      - 8,330
      - 14
-     - 7,521
+     - 7,513
      - 1,154
-     - +165.3
+     - +244.8
      - 0.0
      - 0
      - -1.9
    * - ``gen_port[1].u_fe``
-     - 55,466
+     - 55,041
      - 8,330
      - 14
-     - 7,525
+     - 7,530
      - 1,154
-     - +103.7
+     - +113.5
      - 0.0
      - 0
      - -1.9
    * - ``u_maint``
-     - 4,019
-     - 691
+     - 4,011
+     - 689
      - 0
-     - 546
+     - 543
      - 0
-     - +1,263.6
+     - +1,265.8
      - 0.0
      - 0
-     - +31.1
+     - +37.2
    * - ``u_pf``
-     - 7,335
+     - 7,155
      - 837
      - 0
-     - 941
+     - 922
      - 0
-     - +733.6
+     - +774.7
      - 0.0
      - 0
-     - +35.1
+     - +37.2
    * - ``u_regs``
-     - 9,759
-     - 1,426
+     - 9,959
+     - 1,438
      - 0
-     - 1,292
+     - 1,308
      - 0
-     - +647.0
+     - +634.6
      - 0.0
      - 0
      - +30.8
    * - ``u_xbar``
-     - 14,540
+     - 14,549
      - 4,602
      - 0
      - 2,630
      - 0
-     - +1,066.8
+     - +1,051.5
      - 0.0
      - 0
-     - +35.3
+     - +36.7
    * - total
-     - 229,535
-     - 38,700
-     - 71
-     - 32,555
-     - 15,295
-     - 
-     - 
-     - 
-     - 
-
+     - 220,278
+     - 36,728
+     - 108
+     - 31,153
+     - 18,344
+     - -913.2
+     - -55,533.8
+     - 143
+     - -2.3
 
 Worst paths:
 
-- setup, worst: ``s_axi_arsize_i[3]`` (port 1's ARSIZE under the 400 ps input delay) into the
-  reorder buffer's bypass-candidate slot register ``gen_port[1].u_fe.u_rob/cand_slot_q[1]``,
-  +103.7 ps, 23 logic cells of 33;
-- setup, register to register: the bank's S3 tag word ``u_tag/s3_word_q`` through the S3
-  decision into the request window's issue pointer ``u_front/iss_q``, +167.1 ps, 29 logic
-  cells of 37;
-- macros: read data +442.1 ps (a data macro's ``rd_out`` into the error record queue of
-  ``u_evt``), write +875.7 ps (into a tag macro's ``addr_in``); no failing endpoint at ``WC``;
-  the 88 clock-domain crossing endpoints as before;
-- hold at ``BC``: -2.3 ps, the data macros' per-column address and enable registers of
-  ``axl_ram_1p`` (``RegCtl``) straight into ``addr_in``/``ce_in`` (the macro's 50 ps hold), and
-  the tag write register into the tag macros' ``wd_in``; 43,875 hold endpoints reported, every
-  one of the other units at least +18.1 ps.
+- setup, worst, register to register: from the memory-side manager's fill beat register
+  (``gen_mem[0].u_mem_mgr.u_fill.u_beat_data.q_o[133]``) into the MSHR's poison register
+  ``gen_bank[0].u_bank/u_mshr/ppoison_q[15]``, -913.2 ps, 5 logic cells of 7: the arrival of
+  2,889.7 ps is almost all one net, the refill beat's byte enable ``u_mshr/beat_be[56]``, driven
+  by one ``INVx1`` with 72 loads (325.7 fF, 2,090.7 ps, slew 4.6 ns), then 517.4 ps in the
+  ``AND3x1`` it drives. Synthesis does not buffer or resize (the layout flow's repair does);
+- the 143 failing endpoints are all of this kind: 128 write-mask pins ``wmask_in`` of the
+  MSHR's refill-beat RAM (``u_mshr/u_bram``, macro write path -377.6 ps), 8 of ``ppoison_q``
+  and 7 of ``arr_q``, each on a ``beat_be`` net; TNS -55,533.8 ps;
+- the next endpoints by their worst path: +216.0 ps (``fill_beat_valid_o`` of the fill
+  register into the replacement state's read register ``u_repl``), +237.1 ps and +239.3 ps
+  (the same start into the MSHR RAMs' enables and read addresses), +251.8 ps (the S3 tag word
+  ``u_tag/s3_word_q`` into the request window's issue pointer ``u_front/iss_q``); the front
+  ends' AR inputs into the bypass candidates (``u_rob/cand_slot_q``) +113.5 ps (port 1) and
+  +244.8 ps (port 0) under the 400 ps input delay;
+- macros: read data +501.2 ps (a data macro's ``rd_out`` into the error record queue of
+  ``u_evt``), write -377.6 ps (above); 88 clock-domain crossing endpoints as before;
+- hold at ``BC``: -2.3 ps, the data macros' per-column address registers straight into
+  ``addr_in`` (the macro's 50 ps hold); 1,858 failing hold endpoints, TNS -2,972.4 ps, in the
+  bank and the front ends (-1.9 ps); every other unit at least +29.2 ps.
 
-Against the specification's sign-off targets: 229,535 cells against at most 60,000 (missed,
-3.8 times; on the RTL before this release's area work 353,900 with the same flow less the
-hierarchical optimization and 322,106 with it, and 409,582 on the earlier RTL below); setup slack at least 200 ps
-on every register-to-register and macro path: the macro paths meet it (+442.1 ps), the
-register paths do not (+167.1 ps in the bank's S3, +165.3 ps and +103.7 ps from the front
-ends' AR inputs into the bypass candidates); hold at ``BC``: not met before layout (-2.3 ps).
-The largest parts now: per front end about 55,000 cells (8,330 flops: the reorder buffer's slot
-attributes, ordering matrix and eight bypass candidates, the write assembler and response
-tables), the bank 78,235 (13,217 flops: the MSHR line buffer of 2,048 bits with a clock gate per
-byte, the merge buffer, the stage registers, the wait table and window commands), the crossbar
-14,540, the register block 9,759.
+Against the specification's sign-off targets: 220,278 cells against at most 60,000 (missed,
+3.7 times; 229,535 in the previous run on the RTL of commit ``48ff4be`` and 409,582 in the first
+attempt); every unit instance at most 40,000 cells: the bank (68,940) and both front ends
+(55,413 and 55,041) are over, the others meet it (crossbar 14,549, register block 9,959,
+prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419); setup slack at least
+200 ps on every register-to-register and macro path: missed, -913.2 ps (register to register
+and worst) and -377.6 ps (macro write), both on the MSHR's refill byte enables, +216.0 ps at
+the next endpoint (+167.1 ps in the previous run); hold at ``BC``: not met before layout
+(-2.3 ps). The largest parts: per front end about 55,000 cells (8,330 flops: the reorder
+buffer's slot attributes, ordering matrix and bypass candidates, the write assembler and
+response tables), the bank 68,940 (11,237 flops), the crossbar 14,549.
 
 Results of this release, Gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

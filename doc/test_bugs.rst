@@ -240,3 +240,41 @@ end: ``dv/scripts/test_bugs.sh`` on ``sb_last_beat``, ``sb_rresp_beat0``, ``sb_l
 overloaded machine, and ``pf_forced_off`` (two Gateway builds) was not started. Until they run,
 the new checks are shown failing only where the test plan says ("Runs of the stronger checks":
 the self-test's corruption cases, the race gate on a copy of the known-issues list).
+
+Gate level
+----------
+
+The four-state reset check of the synthesized netlist (``make gatesim-xreset``,
+``synthesis.rst``, "Gate level") has its own deliberate test bug, since the netlist is not a
+source file that ``dv/scripts/test_bugs.sh`` copies: ``make gatesim-xreset-bug`` (outside CI,
+``syn/pnr/pnr.mk``) runs ``dv/gl/xreset_bug.py``, which writes a copy of the netlist
+(``GL_NETLIST``, by default that of the gate-level synthesis) to
+``$(BUILD)/gl/xreset_bug/netlist.v`` with the asynchronous reset of one flop tied inactive
+(``RESETN`` to ``1'b1``), then runs the same Icarus check on the copy. The flop is named by two
+regular expressions, ``GL_XBUG_MODULE`` and ``GL_XBUG_INST``; the script fails, and the bug is
+not applied, when they match no flop, more than one, or a cell without ``RESETN``. The target
+passes (``CAUGHT``) only when the check on the copy fails and names ``GL_XBUG_OUTPUT`` among
+the outputs unknown after reset; a build failure, a time-out or a run without a verdict fails
+the target. The netlist itself is never changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Bug (defaults)
+     - Flop changed
+     - Must be caught as
+   * - ``xreset_bvalid``
+     - the B valid register of port 0's write response table (``axl_fe_wr_resp``'s
+       ``b_valid_q``; the flow names the flop ``b_valid_o$_DFFE_PN0P_`` after the output it
+       drives, in module ``axl_fe_wr_resp$axl_l2c.gen_port[0].u_fe.u_wr_resp``): its reset
+       removed, so it holds X while no write completes and BREADY is low
+     - ``s_axi_bvalid_o[0]`` unknown after reset
+
+Run: ``make BUILD=build/pnr gatesim-xreset-bug GL_NETLIST=<the netlist of make synth>``
+(``build/pnr/synth/top/controller/work/results/asap7/axl_l2c_controller/base/1_2_yosys.v``,
+``make synth SYNTH_TOPS=controller`` on the RTL of commit ``036b452``), 2026-12-20: the copy
+differs from the netlist in that one line (``.RESETN(rst_ni)`` to ``.RESETN(1'b1)``); Icarus
+run 225 s; ``unknown after reset: s_axi_bvalid_o[0] in 2000 of 2000 cycles, first in cycle 0``,
+``XRESET FAILED: 1 of 18 control outputs unknown after reset``: caught. The unmodified netlist
+passed the same check in the same session (``gatesim-xreset``, below in ``synthesis.rst``).

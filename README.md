@@ -133,16 +133,26 @@ one `PERF` line in its log under `build/test/gateway/`):
 `perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
 cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
 direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
-`make synth` (whole top level, ASAP7, before layout, slow corner for setup): Controller
-229,535 cells against the sign-off's 60,000 (missed; 409,582 in the first attempt), setup slack
-+103.7 ps worst and +167.1 ps register to register against the +200 ps target (missed), hold
--2.3 ps before layout. The Gateway whole top was not synthesized on this RTL (no run finished in
-time; the first attempt, on earlier RTL, gave 1,818,832 cells against 400,000). Figures,
-worst paths and the reasons are in `doc/synthesis.rst` and `doc/known_issues.rst`; the
-per-unit figures of `make synth-units` there predate the current RTL. `make pnr` (layout of each Controller unit under 40,000 cells, stock OpenROAD flow, ASAP7;
-`doc/synthesis.rst`, "Layout") and `make gatesim` (the Controller netlist: one testbench test
-in Verilator, a four-state reset check in Icarus; "Gate level") are not complete in this
-release:
+`make synth SYNTH_TOPS=controller` (whole top level, ASAP7, stock OpenROAD flow synthesis and
+OpenSTA, before layout: setup at the slow corner, hold at the fast corner; `doc/synthesis.rst`,
+"Results of this release, Controller"):
+
+| Figure (Controller) | Specification | Measured |
+|---|---|---|
+| Cells, whole top | at most 60,000 | 220,278 (missed; 36,728 flops, 108 macros) |
+| Cells per unit instance | at most 40,000 | bank 68,940, port front ends 55,413 and 55,041 (missed); crossbar 14,549, register block 9,959, prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419 |
+| Standard-cell and macro area | | 31,153 um2 and 18,344 um2 |
+| Setup slack, register to register and worst | at least +200 ps | -913.2 ps (missed: 143 endpoints, all on the MSHR's refill byte enables, one unbuffered `INVx1` with 72 loads before layout; next endpoint +216.0 ps) |
+| Setup slack, macro paths | at least +200 ps | read +501.2 ps, write -377.6 ps (missed, the same byte enables) |
+| Hold slack at the fast corner | | -2.3 ps before layout (macro address registers into the macros' 50 ps hold) |
+
+The Gateway whole top was not synthesized on this RTL (the first attempt, on earlier RTL, gave
+1,818,832 cells against 400,000). Figures, worst paths and the reasons are in
+`doc/synthesis.rst` and `doc/known_issues.rst`; the per-unit figures of `make synth-units` there
+predate the current RTL. `make pnr` (layout of each Controller unit under 40,000 cells, stock
+OpenROAD flow, ASAP7; `doc/synthesis.rst`, "Layout") and `make gatesim` (the Controller netlist:
+one testbench test in Verilator, a four-state reset check in Icarus; "Gate level") are not
+complete in this release:
 
 | Target | Unit | State |
 |---|---|---|
