@@ -1317,13 +1317,16 @@ top level ``axl_l2c`` in the Controller configuration, the smallest shipped one,
   run. After the resets rise, every control output (the subordinate ports' AWREADY, WREADY,
   BVALID, ARREADY and RVALID, the manager port's AWVALID, WVALID, BREADY, ARVALID and RREADY,
   PREADY and both interrupts) must be 0 or 1 at every rising core clock edge for 2,000 cycles.
+- ``gatesim-xreset-bug``: the same check on a copy of the netlist with the reset of one flop
+  removed (``dv/gl/xreset_bug.py``); it passes only when the check fails and names the output
+  that flop drives (``test_bugs.rst``, "Gate level").
 
 The netlist is that of the stock flow's synthesis step with ``syn/top/controller.mk`` (the
 settings of ``make synth``: slang front end, hierarchy kept, ``OPENROAD_CLKGATE``: the clock
 gates are the platform's ``ICGx1``), written to ``$(BUILD)/gl/synth``; ``GL_NETLIST`` names
 another one (that of ``make synth``, for instance). Nothing of it is committed.
 
-Where X is checked: Verilator is two-state (``tool-notes``: ``$isunknown`` is always 0 there),
+Where X is checked: Verilator is two-state (``$isunknown`` is always 0 there),
 so the ``AXL_ASSERT_KNOWN`` assertions of the RTL and the scoreboard's unknown-byte branches
 never fire in ``make test``, nor in ``gatesim-test``, which runs Verilator too. The only
 four-state run is ``gatesim-xreset``, and it checks the control outputs after reset with no
@@ -1333,21 +1336,22 @@ netlist has none), nor any traffic, nor the data outputs.
 Results at gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
-One partial run in this release, on the RTL of commit ``f3917f2``, on the shared machine:
+Runs of 2026-12-20, on the RTL of commit ``036b452``, on the shared machine (load average about
+30), each on the netlist of ``make BUILD=build/pnr synth SYNTH_TOPS=controller`` (the same flow
+configuration as the make rule's own synthesis, ``syn/top/controller.mk``;
+``GL_NETLIST=build/pnr/synth/top/controller/work/results/asap7/axl_l2c_controller/base/1_2_yosys.v``):
 
-- the netlist: the flow's synthesis of ``syn/top/controller.mk`` into ``build/pnr/gl/synth``
-  (the command of the make rule), 1 h 58 min of Yosys at 19% of a core on the loaded machine
-  (ABC 5,233 s of it), 0.71 GB peak;
-- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: passed, ``XRESET
-  PASSED: 18 control outputs known in each of 2000 cycles after reset``; 3 min 57 s in all on
-  the loaded machine (the simulation 204 s). Icarus's only build messages: ``sorry: ifnone with
-  an edge-sensitive path is not supported`` on the flops' specify blocks, which carry no delay
-  here. The check was not shown failing on a deliberate fault (a control output left
-  unreset, on a copy);
-- ``gatesim-test`` (the Verilator build of the netlist with the testbench) was not run: no
-  time was left after the synthesis.
+- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: passed, ``XRESET PASSED:
+  18 control outputs known in each of 2000 cycles after reset``, Icarus run 577 s. Icarus's
+  only build messages are ``sorry: ifnone with an edge-sensitive path is not supported`` on
+  the flops' specify blocks, which carry no delay here;
+- ``make BUILD=build/pnr gatesim-xreset-bug GL_NETLIST=<that netlist>``: the same check on a
+  copy of the netlist with the reset of port 0's B valid flop removed failed as it must
+  (``s_axi_bvalid_o[0]`` unknown in all 2,000 cycles; ``test_bugs.rst``, "Gate level");
+- ``make BUILD=build/pnr gatesim-test GL_NETLIST=<that netlist> NUM_CORES=2``: see below.
 
-The testbench test on the netlist therefore has no result in this release.
+The previous release's run (RTL of commit ``f3917f2``) had passed ``gatesim-xreset`` on its own
+netlist and had not run ``gatesim-test``.
 
 Reproducing
 -----------
@@ -1368,6 +1372,7 @@ From the repository root, with the OpenROAD flow in ``$FLOW_HOME``::
    make pnr-table                         # the table of the units already laid out
    make gatesim                           # Controller netlist: one test, X reset check
    make gatesim-xreset GL_NETLIST=path/to/1_2_yosys.v   # on another netlist
+   make gatesim-xreset-bug GL_NETLIST=path/to/1_2_yosys.v   # the check on a deliberate bug
 
 ``NUM_CORES`` (default 2) sets the flow's threads, ``SYNTH_JOBS`` (default 2) the units run at
 the same time, ``SYNTH_TIMEOUT`` (default 2,400 s; 21,600 s in ``make synth``) the limit of

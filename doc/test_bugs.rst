@@ -275,6 +275,11 @@ Run: ``make BUILD=build/pnr gatesim-xreset-bug GL_NETLIST=<the netlist of make s
 (``build/pnr/synth/top/controller/work/results/asap7/axl_l2c_controller/base/1_2_yosys.v``,
 ``make synth SYNTH_TOPS=controller`` on the RTL of commit ``036b452``), 2026-12-20: the copy
 differs from the netlist in that one line (``.RESETN(rst_ni)`` to ``.RESETN(1'b1)``); Icarus
-run 225 s; ``unknown after reset: s_axi_bvalid_o[0] in 2000 of 2000 cycles, first in cycle 0``,
-``XRESET FAILED: 1 of 18 control outputs unknown after reset``: caught. The unmodified netlist
-passed the same check in the same session (``gatesim-xreset``, below in ``synthesis.rst``).
+run 827 s on the loaded machine; ``unknown after reset: s_axi_bvalid_o[0] in 2000 of 2000
+cycles, first in cycle 0``, ``XRESET FAILED: 1 of 18 control outputs unknown after reset``,
+``gatesim-xreset-bug: CAUGHT: s_axi_bvalid_o[0] unknown after reset``, exit status 0. Just
+before it, ``make gatesim-xreset`` on the unmodified netlist passed (``XRESET PASSED: 18 control
+outputs known in each of 2000 cycles after reset``, Icarus run 577 s). Not run: other flops
+(one row only), a flop whose D input is a function of reset state alone (such a flop becomes
+known in the first clock of reset and is not caught by this check; the check finds only state
+that holds X without traffic).
