@@ -60,8 +60,8 @@ Features not built
        negative slack, no DRC, every net routed) are not shown for any unit.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
-       SYNTH_TOPS=controller``: bank 78,235 cells, port front ends 54,994 and 55,466), waiting
-       for the data path rework; not in ``PNR_UNITS``.
+       SYNTH_TOPS=controller`` on the RTL of commit ``036b452``: bank 68,940 cells, port front
+       ends 55,413 and 55,041), waiting for the data path rework; not in ``PNR_UNITS``.
    * - Gate-level checks (``make gatesim``)
      - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part:
        the Controller netlist was synthesized (about two hours of Yosys on the shared machine);

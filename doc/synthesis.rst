@@ -1194,9 +1194,11 @@ into one table (``syn/pnr/report.py``, ``$(BUILD)/pnr/table.txt``).
    * - ``syn/pnr/config.mk``
      - the flow configuration of every unit (``AXL_PNR_UNIT`` names the unit): the synthesis
        settings of ``syn/units/<unit>.mk`` and ``syn/flow.mk`` with the ``CFG_controller`` line
-       of ``cfg.mk``, then the floorplan (``CORE_UTILIZATION = 40``, the platform's placement
-       density plus ``PLACE_DENSITY_LB_ADDON = 0.10``), the power grid and
-       ``HOLD_SLACK_MARGIN = 20``
+       of ``cfg.mk``, then the floorplan (``CORE_UTILIZATION = 40``; 12 for ``maint``, 16 for
+       ``pf`` and 5 for ``xbar``, whose pins need the longer edges; 20 with a 5 um
+       ``MACRO_PLACE_HALO`` for ``mem_mgr``, whose macros need room for their pin escapes:
+       "Results of the layout"; the platform's placement density plus
+       ``PLACE_DENSITY_LB_ADDON = 0.10``), the power grid and ``HOLD_SLACK_MARGIN = 20``
    * - ``syn/pnr/pdn.tcl``
      - the power grid (``PDN_TCL``): the platform's standard-cell grid, and macro grids that
        add M5 stripes across each macro connected M4-M5 and M5-M6 (the fakeram and
@@ -1242,19 +1244,61 @@ the SDC's input and output delays).
 Results of the layout
 ~~~~~~~~~~~~~~~~~~~~~
 
-No unit has a finished layout yet, so ``make pnr`` has no table in this release. One run:
-``make BUILD=build/pnr pnr PNR_UNITS=mem_mgr NUM_CORES=3``, started 2026-12-19 22:55 UTC on
-the RTL of commit ``f3917f2``, on the 8-core machine shared with seven other jobs (load average
-30 to 54, memory full). The memory-side manager went through synthesis (3,699 cells, 13
-``fakeregfile_32x46`` macros), floorplan (41% utilisation), macro placement, the power grid of
-``syn/pnr/pdn.tcl`` (no power-grid error), placement, clock-tree synthesis and global routing,
-and was in the detailed router (its first repair iteration, 930 violations left at 30% of it)
-when the target's time-out (``PNR_TIMEOUT``, 7,200 s of flow per unit) stopped it; the target
-reported the unit as failed (status 124). No block is finished, and ``report.py`` has read
-none. Stage times: synthesis 26 s, floorplan 21 s,
-macro placement 2 min 56 s, global placement 2 min 27 s, resizing 1 min 3 s, detailed
-placement 1 min 22 s, clock-tree synthesis 1 min 12 s, global routing 9 min 2 s, detailed
-routing 55 minutes until the time-out.
+Runs of 2026-12-20, on the RTL of commit ``036b452``, one layout at a time with
+``NUM_CORES=2`` on the 8-core machine shared with other jobs (load average 25 to 33):
+
+- ``maint``, first attempt (``CORE_UTILIZATION = 40``): stopped by the pin placer after
+  placement without pins: ``[ERROR PPL-0024] Number of IO pins (1744) exceeds maximum number of
+  available positions (1472). Increase the die perimeter from 147.45um to 167.42um.`` A unit
+  laid out alone has every internal bus as pins (the register values ``csr_i``, the requests and
+  responses of its neighbours), and the pin placer puts at most one pin per two tracks (M4 on
+  the left and right edges, M5 on the top and bottom, about one per 0.1 um of perimeter). The
+  port bits of each wrapper (Yosys ``read_slang`` and ``portlist`` on the flow's own file list
+  and parameters): ``maint`` 1,744, ``pf`` 1,672, ``mem_mgr`` 1,506, ``regs`` 685, ``xbar``
+  6,732. With the 40% core, ``maint``, ``pf`` and ``xbar`` do not fit their pins at all, and
+  ``mem_mgr`` fills more than half of its positions (its first run, below, had 41%). The cores
+  are now sized for about 0.16 um of perimeter per pin (``syn/pnr/config.mk``): ``maint`` 12%,
+  ``pf`` 16%, ``xbar`` 5%; ``regs`` keeps 40%; ``mem_mgr`` 20% with a 5 um macro halo.
+- ``maint``, second attempt (12%, ``make BUILD=build/pnr pnr PNR_UNITS=maint NUM_CORES=2
+  PNR_TIMEOUT=5400``, started 04:52 UTC): core 4,036 um2, 4,453 instances after clock-tree
+  synthesis (13.0% utilisation); the flow's own worst slack over both corners (its parasitics
+  estimates, not the table's figures): setup +934.6 ps at the floorplan, +770.6 ps after
+  placement, +954.6 ps after clock-tree synthesis, +933.2 ps after global routing; hold
+  +37.0, +39.3, +39.7 and +40.5 ps; global routing 20,765 um, no antenna violation. Stage
+  times: synthesis 27 s, floorplan with macro placement, tap cells and power grid 2 min 13 s,
+  placement 4 min 8 s, clock-tree synthesis 1 min 30 s, global routing 6 min 49 s; the
+  detailed router was in its second pass (108 violations left at 80% of it) at 06:02 UTC.
+
+Why the routing takes so long. The logs of ``maint`` show no congestion: global routing used
+4.35% of the routing resources (M2 11.2%, M3 7.3%, M6 and M7 none) with no overflow on any
+layer, and the global router itself ran 4 s of its stage's 6 min 49 s; 290 s of that stage
+went to pin access. The detailed router spent 6 min on pin access again (205 unique instance
+patterns; CPU 2 min 48 s) and its first pass took 24 min 28 s of wall time for 14 min 10 s of
+CPU (two threads at about 30% of a core each on the loaded machine; 2.3 GB, peak 2.7 GB),
+leaving 447 violations (219 of them M2 end-of-line keep-out, 52 M2 rechecks, 34 M2 end-of-line,
+30 M2 shorts, 28 M1 spacing), each repair iteration then walking the whole block again at about
+2 min per tenth. So the time is the router's own work at a fraction of a core, not
+congestion, and the first ``mem_mgr`` run (below, load 30 to 54, 13 macros whose 150-pin
+edges add pin-access and escape work) stopped after 55 minutes of detailed routing with 930
+violations in its first repair iteration. Its log was not kept, so how many of those were at
+the macro edges is not known. What the configuration changes for ``mem_mgr``: a core of twice
+the area (20%) and a 5 um halo (``MACRO_PLACE_HALO``, 2 um before), giving each macro's pin
+edge room for its escapes and the pins a longer die edge; ``mem_mgr`` has not been run with it
+(one layout at a time, no time left in this session), so the effect is not measured.
+``PNR_TIMEOUT`` (7,200 s per unit) stays: on an unloaded machine the flow's CPU times above
+fit it.
+
+Previous release, one run: ``make BUILD=build/pnr pnr PNR_UNITS=mem_mgr NUM_CORES=3``, started
+2026-12-19 22:55 UTC on the RTL of commit ``f3917f2``, on the 8-core machine shared with seven
+other jobs (load average 30 to 54, memory full). The memory-side manager went through synthesis
+(3,699 cells, 13 ``fakeregfile_32x46`` macros), floorplan (41% utilisation), macro placement,
+the power grid of ``syn/pnr/pdn.tcl`` (no power-grid error), placement, clock-tree synthesis
+and global routing, and was in the detailed router (its first repair iteration, 930 violations
+left at 30% of it) when the target's time-out (``PNR_TIMEOUT``, 7,200 s of flow per unit)
+stopped it; the target reported the unit as failed (status 124). Stage times: synthesis 26 s,
+floorplan 21 s, macro placement 2 min 56 s, global placement 2 min 27 s, resizing 1 min 3 s,
+detailed placement 1 min 22 s, clock-tree synthesis 1 min 12 s, global routing 9 min 2 s,
+detailed routing 55 minutes until the time-out.
 
 The flow's own timing at the intermediate stages (worst over both corners, the flow's
 parasitics estimates; not the table's figures, which are read from the routed block):
@@ -1284,12 +1328,12 @@ parasitics estimates; not the table's figures, which are read from the routed bl
      - +26.7
      - 0
 
-Global routing found no antenna violation. Not run: the maintenance engine, the prefetcher,
-the register block and the crossbar (``PNR_UNITS`` default), which were left for lack of
-time after the first unit's run took over an hour on the shared machine; no unit has a first
-or a second attempt in full. Whether the routed blocks meet the setup goal (+200 ps at ``WC``)
-and hold at ``BC`` is therefore not known; the intermediate figures of ``mem_mgr`` above are
-far from both limits.
+Global routing found no antenna violation in that run.
+
+Not run in this release: ``mem_mgr`` with the new configuration, the prefetcher, the register
+block and the crossbar (no time after the ``maint`` runs on the shared machine, one layout at a
+time). Whether their routed blocks meet the setup goal (+200 ps at ``WC``) and hold at ``BC``
+is not known.
 
 Gate level
 ----------
