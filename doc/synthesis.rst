@@ -1255,8 +1255,9 @@ Runs of 2026-12-20, on the RTL of commit ``036b452``, one layout at a time with
   the left and right edges, M5 on the top and bottom, about one per 0.1 um of perimeter). The
   port bits of each wrapper (Yosys ``read_slang`` and ``portlist`` on the flow's own file list
   and parameters): ``maint`` 1,744, ``pf`` 1,672, ``mem_mgr`` 1,506, ``regs`` 685, ``xbar``
-  6,732. With the 40% core, ``maint``, ``pf`` and ``xbar`` do not fit their pins at all, and
-  ``mem_mgr`` fills more than half of its positions (its first run, below, had 41%). The cores
+  6,732. With a 40% core (estimated from the synthesized areas: about 0.1 um of perimeter per
+  position), ``maint`` and ``xbar`` do not fit their pins, ``pf`` fills about 87% of its
+  positions and ``mem_mgr`` about 60% (its first run, below, had 41%). The cores
   are now sized for about 0.16 um of perimeter per pin (``syn/pnr/config.mk``): ``maint`` 12%,
   ``pf`` 16%, ``xbar`` 5%; ``regs`` keeps 40%; ``mem_mgr`` 20% with a 5 um macro halo.
 - ``maint``, second attempt (12%, ``make BUILD=build/pnr pnr PNR_UNITS=maint NUM_CORES=2
@@ -1266,8 +1267,50 @@ Runs of 2026-12-20, on the RTL of commit ``036b452``, one layout at a time with
   placement, +954.6 ps after clock-tree synthesis, +933.2 ps after global routing; hold
   +37.0, +39.3, +39.7 and +40.5 ps; global routing 20,765 um, no antenna violation. Stage
   times: synthesis 27 s, floorplan with macro placement, tap cells and power grid 2 min 13 s,
-  placement 4 min 8 s, clock-tree synthesis 1 min 30 s, global routing 6 min 49 s; the
-  detailed router was in its second pass (108 violations left at 80% of it) at 06:02 UTC.
+  placement 4 min 6 s, clock-tree synthesis 1 min 30 s, global routing 6 min 49 s, detailed
+  routing 57 min 12 s (34 min of CPU, 2.9 GB peak): pin access 6 min, the first pass 24 min 28 s
+  (447 violations left), the first repair pass 24 min 25 s (37 left), the second 1 min 14 s
+  (3 left), the guide-tile pass 5 s (0 left); no antenna violation. Fill
+  and final stages 1 min 27 s; the whole flow 4,533 s (``run.txt``). The target passed and
+  printed the table below.
+
+``make BUILD=build/pnr pnr PNR_UNITS=maint NUM_CORES=2 PNR_TIMEOUT=5400`` (``syn/pnr/report.py``;
+slacks from ``sta_corner.tcl`` on the routed block with the OpenRCX parasitics and propagated
+clocks, in ps; the setup goal is +200 ps at ``WC``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 6 8 7 9 9 9 9 6 7 9 8
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util. (%)
+     - Setup WNS, WC
+     - Setup WNS, BC
+     - Hold WNS, WC
+     - Hold WNS, BC
+     - DRC
+     - Nets without wire
+     - Wire (um)
+     - Run (s)
+   * - ``maint``
+     - 3,746
+     - 0
+     - 525
+     - 13.0
+     - +955.2
+     - +1,314.5
+     - +83.0
+     - +39.4
+     - 0
+     - 0
+     - 15,680
+     - 4,533
+
+Setup and hold TNS are 0 at both corners; verdict ``pass`` (no violation, no unrouted net, no
+negative slack, goal met). Cells exclude the physical-only cells (tap, fill, decap).
 
 Why the routing takes so long. The logs of ``maint`` show no congestion: global routing used
 4.35% of the routing resources (M2 11.2%, M3 7.3%, M6 and M7 none) with no overflow on any
@@ -1276,9 +1319,9 @@ went to pin access. The detailed router spent 6 min on pin access again (205 uni
 patterns; CPU 2 min 48 s) and its first pass took 24 min 28 s of wall time for 14 min 10 s of
 CPU (two threads at about 30% of a core each on the loaded machine; 2.3 GB, peak 2.7 GB),
 leaving 447 violations (219 of them M2 end-of-line keep-out, 52 M2 rechecks, 34 M2 end-of-line,
-30 M2 shorts, 28 M1 spacing), each repair iteration then walking the whole block again at about
-2 min per tenth. So the time is the router's own work at a fraction of a core, not
-congestion, and the first ``mem_mgr`` run (below, load 30 to 54, 13 macros whose 150-pin
+30 M2 shorts, 28 M1 spacing); the first repair pass walked the whole block again and took as
+long, the later passes a minute. So the time is the router's own work at a fraction of a core,
+not congestion, and the first ``mem_mgr`` run (below, load 30 to 54, 13 macros whose 150-pin
 edges add pin-access and escape work) stopped after 55 minutes of detailed routing with 930
 violations in its first repair iteration. Its log was not kept, so how many of those were at
 the macro edges is not known. What the configuration changes for ``mem_mgr``: a core of twice
