@@ -51,23 +51,33 @@ Features not built
        macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold: not met before layout,
        left to the flow's hold repair, which has not run.
    * - ``make pnr``
-     - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run in part: the first unit (``mem_mgr``) went
-       through synthesis, placement, clock-tree synthesis and global routing (setup +658.7 ps,
-       hold +26.7 ps, worst over both corners, after global routing) and was stopped in the
-       detailed router by the target's two-hour time-out per unit (``PNR_TIMEOUT``); the maintenance engine, prefetcher, register
-       block and crossbar were not run for lack of time on the shared machine. No table, no
-       first attempt finished; the setup goal (+200 ps at ``WC``) and the requirement (no
-       negative slack, no DRC, every net routed) are not shown for any unit.
+     - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run for one unit on the RTL of commit
+       ``036b452``: ``maint`` passed (routed, 0 DRC violations, 0 unrouted nets, setup +955.2 ps
+       at ``WC``, hold +39.4 ps at ``BC``, 4,533 s) at its second attempt; the first stopped in
+       the pin placer (1,744 pins, 1,472 positions on a 40% core), and the cores of the units
+       with many pins are now sized for their pin count (``maint`` 12%, ``pf`` 16%, ``xbar``
+       5%: the block is mostly empty, a unit alone having every internal bus as pins).
+       ``mem_mgr`` (now 20% with a 5 um macro halo), ``pf``, ``regs`` and ``xbar`` were not run
+       (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
+       57 minutes, two full passes of about 24 minutes at about a third of a core per thread).
+       The previous ``mem_mgr`` run's stop in detailed routing is explained by the same router
+       time on a loaded machine (``maint`` showed no congestion: 4.35% of the routing resources,
+       no overflow); that its new floorplan routes within ``PNR_TIMEOUT`` is not shown.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
        SYNTH_TOPS=controller`` on the RTL of commit ``036b452``: bank 68,940 cells, port front
        ends 55,413 and 55,041), waiting for the data path rework; not in ``PNR_UNITS``.
    * - Gate-level checks (``make gatesim``)
-     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part:
-       the Controller netlist was synthesized (about two hours of Yosys on the shared machine);
-       the Icarus reset check passed (18 control outputs known in each of 2,000 cycles after
-       reset, no traffic; not shown failing on a deliberate fault); the Verilator run of a
-       testbench test on the netlist was not run.
+     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part on
+       the netlist of ``make synth SYNTH_TOPS=controller`` (RTL of commit ``036b452``): the
+       Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
+       no traffic) and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
+       (``test_bugs.rst``, "Gate level"; one flop, one output). The Verilator run of a testbench
+       test on the netlist (``gatesim-test``) has no result: its build had been verilating the
+       220,278-cell netlist with the platform's cell models for over 90 minutes (about 30
+       minutes of CPU, 2.4 GB) when it was stopped at the end of the session. The check finds
+       only state that holds X without traffic: a flop that loads a function of reset state in
+       every cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
      - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
        rows drawn once (``test_plan.rst``, "Mutants"; seed
