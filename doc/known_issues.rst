@@ -75,23 +75,33 @@ Features not built
        macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold: not met before layout,
        left to the flow's hold repair, which has not run.
    * - ``make pnr``
-     - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run in part: the first unit (``mem_mgr``) went
-       through synthesis, placement, clock-tree synthesis and global routing (setup +658.7 ps,
-       hold +26.7 ps, worst over both corners, after global routing) and was stopped in the
-       detailed router by the target's two-hour time-out per unit (``PNR_TIMEOUT``); the maintenance engine, prefetcher, register
-       block and crossbar were not run for lack of time on the shared machine. No table, no
-       first attempt finished; the setup goal (+200 ps at ``WC``) and the requirement (no
-       negative slack, no DRC, every net routed) are not shown for any unit.
+     - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run for one unit on the RTL of commit
+       ``036b452``: ``maint`` passed (routed, 0 DRC violations, 0 unrouted nets, setup +955.2 ps
+       at ``WC``, hold +39.4 ps at ``BC``, 4,533 s) at its second attempt; the first stopped in
+       the pin placer (1,744 pins, 1,472 positions on a 40% core), and the cores of the units
+       with many pins are now sized for their pin count (``maint`` 12%, ``pf`` 16%, ``xbar``
+       5%: the block is mostly empty, a unit alone having every internal bus as pins).
+       ``mem_mgr`` (now 20% with a 5 um macro halo), ``pf``, ``regs`` and ``xbar`` were not run
+       (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
+       57 minutes, two full passes of about 24 minutes at about a third of a core per thread).
+       The previous ``mem_mgr`` run's stop in detailed routing is explained by the same router
+       time on a loaded machine (``maint`` showed no congestion: 4.35% of the routing resources,
+       no overflow); that its new floorplan routes within ``PNR_TIMEOUT`` is not shown.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
-       SYNTH_TOPS=controller``: bank 78,235 cells, port front ends 54,994 and 55,466), waiting
-       for the data path rework; not in ``PNR_UNITS``.
+       SYNTH_TOPS=controller`` on the RTL of commit ``036b452``: bank 68,940 cells, port front
+       ends 55,413 and 55,041), waiting for the data path rework; not in ``PNR_UNITS``.
    * - Gate-level checks (``make gatesim``)
-     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part:
-       the Controller netlist was synthesized (about two hours of Yosys on the shared machine);
-       the Icarus reset check passed (18 control outputs known in each of 2,000 cycles after
-       reset, no traffic; not shown failing on a deliberate fault); the Verilator run of a
-       testbench test on the netlist was not run.
+     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part on
+       the netlist of ``make synth SYNTH_TOPS=controller`` (RTL of commit ``036b452``): the
+       Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
+       no traffic) and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
+       (``test_bugs.rst``, "Gate level"; one flop, one output). The Verilator run of a testbench
+       test on the netlist (``gatesim-test``) has no result: its build had been verilating the
+       220,278-cell netlist with the platform's cell models for over 90 minutes (about 30
+       minutes of CPU, 2.4 GB) when it was stopped at the end of the session. The check finds
+       only state that holds X without traffic: a flop that loads a function of reset state in
+       every cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
      - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
        rows drawn once (``test_plan.rst``, "Mutants"; seed
@@ -711,18 +721,22 @@ Weaknesses found by review, probes or measurement
        S1 into the S4 register, and the optional per-channel register slices at the
        subordinate and manager ports.
    * - Controller whole top, ``make synth``
-     - Missed after two attempts (``synthesis.rst``, "Results of this release, Controller"):
-       229,535 cells against at most 60,000 (3.8 times; 409,582 in the first attempt, on the
-       earlier RTL); setup at ``WC`` +103.7 ps worst (port 1's AR inputs into the reorder
-       buffer's bypass-candidate registers) and +167.1 ps register to register (the bank's S3
-       tag word through the S3 decision into the request window's issue pointer) against at
-       least +200 ps (first attempt -308.1 and -176.4 ps); macro paths +442.1 ps, met; hold at
-       ``BC`` -2.3 ps (the data macros' per-column address and enable registers, the tag write
-       register, straight into the macros' pins, 50 ps macro hold), before layout. What is left
-       of the count is mostly line-wide flops: the MSHR line buffer, the merge buffer, the
-       crossbar's and the front ends' request and response registers and the reorder buffer's
-       slot control; the response path still moves a whole line per transfer ("Features not
-       built").
+     - Missed (``synthesis.rst``, "Results of this release, Controller"; ``make synth
+       SYNTH_TOPS=controller`` on the RTL of commit ``036b452``): 220,278 cells against at most
+       60,000 (3.7 times; 229,535 in the previous run, 409,582 in the first attempt); unit
+       instances over 40,000 cells: the bank 68,940 and the port front ends 55,413 and 55,041;
+       setup at ``WC`` -913.2 ps worst and register to register, -377.6 ps on the macro write
+       path, against at least +200 ps: all 143 failing endpoints (TNS -55,533.8 ps) are on the
+       MSHR's refill byte enables (``u_mshr/beat_be``), each driven before layout by one
+       ``INVx1`` with 72 loads (2,090.7 ps on that net alone, from the fill beat register of
+       ``u_mem_mgr.u_fill``) into the refill-beat RAM's ``wmask_in``, ``ppoison_q`` and
+       ``arr_q``; the next endpoint +216.0 ps; the front ends' AR inputs into the bypass
+       candidates +113.5 ps under the 400 ps input delay. Synthesis neither buffers nor resizes,
+       so the figure is mostly that one fan-out; whether the layout flow's repair closes it is
+       not known (the bank is not laid out). A register per group of byte-enable loads, or the
+       enables decoded from a registered beat position, would take it out of the measurement.
+       Hold at ``BC`` -2.3 ps (1,858 endpoints, the data macros' address registers straight into
+       ``addr_in``), before layout.
    * - Gateway whole top, ``make synth``
      - Not measured on this release's RTL: the first run stayed in Yosys's FSM passes for over
        half an hour and was stopped (``synthesis.rst``, "Results of this release, Gateway"); the

@@ -100,15 +100,13 @@ macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoi
 Results of this release, Controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d syn/top``), 2026-12-19,
-on the RTL of commit ``48ff4be``; the later commits of this release add ``fsm_encoding``
-attributes to three state registers (no logic, a synthesis directive that the Controller run
-did not need) and change documents. Flow settings of ``syn/flow.mk``: hierarchy kept,
-hierarchical optimization (``SYNTH_OPT_HIER``: constants and unused outputs cross the kept
-module boundaries), ``OPENROAD_CLKGATE`` defined (the clock-gate wrapper becomes the platform's
-``ICGx1_ASAP7_75t_R``; without the define the flow's map file makes it a wire, and every gated
-group would load in every cycle). Yosys 594 s of synthesis, 0.72 GB peak; then OpenSTA at
-``WC`` and ``BC``.
+``make BUILD=build/pnr synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d
+syn/top``), 2026-12-20, on the RTL of commit ``036b452`` (the MSHR fill data and the write-back
+data in RAM, clock gates per register group, no per-byte gates). Flow settings of
+``syn/flow.mk``: hierarchy kept, hierarchical optimization (``SYNTH_OPT_HIER``), ``OPENROAD_CLKGATE``
+defined (the clock-gate wrapper becomes the platform's ``ICGx1_ASAP7_75t_R``). Yosys 20 min 53 s
+(0.69 GB peak) on the shared machine (load average 20 to 30), 1,294 s with OpenSTA at ``WC``
+(setup) and ``BC`` (hold). The target exits 1: the design has negative setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -125,134 +123,140 @@ group would load in every cycle). Yosys 594 s of synthesis, 0.72 GB peak; then O
      - Failing endpoints
      - WNS hold, BC (ps)
    * - (top level)
-     - 1,768
-     - 430
+     - 1,791
+     - 428
      - 0
      - 276
      - 0
-     - +534.4
+     - +536.0
      - 0.0
      - 0
      - +446.9
    * - ``gen_bank[0].u_bank``
-     - 78,235
-     - 13,217
-     - 30
-     - 11,255
-     - 11,916
-     - +167.1
-     - 0.0
-     - 0
+     - 68,940
+     - 11,237
+     - 67
+     - 9,862
+     - 14,965
+     - -913.2
+     - -55,531.0
+     - 143
      - -2.3
    * - ``gen_mem[0].u_mem_mgr``
      - 3,419
      - 837
      - 13
-     - 570
+     - 569
      - 1,071
-     - +1,139.3
+     - +1,145.9
      - 0.0
      - 0
-     - +18.1
+     - +29.2
    * - ``gen_port[0].u_fe``
-     - 54,994
+     - 55,413
      - 8,330
      - 14
-     - 7,521
+     - 7,513
      - 1,154
-     - +165.3
+     - +244.8
      - 0.0
      - 0
      - -1.9
    * - ``gen_port[1].u_fe``
-     - 55,466
+     - 55,041
      - 8,330
      - 14
-     - 7,525
+     - 7,530
      - 1,154
-     - +103.7
+     - +113.5
      - 0.0
      - 0
      - -1.9
    * - ``u_maint``
-     - 4,019
-     - 691
+     - 4,011
+     - 689
      - 0
-     - 546
+     - 543
      - 0
-     - +1,263.6
+     - +1,265.8
      - 0.0
      - 0
-     - +31.1
+     - +37.2
    * - ``u_pf``
-     - 7,335
+     - 7,155
      - 837
      - 0
-     - 941
+     - 922
      - 0
-     - +733.6
+     - +774.7
      - 0.0
      - 0
-     - +35.1
+     - +37.2
    * - ``u_regs``
-     - 9,759
-     - 1,426
+     - 9,959
+     - 1,438
      - 0
-     - 1,292
+     - 1,308
      - 0
-     - +647.0
+     - +634.6
      - 0.0
      - 0
      - +30.8
    * - ``u_xbar``
-     - 14,540
+     - 14,549
      - 4,602
      - 0
      - 2,630
      - 0
-     - +1,066.8
+     - +1,051.5
      - 0.0
      - 0
-     - +35.3
+     - +36.7
    * - total
-     - 229,535
-     - 38,700
-     - 71
-     - 32,555
-     - 15,295
-     - 
-     - 
-     - 
-     - 
-
+     - 220,278
+     - 36,728
+     - 108
+     - 31,153
+     - 18,344
+     - -913.2
+     - -55,533.8
+     - 143
+     - -2.3
 
 Worst paths:
 
-- setup, worst: ``s_axi_arsize_i[3]`` (port 1's ARSIZE under the 400 ps input delay) into the
-  reorder buffer's bypass-candidate slot register ``gen_port[1].u_fe.u_rob/cand_slot_q[1]``,
-  +103.7 ps, 23 logic cells of 33;
-- setup, register to register: the bank's S3 tag word ``u_tag/s3_word_q`` through the S3
-  decision into the request window's issue pointer ``u_front/iss_q``, +167.1 ps, 29 logic
-  cells of 37;
-- macros: read data +442.1 ps (a data macro's ``rd_out`` into the error record queue of
-  ``u_evt``), write +875.7 ps (into a tag macro's ``addr_in``); no failing endpoint at ``WC``;
-  the 88 clock-domain crossing endpoints as before;
-- hold at ``BC``: -2.3 ps, the data macros' per-column address and enable registers of
-  ``axl_ram_1p`` (``RegCtl``) straight into ``addr_in``/``ce_in`` (the macro's 50 ps hold), and
-  the tag write register into the tag macros' ``wd_in``; 43,875 hold endpoints reported, every
-  one of the other units at least +18.1 ps.
+- setup, worst, register to register: from the memory-side manager's fill beat register
+  (``gen_mem[0].u_mem_mgr.u_fill.u_beat_data.q_o[133]``) into the MSHR's poison register
+  ``gen_bank[0].u_bank/u_mshr/ppoison_q[15]``, -913.2 ps, 5 logic cells of 7: the arrival of
+  2,889.7 ps is almost all one net, the refill beat's byte enable ``u_mshr/beat_be[56]``, driven
+  by one ``INVx1`` with 72 loads (325.7 fF, 2,090.7 ps, slew 4.6 ns), then 517.4 ps in the
+  ``AND3x1`` it drives. Synthesis does not buffer or resize (the layout flow's repair does);
+- the 143 failing endpoints are all of this kind: 128 write-mask pins ``wmask_in`` of the
+  MSHR's refill-beat RAM (``u_mshr/u_bram``, macro write path -377.6 ps), 8 of ``ppoison_q``
+  and 7 of ``arr_q``, each on a ``beat_be`` net; TNS -55,533.8 ps;
+- the next endpoints by their worst path: +216.0 ps (``fill_beat_valid_o`` of the fill
+  register into the replacement state's read register ``u_repl``), +237.1 ps and +239.3 ps
+  (the same start into the MSHR RAMs' enables and read addresses), +251.8 ps (the S3 tag word
+  ``u_tag/s3_word_q`` into the request window's issue pointer ``u_front/iss_q``); the front
+  ends' AR inputs into the bypass candidates (``u_rob/cand_slot_q``) +113.5 ps (port 1) and
+  +244.8 ps (port 0) under the 400 ps input delay;
+- macros: read data +501.2 ps (a data macro's ``rd_out`` into the error record queue of
+  ``u_evt``), write -377.6 ps (above); 88 clock-domain crossing endpoints as before;
+- hold at ``BC``: -2.3 ps, the data macros' per-column address registers straight into
+  ``addr_in`` (the macro's 50 ps hold); 1,858 failing hold endpoints, TNS -2,972.4 ps, in the
+  bank and the front ends (-1.9 ps); every other unit at least +29.2 ps.
 
-Against the specification's sign-off targets: 229,535 cells against at most 60,000 (missed,
-3.8 times; on the RTL before this release's area work 353,900 with the same flow less the
-hierarchical optimization and 322,106 with it, and 409,582 on the earlier RTL below); setup slack at least 200 ps
-on every register-to-register and macro path: the macro paths meet it (+442.1 ps), the
-register paths do not (+167.1 ps in the bank's S3, +165.3 ps and +103.7 ps from the front
-ends' AR inputs into the bypass candidates); hold at ``BC``: not met before layout (-2.3 ps).
-The largest parts now: per front end about 55,000 cells (8,330 flops: the reorder buffer's slot
-attributes, ordering matrix and eight bypass candidates, the write assembler and response
-tables), the bank 78,235 (13,217 flops: the MSHR line buffer of 2,048 bits with a clock gate per
-byte, the merge buffer, the stage registers, the wait table and window commands), the crossbar
-14,540, the register block 9,759.
+Against the specification's sign-off targets: 220,278 cells against at most 60,000 (missed,
+3.7 times; 229,535 in the previous run on the RTL of commit ``48ff4be`` and 409,582 in the first
+attempt); every unit instance at most 40,000 cells: the bank (68,940) and both front ends
+(55,413 and 55,041) are over, the others meet it (crossbar 14,549, register block 9,959,
+prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419); setup slack at least
+200 ps on every register-to-register and macro path: missed, -913.2 ps (register to register
+and worst) and -377.6 ps (macro write), both on the MSHR's refill byte enables, +216.0 ps at
+the next endpoint (+167.1 ps in the previous run); hold at ``BC``: not met before layout
+(-2.3 ps). The largest parts: per front end about 55,000 cells (8,330 flops: the reorder
+buffer's slot attributes, ordering matrix and bypass candidates, the write assembler and
+response tables), the bank 68,940 (11,237 flops), the crossbar 14,549.
 
 Results of this release, Gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1190,9 +1194,11 @@ into one table (``syn/pnr/report.py``, ``$(BUILD)/pnr/table.txt``).
    * - ``syn/pnr/config.mk``
      - the flow configuration of every unit (``AXL_PNR_UNIT`` names the unit): the synthesis
        settings of ``syn/units/<unit>.mk`` and ``syn/flow.mk`` with the ``CFG_controller`` line
-       of ``cfg.mk``, then the floorplan (``CORE_UTILIZATION = 40``, the platform's placement
-       density plus ``PLACE_DENSITY_LB_ADDON = 0.10``), the power grid and
-       ``HOLD_SLACK_MARGIN = 20``
+       of ``cfg.mk``, then the floorplan (``CORE_UTILIZATION = 40``; 12 for ``maint``, 16 for
+       ``pf`` and 5 for ``xbar``, whose pins need the longer edges; 20 with a 5 um
+       ``MACRO_PLACE_HALO`` for ``mem_mgr``, whose macros need room for their pin escapes:
+       "Results of the layout"; the platform's placement density plus
+       ``PLACE_DENSITY_LB_ADDON = 0.10``), the power grid and ``HOLD_SLACK_MARGIN = 20``
    * - ``syn/pnr/pdn.tcl``
      - the power grid (``PDN_TCL``): the platform's standard-cell grid, and macro grids that
        add M5 stripes across each macro connected M4-M5 and M5-M6 (the fakeram and
@@ -1238,19 +1244,104 @@ the SDC's input and output delays).
 Results of the layout
 ~~~~~~~~~~~~~~~~~~~~~
 
-No unit has a finished layout yet, so ``make pnr`` has no table in this release. One run:
-``make BUILD=build/pnr pnr PNR_UNITS=mem_mgr NUM_CORES=3``, started 2026-12-19 22:55 UTC on
-the RTL of commit ``f3917f2``, on the 8-core machine shared with seven other jobs (load average
-30 to 54, memory full). The memory-side manager went through synthesis (3,699 cells, 13
-``fakeregfile_32x46`` macros), floorplan (41% utilisation), macro placement, the power grid of
-``syn/pnr/pdn.tcl`` (no power-grid error), placement, clock-tree synthesis and global routing,
-and was in the detailed router (its first repair iteration, 930 violations left at 30% of it)
-when the target's time-out (``PNR_TIMEOUT``, 7,200 s of flow per unit) stopped it; the target
-reported the unit as failed (status 124). No block is finished, and ``report.py`` has read
-none. Stage times: synthesis 26 s, floorplan 21 s,
-macro placement 2 min 56 s, global placement 2 min 27 s, resizing 1 min 3 s, detailed
-placement 1 min 22 s, clock-tree synthesis 1 min 12 s, global routing 9 min 2 s, detailed
-routing 55 minutes until the time-out.
+Runs of 2026-12-20, on the RTL of commit ``036b452``, one layout at a time with
+``NUM_CORES=2`` on the 8-core machine shared with other jobs (load average 25 to 33):
+
+- ``maint``, first attempt (``CORE_UTILIZATION = 40``): stopped by the pin placer after
+  placement without pins: ``[ERROR PPL-0024] Number of IO pins (1744) exceeds maximum number of
+  available positions (1472). Increase the die perimeter from 147.45um to 167.42um.`` A unit
+  laid out alone has every internal bus as pins (the register values ``csr_i``, the requests and
+  responses of its neighbours), and the pin placer puts at most one pin per two tracks (M4 on
+  the left and right edges, M5 on the top and bottom, about one per 0.1 um of perimeter). The
+  port bits of each wrapper (Yosys ``read_slang`` and ``portlist`` on the flow's own file list
+  and parameters): ``maint`` 1,744, ``pf`` 1,672, ``mem_mgr`` 1,506, ``regs`` 685, ``xbar``
+  6,732. With a 40% core (estimated from the synthesized areas: about 0.1 um of perimeter per
+  position), ``maint`` and ``xbar`` do not fit their pins, ``pf`` fills about 87% of its
+  positions and ``mem_mgr`` about 60% (its first run, below, had 41%). The cores
+  are now sized for about 0.16 um of perimeter per pin (``syn/pnr/config.mk``): ``maint`` 12%,
+  ``pf`` 16%, ``xbar`` 5%; ``regs`` keeps 40%; ``mem_mgr`` 20% with a 5 um macro halo.
+- ``maint``, second attempt (12%, ``make BUILD=build/pnr pnr PNR_UNITS=maint NUM_CORES=2
+  PNR_TIMEOUT=5400``, started 04:52 UTC): core 4,036 um2, 4,453 instances after clock-tree
+  synthesis (13.0% utilisation); the flow's own worst slack over both corners (its parasitics
+  estimates, not the table's figures): setup +934.6 ps at the floorplan, +770.6 ps after
+  placement, +954.6 ps after clock-tree synthesis, +933.2 ps after global routing; hold
+  +37.0, +39.3, +39.7 and +40.5 ps; global routing 20,765 um, no antenna violation. Stage
+  times: synthesis 27 s, floorplan with macro placement, tap cells and power grid 2 min 13 s,
+  placement 4 min 6 s, clock-tree synthesis 1 min 30 s, global routing 6 min 49 s, detailed
+  routing 57 min 12 s (34 min of CPU, 2.9 GB peak): pin access 6 min, the first pass 24 min 28 s
+  (447 violations left), the first repair pass 24 min 25 s (37 left), the second 1 min 14 s
+  (3 left), the guide-tile pass 5 s (0 left); no antenna violation. Fill
+  and final stages 1 min 27 s; the whole flow 4,533 s (``run.txt``). The target passed and
+  printed the table below.
+
+``make BUILD=build/pnr pnr PNR_UNITS=maint NUM_CORES=2 PNR_TIMEOUT=5400`` (``syn/pnr/report.py``;
+slacks from ``sta_corner.tcl`` on the routed block with the OpenRCX parasitics and propagated
+clocks, in ps; the setup goal is +200 ps at ``WC``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 6 8 7 9 9 9 9 6 7 9 8
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util. (%)
+     - Setup WNS, WC
+     - Setup WNS, BC
+     - Hold WNS, WC
+     - Hold WNS, BC
+     - DRC
+     - Nets without wire
+     - Wire (um)
+     - Run (s)
+   * - ``maint``
+     - 3,746
+     - 0
+     - 525
+     - 13.0
+     - +955.2
+     - +1,314.5
+     - +83.0
+     - +39.4
+     - 0
+     - 0
+     - 15,680
+     - 4,533
+
+Setup and hold TNS are 0 at both corners; verdict ``pass`` (no violation, no unrouted net, no
+negative slack, goal met). Cells exclude the physical-only cells (tap, fill, decap).
+
+Why the routing takes so long. The logs of ``maint`` show no congestion: global routing used
+4.35% of the routing resources (M2 11.2%, M3 7.3%, M6 and M7 none) with no overflow on any
+layer, and the global router itself ran 4 s of its stage's 6 min 49 s; 290 s of that stage
+went to pin access. The detailed router spent 6 min on pin access again (205 unique instance
+patterns; CPU 2 min 48 s) and its first pass took 24 min 28 s of wall time for 14 min 10 s of
+CPU (two threads at about 30% of a core each on the loaded machine; 2.3 GB, peak 2.7 GB),
+leaving 447 violations (219 of them M2 end-of-line keep-out, 52 M2 rechecks, 34 M2 end-of-line,
+30 M2 shorts, 28 M1 spacing); the first repair pass walked the whole block again and took as
+long, the later passes a minute. So the time is the router's own work at a fraction of a core,
+not congestion, and the first ``mem_mgr`` run (below, load 30 to 54, 13 macros whose 150-pin
+edges add pin-access and escape work) stopped after 55 minutes of detailed routing with 930
+violations in its first repair iteration. Its log was not kept, so how many of those were at
+the macro edges is not known. What the configuration changes for ``mem_mgr``: a core of twice
+the area (20%) and a 5 um halo (``MACRO_PLACE_HALO``, 2 um before), giving each macro's pin
+edge room for its escapes and the pins a longer die edge; ``mem_mgr`` has not been run with it
+(one layout at a time, no time left in this session), so the effect is not measured.
+``PNR_TIMEOUT`` (7,200 s per unit) stays: on an unloaded machine the flow's CPU times above
+fit it.
+
+Previous release, one run: ``make BUILD=build/pnr pnr PNR_UNITS=mem_mgr NUM_CORES=3``, started
+2026-12-19 22:55 UTC on the RTL of commit ``f3917f2``, on the 8-core machine shared with seven
+other jobs (load average 30 to 54, memory full). The memory-side manager went through synthesis
+(3,699 cells, 13 ``fakeregfile_32x46`` macros), floorplan (41% utilisation), macro placement,
+the power grid of ``syn/pnr/pdn.tcl`` (no power-grid error), placement, clock-tree synthesis
+and global routing, and was in the detailed router (its first repair iteration, 930 violations
+left at 30% of it) when the target's time-out (``PNR_TIMEOUT``, 7,200 s of flow per unit)
+stopped it; the target reported the unit as failed (status 124). Stage times: synthesis 26 s,
+floorplan 21 s, macro placement 2 min 56 s, global placement 2 min 27 s, resizing 1 min 3 s,
+detailed placement 1 min 22 s, clock-tree synthesis 1 min 12 s, global routing 9 min 2 s,
+detailed routing 55 minutes until the time-out.
 
 The flow's own timing at the intermediate stages (worst over both corners, the flow's
 parasitics estimates; not the table's figures, which are read from the routed block):
@@ -1280,12 +1371,12 @@ parasitics estimates; not the table's figures, which are read from the routed bl
      - +26.7
      - 0
 
-Global routing found no antenna violation. Not run: the maintenance engine, the prefetcher,
-the register block and the crossbar (``PNR_UNITS`` default), which were left for lack of
-time after the first unit's run took over an hour on the shared machine; no unit has a first
-or a second attempt in full. Whether the routed blocks meet the setup goal (+200 ps at ``WC``)
-and hold at ``BC`` is therefore not known; the intermediate figures of ``mem_mgr`` above are
-far from both limits.
+Global routing found no antenna violation in that run.
+
+Not run in this release: ``mem_mgr`` with the new configuration, the prefetcher, the register
+block and the crossbar (no time after the ``maint`` runs on the shared machine, one layout at a
+time). Whether their routed blocks meet the setup goal (+200 ps at ``WC``) and hold at ``BC``
+is not known.
 
 Gate level
 ----------
@@ -1313,13 +1404,16 @@ top level ``axl_l2c`` in the Controller configuration, the smallest shipped one,
   run. After the resets rise, every control output (the subordinate ports' AWREADY, WREADY,
   BVALID, ARREADY and RVALID, the manager port's AWVALID, WVALID, BREADY, ARVALID and RREADY,
   PREADY and both interrupts) must be 0 or 1 at every rising core clock edge for 2,000 cycles.
+- ``gatesim-xreset-bug``: the same check on a copy of the netlist with the reset of one flop
+  removed (``dv/gl/xreset_bug.py``); it passes only when the check fails and names the output
+  that flop drives (``test_bugs.rst``, "Gate level").
 
 The netlist is that of the stock flow's synthesis step with ``syn/top/controller.mk`` (the
 settings of ``make synth``: slang front end, hierarchy kept, ``OPENROAD_CLKGATE``: the clock
 gates are the platform's ``ICGx1``), written to ``$(BUILD)/gl/synth``; ``GL_NETLIST`` names
 another one (that of ``make synth``, for instance). Nothing of it is committed.
 
-Where X is checked: Verilator is two-state (``tool-notes``: ``$isunknown`` is always 0 there),
+Where X is checked: Verilator is two-state (``$isunknown`` is always 0 there),
 so the ``AXL_ASSERT_KNOWN`` assertions of the RTL and the scoreboard's unknown-byte branches
 never fire in ``make test``, nor in ``gatesim-test``, which runs Verilator too. The only
 four-state run is ``gatesim-xreset``, and it checks the control outputs after reset with no
@@ -1329,21 +1423,22 @@ netlist has none), nor any traffic, nor the data outputs.
 Results at gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
-One partial run in this release, on the RTL of commit ``f3917f2``, on the shared machine:
+Runs of 2026-12-20, on the RTL of commit ``036b452``, on the shared machine (load average about
+30), each on the netlist of ``make BUILD=build/pnr synth SYNTH_TOPS=controller`` (the same flow
+configuration as the make rule's own synthesis, ``syn/top/controller.mk``;
+``GL_NETLIST=build/pnr/synth/top/controller/work/results/asap7/axl_l2c_controller/base/1_2_yosys.v``):
 
-- the netlist: the flow's synthesis of ``syn/top/controller.mk`` into ``build/pnr/gl/synth``
-  (the command of the make rule), 1 h 58 min of Yosys at 19% of a core on the loaded machine
-  (ABC 5,233 s of it), 0.71 GB peak;
-- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: passed, ``XRESET
-  PASSED: 18 control outputs known in each of 2000 cycles after reset``; 3 min 57 s in all on
-  the loaded machine (the simulation 204 s). Icarus's only build messages: ``sorry: ifnone with
-  an edge-sensitive path is not supported`` on the flops' specify blocks, which carry no delay
-  here. The check was not shown failing on a deliberate fault (a control output left
-  unreset, on a copy);
-- ``gatesim-test`` (the Verilator build of the netlist with the testbench) was not run: no
-  time was left after the synthesis.
+- ``make BUILD=build/pnr gatesim-xreset GL_NETLIST=<that netlist>``: passed, ``XRESET PASSED:
+  18 control outputs known in each of 2000 cycles after reset``, Icarus run 577 s. Icarus's
+  only build messages are ``sorry: ifnone with an edge-sensitive path is not supported`` on
+  the flops' specify blocks, which carry no delay here;
+- ``make BUILD=build/pnr gatesim-xreset-bug GL_NETLIST=<that netlist>``: the same check on a
+  copy of the netlist with the reset of port 0's B valid flop removed failed as it must
+  (``s_axi_bvalid_o[0]`` unknown in all 2,000 cycles; ``test_bugs.rst``, "Gate level");
+- ``make BUILD=build/pnr gatesim-test GL_NETLIST=<that netlist> NUM_CORES=2``: see below.
 
-The testbench test on the netlist therefore has no result in this release.
+The previous release's run (RTL of commit ``f3917f2``) had passed ``gatesim-xreset`` on its own
+netlist and had not run ``gatesim-test``.
 
 Reproducing
 -----------
@@ -1364,6 +1459,7 @@ From the repository root, with the OpenROAD flow in ``$FLOW_HOME``::
    make pnr-table                         # the table of the units already laid out
    make gatesim                           # Controller netlist: one test, X reset check
    make gatesim-xreset GL_NETLIST=path/to/1_2_yosys.v   # on another netlist
+   make gatesim-xreset-bug GL_NETLIST=path/to/1_2_yosys.v   # the check on a deliberate bug
 
 ``NUM_CORES`` (default 2) sets the flow's threads, ``SYNTH_JOBS`` (default 2) the units run at
 the same time, ``SYNTH_TIMEOUT`` (default 2,400 s; 21,600 s in ``make synth``) the limit of
