@@ -472,7 +472,7 @@ class axl_ref_lpf;
     end
     if (j < 0) begin
       return $sformatf(
-          "prefetch of line %h: not the next entry after %0d below m + depth %0d (m %0d, %0d entries)",
+          "prefetch of line %h: not the next entry after %0d below %0d (m %0d, %0d entries)",
           l,
           last_iss,
           lim,
