@@ -477,6 +477,16 @@ Stream prefetcher ``axl_pf``
   the crossbar (``req_*``, ``rsp_*``: every prefetch request is answered once done).
   ``csr_i.pf_enable``.
 
+List prefetcher ``axl_lpf`` (next release; not yet connected at the top level)
+  ``NumEngines`` list engines (default one per subordinate port) that record the demand misses
+  of a bound port, partition and page window into a list in memory (DRAM or the scratchpad
+  window) and replay it as prefetches on a later pass. Configuration, command and status per
+  engine (``axl_lpf_pkg``); bank events ``axl_lpf_event_t`` (the stream prefetcher's event with
+  the requester and a write flag); ``mshr_free_i[k]``; a crossbar requester of its own
+  (``AXL_SRC_LPF``, index ``NumPorts+2``, with write data for its full-line list writes).
+  Selected per access by the list hint ``AxUSER[4:3] = 2'b11``. Specification: ``lpf.rst``,
+  including what the crossbar, the banks, the register block and the top level must change.
+
 Maintenance engine ``axl_maint``
   ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i`` (``axl_mnt_cmd_t``) from the register block;
   requester ``NumPorts+1`` of the crossbar; ``done_o`` pulse per completed command, ``busy_o``;
@@ -697,5 +707,6 @@ Unit documents
 --------------
 
 ``common_cells.rst``, ``fe.rst``, ``xbar.rst``, ``bank.rst`` (pipeline, MSHR file, replacement,
-write-back buffer, write merge buffer, atomic unit, ECC and scrubber), ``pf.rst``, ``maint.rst``,
-``mem_mgr.rst``, ``registers.rst``, ``integration.rst``, ``test_plan.rst``, ``known_issues.rst``.
+write-back buffer, write merge buffer, atomic unit, ECC and scrubber), ``pf.rst``, ``lpf.rst``,
+``maint.rst``, ``mem_mgr.rst``, ``registers.rst``, ``integration.rst``, ``test_plan.rst``,
+``known_issues.rst``.
