@@ -72,7 +72,7 @@ LINT_UNITS := $(foreach m,$(COMMON_CELLS),$(m):rtl/common/common.f)
 # elaboration cover every configuration.
 LINT_UNITS += axl_port_fe:rtl/fe/fe.f axl_xbar:rtl/xbar/xbar.f axl_bank:rtl/bank/bank.f \
     axl_pf:rtl/pf/pf.f axl_maint:rtl/maint/maint.f axl_mem_mgr:rtl/mem/mem.f \
-    axl_regs:rtl/regs/regs.f
+    axl_regs:rtl/regs/regs.f axl_lpf:rtl/lpf/lpf.f
 # The clock gate is a black box in Yosys elaboration: there is nothing to elaborate.
 ELAB_EXCLUDE := axl_clk_gate
 ELAB_UNITS := $(filter-out $(addsuffix :%,$(ELAB_EXCLUDE)),$(LINT_UNITS))

@@ -500,8 +500,8 @@ Integration
 What the rest of the design must change to connect the unit (not done in this document's
 branch):
 
-- ``axl_pkg``: ``AXL_SRC_LPF = 3'd6`` in ``axl_src_e`` (``axl_lpf_pkg`` defines the value until
-  then), ``NumAuxSrc = 3``; the hint ``AXL_PF_RSVD`` renamed to the list hint.
+- ``axl_pkg``: ``AXL_SRC_LPF = 3'd6`` in ``axl_src_e`` (``axl_lpf_pkg::SrcLpf`` holds the value
+  until then), ``NumAuxSrc = 3``; the hint ``AXL_PF_RSVD`` renamed to the list hint.
 - Crossbar: a further requester at index ``NumPorts + 2`` for ``AXL_SRC_LPF``, with a write data
   slot per bank (it sends WRITE and SPM_WRITE with a full line), weight 1; responses routed to
   it by ``src``.

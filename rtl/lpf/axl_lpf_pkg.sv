@@ -34,12 +34,15 @@ package axl_lpf_pkg;
   localparam int unsigned WinPagesW = EntryW - LinesPerPageW;  // window size width, pages
   localparam int unsigned WinMaxPages = 1 << WinPagesW;  // largest window: 2^18 pages
   localparam int unsigned RecCountW = 24;  // recorded entries counter width (saturating)
+  localparam logic [ListLenW-1:0] LenOne = 1;  // typed one of a list line index
+  localparam logic [SlotW-1:0] SlotOne = 1;  // typed one of an entry index
+  localparam logic [axl_pkg::LineAddrW-1:0] LineOne = 1;  // typed one of a line address
 
   // The list hint: AxUSER[4:3] = 2'b11, the code the stream prefetcher treats as normal.
   localparam axl_pkg::axl_pf_hint_e LpfHint = axl_pkg::AXL_PF_RSVD;
 
   // The unit's crossbar source; axl_pkg's axl_src_e gets this value at integration.
-  localparam axl_pkg::axl_src_e AXL_SRC_LPF = axl_pkg::axl_src_e'(3'd6);
+  localparam axl_pkg::axl_src_e SrcLpf = axl_pkg::axl_src_e'(3'd6);
 
   // ---------------------------------------------------------------------------------------------
   // Commands, modes, states, refusals, errors
@@ -159,5 +162,45 @@ package axl_lpf_pkg;
     logic list_wr;     // list write handed to the crossbar
     logic evt_drop;    // event lost at a full intake FIFO
   } axl_lpf_pmu_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Records inside the unit
+  // ---------------------------------------------------------------------------------------------
+  // An event of one engine after intake (stages E1 and E2).
+  typedef struct packed {
+    axl_pkg::axl_pf_event_e    kind;
+    logic                      write;  // write or atomic: matched, not recorded
+    logic [axl_pkg::PartW-1:0] part;
+    logic [EntryW-1:0]         value;  // entry value of the event's line
+  } axl_lpf_evt_t;
+
+  // One decoded list entry in an engine's ring.
+  typedef struct packed {
+    logic [EntryW-1:0]         value;  // entry value
+    logic [axl_pkg::BankW-1:0] bank;   // bank of its line under the hash
+    logic                      spm;    // its line is in the scratchpad window: not prefetched
+    logic [ListLenW-1:0]       line;   // its position: list line
+    logic [SlotW-1:0]          slot;   // and entry index in that line
+  } axl_lpf_ring_t;
+
+  typedef enum logic [1:0] {
+    LPF_REQ_PF = 2'd0,  // prefetch
+    LPF_REQ_RD = 2'd1,  // list read
+    LPF_REQ_WR = 2'd2   // list write
+  } axl_lpf_req_kind_e;
+
+  // A request of one engine toward the unit's output register (every field but the data).
+  typedef struct packed {
+    axl_lpf_req_kind_e             kind;
+    axl_pkg::axl_op_e              op;
+    logic [axl_pkg::LineAddrW-1:0] line;        // line address
+    logic [TagIdxW-1:0]            idx;         // slot of the request (tag bits 3:0)
+    logic [axl_pkg::PartW-1:0]     part;
+    logic                          alloc;
+    logic [2:0]                    prot;
+    logic                          bank_valid;  // scratchpad access: explicit bank and way
+    logic [axl_pkg::BankW-1:0]     bank;        // bank (prefetch: its credit bank)
+    logic [axl_pkg::WayW-1:0]      way;
+  } axl_lpf_req_t;
 
 endpackage
