@@ -454,10 +454,12 @@ class axl_ref_lpf;
     return "";
   endfunction
 
-  // A prefetch of line l; m_lag is the match pointer as it stood a few cycles earlier (entries
-  // skipped before it may not be fetched; one skipped later may still leave from the
-  // candidate register).
-  function string check_prefetch(line_t l, int unsigned m_lag);
+  // A prefetch of line l. m_lo is the match pointer as it stood when the request's entry was
+  // chosen at the latest (an entry below it was skipped and may not be fetched); m_hi the
+  // match pointer as it stood when the request left at the earliest (entries below it may
+  // have been passed over by a match). Allowed: the first entry after the last one prefetched,
+  // passing over only entries below m_hi or in the scratchpad window, below m + depth.
+  function string check_prefetch(line_t l, int unsigned m_lo, int unsigned m_hi);
     int unsigned lim;
     int j;
     lim = m + depth();
@@ -468,21 +470,17 @@ class axl_ref_lpf;
         j = int'(i);
         break;
       end
-      if (i >= m_lag && !in_spm(list[i].line)) break;  // an entry that should have left first
+      if (i >= m_hi && !in_spm(list[i].line)) break;  // an entry that should have left first
     end
     if (j < 0) begin
       return $sformatf(
           "prefetch of line %h: not the next entry after %0d below %0d (m %0d, %0d entries)",
-          l,
-          last_iss,
-          lim,
-          m,
-          list.size()
-      );
+          l, last_iss, lim, m, list.size());
     end
     if (in_spm(l)) return $sformatf("prefetch of line %h in the scratchpad window", l);
-    if (32'(j) < m_lag)
-      return $sformatf("prefetch of entry %0d, skipped by a match (m %0d)", j, m_lag);
+    if (32'(j) < m_lo) begin
+      return $sformatf("prefetch of entry %0d, skipped by a match (m %0d)", j, m_lo);
+    end
     last_iss = j;
     issued[32'(j)] = 1'b1;
     return "";

@@ -35,12 +35,18 @@ module tb_axl_lpf_body #(
   localparam int unsigned CacheLines = Cfg.CacheBytes / LineBytes;
   localparam int unsigned MissLat = 100;  // cycles: demand miss to its data
   localparam int unsigned HitLat = 10;  // cycles: demand hit to its data
-  localparam int unsigned LagCycles = 8;  // an event's match acts on issue within this
+  localparam int unsigned LagCycles = 8;  // cycles: an event's match to the latest request
+                                          // that may still be of an entry it skipped
+  localparam int unsigned SkipLat = 5;  // cycles: an event's match to the first request that
+                                        // may pass over the entries it skipped
+  localparam int unsigned MHist = 4000;  // cycles of match pointer history kept
   localparam int unsigned E2Lat = 3;  // cycles: event strobe to its E2 strobes
   localparam int unsigned E2Slack = 8;  // E2 strobes at most this much later
   localparam int unsigned CmdLat = 2;  // cycles: command strobe to no new request after it
   localparam int unsigned LowLat = 4;  // cycles for a free count to stop issues to its bank
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned QuietCycles = 16;  // cycles an engine must stay quiet to settle
+  localparam int unsigned SettleMax = 4000;
   localparam time HalfPeriod = 5;
 
   typedef logic [LineAddrW-1:0] line_t;
@@ -112,6 +118,8 @@ module tb_axl_lpf_body #(
   end
 
   longint cycle;
+  bit trace;  // +lpf_trace: print every command and request
+  string only_case;  // +lpf_case=NAME: run that case of run_all only
   int unsigned errors;
   int unsigned checks;  // checks that compared something (a bench that checks nothing fails)
 
@@ -147,15 +155,16 @@ module tb_axl_lpf_body #(
     return a[AddrW-1:$clog2(Cfg.CacheBytes)] == csr.spm_base[AddrW-1:$clog2(Cfg.CacheBytes)];
   endfunction
 
-  // Match pointer of engine e as it stood LagCycles ago.
-  function automatic int unsigned m_lag(int unsigned e);
-    // Changes older than LagCycles but the newest of them are dropped.
-    while (m_cyc[e].size() > 1 && m_cyc[e][1] + longint'(LagCycles) <= cycle) begin
+  // Match pointer of engine e as it stood at cycle t (changes are kept for MHist cycles).
+  function automatic int unsigned m_at(int unsigned e, longint t);
+    int unsigned v;
+    v = 0;
+    while (m_cyc[e].size() > 1 && m_cyc[e][1] + longint'(MHist) <= cycle) begin
       void'(m_cyc[e].pop_front());
       void'(m_val[e].pop_front());
     end
-    if (m_cyc[e].size() == 0 || m_cyc[e][0] + longint'(LagCycles) > cycle) return 0;
-    return m_val[e][0];
+    foreach (m_cyc[e][i]) if (m_cyc[e][i] <= t) v = m_val[e][i];
+    return v;
   endfunction
 
   function automatic void m_note(int unsigned e);
@@ -195,6 +204,7 @@ module tb_axl_lpf_body #(
   int unsigned drop_pct;  // prefetches answered with pf_drop, percent
   bit req_hold;
   axl_req_t req_prev;
+  longint req_vcyc;  // cycle the request on req_o first became valid
   // Counts per engine
   int unsigned n_pf[NumEngines];
   int unsigned n_rd[NumEngines];
@@ -224,7 +234,7 @@ module tb_axl_lpf_body #(
     x = '0;
     x.op = r.op;
     x.addr = {r.addr[AddrW-1:OffW], 6'd0};
-    x.src = AXL_SRC_LPF;
+    x.src = SrcLpf;
     x.tag = r.tag;
     x.pf_hint = AXL_PF_NONE;
     if (r.op == AXL_OP_PREFETCH) begin
@@ -269,6 +279,10 @@ module tb_axl_lpf_body #(
     if (e >= NumEngines) begin
       fail($sformatf("request tag %h names engine %0d of %0d", req.tag, e, NumEngines));
       return;
+    end
+    if (trace) begin
+      $display("cycle %0d: engine %0d %s line %h tag %h", cycle, e, req.op.name(), f.line,
+               req.tag);
     end
     x = exp_fields(e, req);
     if (req !== x) fail($sformatf("engine %0d request fields: %p, expected %p", e, req, x));
@@ -315,7 +329,8 @@ module tb_axl_lpf_body #(
                ));
         end
         pf_out[f.bank]++;
-        s = eng[e].check_prefetch(f.line, m_lag(e));
+        s = eng[e].check_prefetch(f.line, m_at(e, req_vcyc - longint'(LagCycles)),
+                                  m_at(e, cycle - longint'(SkipLat)));
         if (s != "") fail($sformatf("engine %0d: %s", e, s));
         f.resp = pf_resp;
         f.drop = ($urandom % 100) < drop_pct;
@@ -333,9 +348,13 @@ module tb_axl_lpf_body #(
         end
         s = eng[e].check_read(f.line);
         if (s != "") fail($sformatf("engine %0d: %s", e, s));
-        f.resp = mem.err_rd.exists(f.line) ? mem_resp(mem.err_rd[f.line]) : AXL_RESP_OKAY;
-        f.poison = (mem.err_rd.exists(f.line) && mem.err_rd[f.line] == axl_ref_lpf_mem::LpfMemPoison
-            ) ? WordsPerLine'(1 << ($urandom % WordsPerLine)) : '0;
+        begin
+          axl_ref_lpf_mem::err_e a;
+          axl_ref_lpf_mem::data_t d;
+          a = mem.read(f.line, d);
+          f.resp = mem_resp(a);
+          f.poison = (a == axl_ref_lpf_mem::LpfMemPoison) ? WordsPerLine'(1 << ($urandom % 8)) : '0;
+        end
         checks++;
       end
       AXL_OP_WRITE, AXL_OP_SPM_WRITE: begin
@@ -484,6 +503,7 @@ module tb_axl_lpf_body #(
     if ($isunknown({req_valid, rsp_ready})) fail("req_valid_o or rsp_ready_o is X");
     if (rsp_ready !== 1'b1) fail("rsp_ready_o low");
     if (req_hold && (!req_valid || req !== req_prev)) fail("request changed before it was taken");
+    if (req_valid && !req_hold) req_vcyc = cycle;
     check_pmu();
     if (req_valid && req_ready) on_req();
     req_hold = req_valid && !req_ready;
@@ -535,8 +555,12 @@ module tb_axl_lpf_body #(
       fl_t f;
       f = fl[pick];
       fl.delete(pick);
+      if (trace) begin
+        $display("cycle %0d: engine %0d answer %s line %h tag %h resp %s poison %h drop %0d", cycle,
+                 f.eng, f.req.op.name(), f.line, f.req.tag, f.resp.name(), f.poison, f.drop);
+      end
       rsp_valid = 1'b1;
-      rsp.src = AXL_SRC_LPF;
+      rsp.src = SrcLpf;
       rsp.tag = f.req.tag;
       rsp.op = f.req.op;
       rsp.resp = f.resp;
@@ -599,6 +623,10 @@ module tb_axl_lpf_body #(
     cmd_valid[e] = 1'b1;
     cmd[e] = c;
     void'(eng[e].cmd(c, mem));
+    if (trace) begin
+      $display("cycle %0d: engine %0d %s mode %s sel %0d: model %s refused %s", cycle, e,
+               c.op.name(), c.mode.name(), c.sel, eng[e].state.name(), eng[e].refused.name());
+    end
     if (c.op inside {LPF_CMD_START, LPF_CMD_RESTORE}) m_clear(e);
     if (c.op inside {LPF_CMD_PAUSE, LPF_CMD_STOP}) quiet_from[e] = cycle;
     @(negedge clk);
@@ -616,19 +644,30 @@ module tb_axl_lpf_body #(
     return c;
   endfunction
 
-  // Waits until engine e has nothing in flight at the bench, its events are through E2 and its
-  // status shows no request (busy clear) and no transitional state.
+  // Waits until engine e is quiet for QuietCycles in a row: nothing in flight at the bench, its
+  // events through E2, busy clear, no transitional state, and (replay in RUN) no entry the
+  // model says it may still prefetch; then `extra` cycles more.
+  function automatic bit busy_now(int unsigned e);
+    return count_eng(e) != 0 || status[e].busy || e2_exp[e].size() != 0 ||
+        status[e].state inside {LPF_ST_PAUSING, LPF_ST_STOPPING} ||
+        (eng[e].state == LPF_ST_RUN && eng[e].pending() != 0);
+  endfunction
+
   task automatic settle(int unsigned e, int unsigned extra = 40);
     longint t0;
+    int unsigned q;
     t0 = cycle;
+    q = 0;
     wait_cycles(E2Lat + E2Slack + 2);
-    while ((count_eng(
-        e
-    ) != 0 || status[e].busy || e2_exp[e].size() != 0 ||
-        status[e].state inside {LPF_ST_PAUSING, LPF_ST_STOPPING}) && cycle - t0 < 20000) begin
+    while (q < QuietCycles && cycle - t0 < SettleMax) begin
       @(posedge clk);
+      #1;
+      q = busy_now(e) ? 0 : q + 1;
     end
-    if (cycle - t0 >= 20000) fail($sformatf("engine %0d did not settle in 20000 cycles", e));
+    if (q < QuietCycles) begin
+      fail($sformatf("engine %0d not quiet %0d cycles after the command or access", e,
+                     SettleMax));
+    end
     wait_cycles(extra);
   endtask
 
@@ -779,23 +818,71 @@ module tb_axl_lpf_body #(
 
   task automatic run_all();
     string only;
-    if ($value$plusargs("lpf_case=%s", only) == 0) only = "";
-    if (only == "" || only == "reset_values") t_reset_values();
-    if (only == "" || only == "refusals") t_refusals();
-    if (only == "" || only == "filter") t_filter();
-    if (only == "" || only == "record_format") t_record_format();
-    if (only == "" || only == "pause_record") t_pause_record();
-    if (only == "" || only == "replay_depth") t_replay_depth();
-    if (only == "" || only == "ready") t_ready();
-    if (only == "" || only == "spm") t_spm();
-    if (only == "" || only == "save_restore") t_save_restore();
-    if (only == "" || only == "pf_answers") t_pf_answers();
-    if (only == "" || only == "credit") t_credit();
-    if (only == "" || only == "errors") t_errors();
-    if (only == "" || only == "chase") t_chase();
-    if (only == "" || only == "two_engines") t_two_engines();
-    if (only == "" || only == "chase_pause") t_chase_pause();
-    if (only == "" || only == "reset_active") t_reset_active();
+    only = only_case;
+    if (only == "" || only == "reset_values") begin
+      $display("case reset_values at cycle %0d", cycle);
+      t_reset_values();
+    end
+    if (only == "" || only == "refusals") begin
+      $display("case refusals at cycle %0d", cycle);
+      t_refusals();
+    end
+    if (only == "" || only == "filter") begin
+      $display("case filter at cycle %0d", cycle);
+      t_filter();
+    end
+    if (only == "" || only == "record_format") begin
+      $display("case record_format at cycle %0d", cycle);
+      t_record_format();
+    end
+    if (only == "" || only == "pause_record") begin
+      $display("case pause_record at cycle %0d", cycle);
+      t_pause_record();
+    end
+    if (only == "" || only == "replay_depth") begin
+      $display("case replay_depth at cycle %0d", cycle);
+      t_replay_depth();
+    end
+    if (only == "" || only == "ready") begin
+      $display("case ready at cycle %0d", cycle);
+      t_ready();
+    end
+    if (only == "" || only == "spm") begin
+      $display("case spm at cycle %0d", cycle);
+      t_spm();
+    end
+    if (only == "" || only == "save_restore") begin
+      $display("case save_restore at cycle %0d", cycle);
+      t_save_restore();
+    end
+    if (only == "" || only == "pf_answers") begin
+      $display("case pf_answers at cycle %0d", cycle);
+      t_pf_answers();
+    end
+    if (only == "" || only == "credit") begin
+      $display("case credit at cycle %0d", cycle);
+      t_credit();
+    end
+    if (only == "" || only == "errors") begin
+      $display("case errors at cycle %0d", cycle);
+      t_errors();
+    end
+    if (only == "" || only == "chase") begin
+      $display("case chase at cycle %0d", cycle);
+      t_chase();
+    end
+    if (only == "" || only == "two_engines") begin
+      $display("case two_engines at cycle %0d", cycle);
+      t_two_engines();
+    end
+    if (only == "" || only == "chase_pause") begin
+      $display("case chase_pause at cycle %0d", cycle);
+      t_chase_pause();
+    end
+    if (only == "" || only == "reset_active") begin
+      $display("case reset_active at cycle %0d", cycle);
+      t_reset_active();
+    end
     for (int unsigned e = 0; e < NumEngines; e++) begin
       $display("engine %0d: %0d prefetches, %0d list reads, %0d list writes, %0d dropped", e,
                n_pf[e], n_rd[e], n_wr[e], n_drop[e]);
@@ -808,6 +895,8 @@ module tb_axl_lpf_body #(
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed) == 0) seed = 1;
+    trace = $test$plusargs("lpf_trace");
+    if ($value$plusargs("lpf_case=%s", only_case) == 0) only_case = "";
     void'($urandom(seed));
     mem = new(40'h0, 40'(Cfg.CacheBytes));
     for (int unsigned e = 0; e < NumEngines; e++) begin
@@ -846,7 +935,7 @@ module tb_axl_lpf_body #(
     do_reset(4);
     run_all();
     wait_cycles(20);
-    if (checks < 1000) fail($sformatf("only %0d checks compared anything", checks));
+    if (only_case == "" && checks < 1000) fail($sformatf("only %0d checks compared anything", checks));
     if (errors == 0) $display("TEST PASSED: %0d checks", checks);
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -215,6 +215,7 @@ task automatic t_reset_active();
   rand_lines(l, 200, ls);
   command(e, mk_cmd(LPF_CMD_START, LPF_MODE_REPLAY_RECORD, 1'b0));
   if (l != e) command(l, mk_cmd(LPF_CMD_START, LPF_MODE_RECORD, 1'b0));
+  settle(e, 4);
   fork
     chase_pass(e, c, 1'b0);
     begin

@@ -26,6 +26,7 @@ task automatic err_read_case(axl_ref_lpf_mem::err_e a, int unsigned bad, string 
   fork
     begin
       command(e, mk_cmd(LPF_CMD_START, LPF_MODE_REPLAY, 1'b0));
+      settle(e, 4);
       foreach (ls[i]) begin
         void'(access (ls[i], e, 3'd0));
         pfl.delete(ls[i]);
