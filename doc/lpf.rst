@@ -222,8 +222,14 @@ Read-ahead
   entries enter the ring as space frees; the read of a new line does not wait for the ring.
 
 Ready
-  ``ready`` (status) is set once ``MatchWindow`` (8) entries are in the ring, or the whole list
-  (its end) is in the ring when it is shorter; it is cleared by START and RESTORE. Software waits
+  ``ready`` (status) is set, in a replay mode, once ``MatchWindow`` (8) entries are in the ring,
+  or the whole list (its end) is in the ring when it is shorter; it stays set until START or
+  RESTORE clears it.
+
+Lines beyond the end
+  The read-ahead stops at line ``len - 1`` or when an answer shows the end mark; a line read
+  before the end line's answer arrived (at most one) is never decoded, and its errors are
+  ignored. A line's errors count only when the unpacker reaches it, in list order. Software waits
   for it before it enters the code segment, as the reference stalls the core until the first
   recorded addresses are loaded.
 
@@ -241,8 +247,8 @@ Prefetch
   ``i - m < depth`` (``depth = min(cfg.depth, MaxDepth)``; 0 turns prefetching off), the entry is
   in the ring, a prefetch slot of the engine is free, and the credit rule holds for the entry's
   bank. Prefetching starts at START, before the first match: the first ``depth`` entries are
-  issued as soon as they are loaded. An entry whose line is in the scratchpad window (the
-  current ``spm_base``) is skipped without a request (``i`` advances).
+  issued as soon as they are loaded. An entry whose line is in the scratchpad window (by
+  ``spm_base`` when the entry entered the ring) is skipped without a request (``i`` advances).
   Prefetch requests: op ``AXL_OP_PREFETCH``, ``addr = line << 6``, ``alloc = 1``, ``part`` =
   ``cfg.part`` when the partition is bound, else the partition of the engine's last matched
   event (0 before the first), hint ``AXL_PF_NONE``, ``qos = 0``.
@@ -274,9 +280,13 @@ Commands, states and save/restore
 ---------------------------------
 
 Each engine has a command strobe ``cmd_valid_i[e]`` with ``cmd_i[e]`` (``axl_lpf_cmd_t``), no
-ready: the engine takes or refuses every command in the cycle after it. A refused command
-changes nothing but ``status.refused`` (the reason, below), which holds until the next command
-that is taken (which clears it to ``REF_NONE``).
+ready. The command and its configuration checks (which read ``cfg_i`` and ``csr_i.spm_base`` in
+the cycle of ``cmd_valid_i``) are registered; in the next cycle the engine takes or refuses it,
+and the new state is in ``state_q`` from the cycle after that (two cycles after
+``cmd_valid_i``; ``status_o``, registered, one more). A command ``LPF_CMD_NONE`` is ignored.
+A refused command changes nothing but ``status.refused`` (the reason, below), which holds
+until the next command that is taken (which clears it to ``REF_NONE``). One command per cycle
+at most; a command in the cycle after another is registered while the first acts.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +296,7 @@ that is taken (which clears it to ``REF_NONE``).
      - Taken in
      - Effect
    * - START
-     - ``IDLE``, ``ERROR``
+     - ``IDLE``, ``ERROR`` (in ``ERROR`` only once no request is in flight)
      - checks the configuration (below); ``mode``, ``sel`` from the command; ``play_line``,
        ``play_slot``, ``rec_line``, ``rec_count`` zero; clears ``ready``, ``play_end``,
        ``rec_ovf``, the error; state ``RUN``
@@ -305,7 +315,7 @@ that is taken (which clears it to ``REF_NONE``).
      - ``PAUSED``
      - state ``RUN``: continues from the kept ring and positions
    * - RESTORE
-     - ``IDLE``, ``ERROR``, ``PAUSED``
+     - ``IDLE``, ``ERROR`` (as for START), ``PAUSED``
      - checks the configuration; sets ``mode``, ``sel``, ``play_line``, ``play_slot``,
        ``rec_line`` from the command, ``rec_count`` zero; drops the ring and the read-ahead
        lines; clears ``ready``, ``play_end``, ``rec_ovf`` and the error; state ``PAUSED``
@@ -323,7 +333,9 @@ Configuration checks (START and RESTORE), in this order of reporting
   ``REF_STATE`` (command not taken in this state); ``REF_MODE`` (mode ``2'b11``); ``REF_PORT``
   (``cfg.port >= NumPorts``); ``REF_WINDOW`` (``win_hi < win_lo`` or ``win_hi - win_lo >=
   WinMaxPages``); ``REF_LEN`` (``len`` zero of a buffer the mode uses: ``lbuf[sel]`` for record
-  and replay, ``lbuf[!sel]`` for ``REPLAY_RECORD``'s record); ``REF_ALIGN`` (``base[5:0]`` not
+  and replay, ``lbuf[!sel]`` for ``REPLAY_RECORD``'s record; or, for RESTORE, ``play_line`` at
+  or beyond the replayed buffer's ``len`` or ``rec_line`` beyond the recorded buffer's);
+  ``REF_ALIGN`` (``base[5:0]`` not
   zero of a used buffer); ``REF_SPAN`` (a used buffer whose first and last lines are not both
   inside or both outside the scratchpad window, or whose last line is beyond the 40-bit map).
   The register block refuses the same programming at its register write (register document) so
@@ -342,8 +354,9 @@ A list read answered with ``resp`` other than OKAY (``ERR_RD_RESP``), a list rea
 (``ERR_WR_RESP``), a list line with a bad header (``ERR_FORMAT``), or a list access in the
 scratchpad window whose slot is at or beyond the scratchpad ways (``ERR_SPM_SLOT``: not sent; the
 front end would answer DECERR), stops the engine: it takes no more events, issues nothing new,
-writes no end mark, waits for its requests in flight, and enters ``ERROR`` with ``err`` (the
-kind, first error only) and ``err_line`` (line address of the list line). Demand accesses are not
+writes no end mark, drops closed record lines not yet sent, and enters ``ERROR`` at once with
+``err`` (the kind, first error only) and ``err_line`` (line address of the list line); its
+requests in flight are still answered (``busy`` until then). Demand accesses are not
 affected: the list accesses are the engine's own requests. A list read with an error is not
 decoded. ``status.err != ERR_NONE`` is the engine's error flag (the register block raises the
 error interrupt with it, at integration).
@@ -370,8 +383,9 @@ Pipeline of an event
     entry is written into the record buffer; PMU strobes of the event in this cycle.
 
   An event therefore moves ``m`` at the end of cycle 3. A prefetch made possible by it is on
-  ``req_valid_o`` at cycle 6 at the earliest (cycle 4: candidate register reloaded from ``i``;
-  cycle 5: arbiter into the output register).
+  ``req_valid_o`` at cycle 5 when the issue pointer did not move (cycle 4: arbiter into the
+  output register), at cycle 6 when the match moved it (cycle 4: candidate register reloaded
+  from ``i``; cycle 5: arbiter into the output register), later when other requests go first.
 
 Stalls
   E2 holds its event when it must record an entry and neither record line is free (both are
@@ -465,7 +479,8 @@ Bank event record ``axl_lpf_event_t``
 Status, PMU and budget figures
 ------------------------------
 
-- ``busy``: the engine has a request in flight or waiting to be sent.
+- ``busy``: the engine has a request in flight, or (outside ``ERROR``) a closed record line or
+  a close waiting to be sent.
 - PMU strobes are per engine; ``pf_issued`` on the handshake of a prefetch, ``list_rd`` and
   ``list_wr`` on the handshake of a list read or write; the others in the cycle the engine
   decides them (E2 for ``match``, ``match_miss``, ``pf_useful``, ``pf_late``, ``rec``; the
@@ -485,14 +500,38 @@ line store, record buffer) is written under enables and not reset.
 Assertions
 ----------
 
-``axl_lpf``: request handshake stability, request ``src`` and tag range, line alignment, no
-prefetch into the scratchpad window, ``rsp_ready_o`` high, response tag names a busy slot or line
-of its engine, per-bank counts never above ``NumMshr``, issue only under the credit rule, known
-valids; parameter checks. ``axl_lpf_evt``: arbiter grant one-hot, drop only with a full FIFO.
-Engine: ``m <= i <= tail`` in ring distance, ring count bounded, at most ``PfSlots`` prefetches
-in flight, matched position inside the window of 8, state legal, one-hot slot choice.
-``axl_lpf_rdbuf``: at most ``ListRdLines`` lines outstanding or held, no line slot written twice
-before it is consumed. ``axl_lpf_wrbuf``: entry index below 21, a line requested only once.
+Per module, with the macros of ``axl_assert.svh``:
+
+- ``axl_lpf``: request handshake stability, request operation legal, answers only of
+  ``SrcLpf`` and of an existing engine, ``rsp_ready_o`` high, prefetch load only under the
+  credit rule, a prefetch answer only for a bank with one outstanding, per-bank counts never
+  above ``NumMshr``, arbiter grant one-hot, known valid; parameter checks (configuration,
+  ``NumEngines``, tag layout).
+- ``axl_lpf_evt``: drop only with a full FIFO, grant one-hot, output handshake stability, known
+  outputs; the entry width covers the largest window.
+- ``axl_lpf_engine``: ring count bounded and equal to the valid positions, issue pointer within
+  the ring, a grant only of an offer, a prefetch only into a free slot, under the credit rule,
+  within ``MaxDepth`` and never of an entry in the scratchpad window, a prefetch answer only for
+  a busy slot, a match inside the entries present, legal state, at most one command taken per
+  cycle; ring size and slot count checked at elaboration.
+- ``axl_lpf_rdbuf``: an answer only for an issued slot, a grant only of an offer, no slot reused
+  before it is unpacked, entry index below 21, push handshake stability.
+- ``axl_lpf_wrbuf``: entry index below 21, never an entry and a close together, a grant only of
+  an offer, an answer only for a written slot, a line closed only into a free slot, the line
+  index within the list, entry handshake stability.
+
+Storage and timing
+------------------
+
+- The entry ring (32 entries of 48 bits per engine) is flops: every entry is compared with each
+  event in one cycle. The line store (two lines) and the record buffer (two lines, byte enables)
+  are behind ``axl_ram_2p`` and ``axl_ram_2p_be``; at 1,024 bits each they stay flops on ASAP7
+  (below the wrappers' ``FlopMaxBits``).
+- Longest paths by inspection (not synthesized): E1, the ring write bypass and 32 compares of
+  24 bits into the match vector; E2, eight 32-to-1 selects of the match vector, an 8-input
+  priority encoder, the pointer adds and the pop decode; the push into the ring, an 18-bit add
+  of the window base and the bank hash; the engine's offer, the 34-bit add of the prefetch line,
+  the request select and the unit's round-robin arbiter into the output register.
 
 Integration
 -----------
@@ -520,5 +559,11 @@ branch):
 What was run
 ------------
 
-Nothing of the unit has been run at the time of this specification; this section is updated
-with the RTL.
+- ``make lint-units`` target ``build/<b>/lint/unit/axl_lpf.ok`` (Verilator ``-Wall`` and slang
+  ``-Weverything``, Gateway, ``NumEngines`` = 4): clean. The same two tools on the unit under a
+  wrapper with ``CfgController`` and ``CfgSmoke`` (outside the repository): no message on
+  ``rtl/lpf``. ``make elab-units`` target ``build/<b>/elab/unit/axl_lpf/ok`` (Yosys and slang):
+  clean. Verible format and line-length checks on ``rtl/lpf``: clean.
+- No test of the unit is in the repository: its reference model and unit bench are written
+  separately from this document. Nothing has been synthesized; no figure of this document is
+  measured.
