@@ -503,7 +503,7 @@ Assertions
 Per module, with the macros of ``axl_assert.svh``:
 
 - ``axl_lpf``: request handshake stability, request operation legal, answers only of
-  ``SrcLpf`` and of an existing engine, ``rsp_ready_o`` high, prefetch load only under the
+  ``AXL_SRC_LPF`` and of an existing engine, ``rsp_ready_o`` high, prefetch load only under the
   credit rule, a prefetch answer only for a bank with one outstanding, per-bank counts never
   above ``NumMshr``, arbiter grant one-hot, known valid; parameter checks (configuration,
   ``NumEngines``, tag layout).
@@ -539,7 +539,7 @@ Integration
 What the rest of the design must change to connect the unit (not done in this document's
 branch):
 
-- ``axl_pkg``: ``AXL_SRC_LPF = 3'd6`` in ``axl_src_e`` (``axl_lpf_pkg::SrcLpf`` holds the value
+- ``axl_pkg``: ``AXL_SRC_LPF = 3'd6`` in ``axl_src_e`` (``axl_lpf_pkg`` holds the value
   until then), ``NumAuxSrc = 3``; the hint ``AXL_PF_RSVD`` renamed to the list hint.
 - Crossbar: a further requester at index ``NumPorts + 2`` for ``AXL_SRC_LPF``, with a write data
   slot per bank (it sends WRITE and SPM_WRITE with a full line), weight 1; responses routed to

@@ -2,7 +2,7 @@
 // bound port, partition and page window into lists in memory and replay them as prefetches.
 //
 // Each engine (axl_lpf_engine) offers one request at a time; a round-robin arbiter over the
-// engines loads the output register, the unit's one crossbar requester (SrcLpf). A
+// engines loads the output register, the unit's one crossbar requester (AXL_SRC_LPF). A
 // prefetch goes to bank k only under the credit rule of the stream prefetcher: the unit's
 // prefetches outstanding at k below NumMshr - pf_mshr_reserve, and the bank's free MSHR count
 // (registered) above the reserve. Answers are routed to the engine named by tag bits 5:4 and
@@ -81,7 +81,7 @@ module axl_lpf #(
   logic rsp_mine;  // the answer is the unit's
   logic [EngIdxW-1:0] rsp_eng;
 
-  assign rsp_mine = rsp_valid_i && (rsp_i.src == SrcLpf);
+  assign rsp_mine = rsp_valid_i && (rsp_i.src == AXL_SRC_LPF);
   assign rsp_eng  = EngIdxW'(rsp_i.tag[TagIdxW+:EngW]);
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_eng
@@ -197,7 +197,7 @@ module axl_lpf #(
     req_o            = '0;
     req_o.op         = oq_q.op;
     req_o.addr       = {oq_q.line, OffW'(0)};
-    req_o.src        = SrcLpf;
+    req_o.src        = AXL_SRC_LPF;
     req_o.tag        = {oq_eng_tag, oq_q.idx};
     req_o.part       = oq_q.part;
     req_o.pf_hint    = AXL_PF_NONE;
@@ -246,7 +246,7 @@ module axl_lpf #(
   `AXL_ASSERT_ONEHOT0(a_arb_onehot, arb_gnt)
   `AXL_ASSERT(a_rsp_ready, rsp_ready_o)
   `AXL_ASSERT(a_rsp_engine, rsp_mine |-> (32'(rsp_eng) < NumEngines))
-  `AXL_ASSERT(a_rsp_src, rsp_valid_i |-> (rsp_i.src == SrcLpf))
+  `AXL_ASSERT(a_rsp_src, rsp_valid_i |-> (rsp_i.src == AXL_SRC_LPF))
   `AXL_ASSERT(a_req_op, req_valid_o |-> req_op_ok)
   `AXL_ASSERT(a_pf_credit, pf_load |-> credit_ok[pf_load_bank[BankIdxW-1:0]])
   `AXL_ASSERT(a_pf_done_out, pf_done |-> (out_q[pf_done_bank[BankIdxW-1:0]] != '0))

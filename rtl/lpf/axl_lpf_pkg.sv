@@ -42,7 +42,7 @@ package axl_lpf_pkg;
   localparam axl_pkg::axl_pf_hint_e LpfHint = axl_pkg::AXL_PF_RSVD;
 
   // The unit's crossbar source; axl_pkg's axl_src_e gets this value at integration.
-  localparam axl_pkg::axl_src_e SrcLpf = axl_pkg::axl_src_e'(3'd6);
+  localparam axl_pkg::axl_src_e AXL_SRC_LPF = axl_pkg::axl_src_e'(3'd6);
 
   // ---------------------------------------------------------------------------------------------
   // Commands, modes, states, refusals, errors
