@@ -105,7 +105,9 @@ Parameters of ``axl_lpf``: ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``CfgGateway
      - list lines read ahead per engine (in flight or held)
    * - ``ListWrLines``
      - 2
-     - record buffer lines per engine (filling or waiting to be written)
+     - record buffer lines per engine (filling, or closed and waiting to be taken); a line's
+       slot is free again once the unit takes its write, whose tag (0 or 1) stays busy until
+       the answer
    * - ``EvtFifoDepth``
      - 2
      - intake FIFO entries per engine and bank
@@ -251,7 +253,7 @@ Prefetch
   ``spm_base`` when the entry entered the ring) is skipped without a request (``i`` advances).
   Prefetch requests: op ``AXL_OP_PREFETCH``, ``addr = line << 6``, ``alloc = 1``, ``part`` =
   ``cfg.part`` when the partition is bound, else the partition of the engine's last matched
-  event (0 before the first), hint ``AXL_PF_NONE``, ``qos = 0``.
+  event (0 before the first match after START or RESTORE), hint ``AXL_PF_NONE``, ``qos = 0``.
 
 Useful and late
   A match on an entry that the engine had issued (``k < i - m`` before the match) is counted
@@ -461,8 +463,8 @@ All records are in ``axl_lpf_pkg`` unless marked ``axl_pkg``.
 
 Request fields
   ``tag = {engine[1:0], idx[3:0]}``: ``idx`` is the prefetch slot (PREFETCH), the read-ahead
-  line slot (READ, SPM_READ; 0 or 1) or the record line slot (WRITE, SPM_WRITE; 0 or 1); the
-  response's ``op`` tells them apart. List accesses: ``addr = lbuf.base + 64 n``, ``part =
+  line slot (READ, SPM_READ; 0 or 1) or the list write tag (WRITE, SPM_WRITE; 0 or 1, used in
+  turn: two list writes in flight per engine at most); the response's ``op`` tells them apart. List accesses: ``addr = lbuf.base + 64 n``, ``part =
   cfg.part`` (0 when not bound), hint ``AXL_PF_NONE``, ``qos = 0``, ``prot = cfg.prot``,
   ``alloc = cfg.alloc``, ``need_words = 0`` (whole line); in the scratchpad window ``op`` is
   SPM_READ or SPM_WRITE with ``bank_valid = 1``, ``bank`` and ``way`` decoded as the front end
@@ -479,8 +481,11 @@ Bank event record ``axl_lpf_event_t``
 Status, PMU and budget figures
 ------------------------------
 
-- ``busy``: the engine has a request in flight, or (outside ``ERROR``) a closed record line or
-  a close waiting to be sent.
+- ``busy``: the engine has a request in flight; or (outside ``ERROR``) a closed record line or
+  a close waiting to be sent; or, in ``RUN``, work it may still do without a new event: an entry
+  within the depth at the issue pointer (to prefetch or to skip, whatever holds it: slot, credit,
+  candidate register), a list read it may send, entries of an answered list line still moving
+  into the ring. ``busy`` clear in ``RUN`` means the engine waits for events only.
 - PMU strobes are per engine; ``pf_issued`` on the handshake of a prefetch, ``list_rd`` and
   ``list_wr`` on the handshake of a list read or write; the others in the cycle the engine
   decides them (E2 for ``match``, ``match_miss``, ``pf_useful``, ``pf_late``, ``rec``; the
@@ -493,7 +498,8 @@ Reset
 -----
 
 Reset puts every engine in ``IDLE`` with ``sel = 0``, every count, pointer, flag, slot and
-credit at zero, ``refused = REF_NONE``, ``err = ERR_NONE``. A reset under traffic loses the list
+credit at zero, ``refused = REF_NONE``, ``err = ERR_NONE``, ``err_line`` zero: the whole
+status reads zero after reset. A reset under traffic loses the list
 position; a list line being written may or may not be in memory. Datapath storage (ring entries,
 line store, record buffer) is written under enables and not reset.
 

@@ -265,6 +265,7 @@ module axl_lpf_engine #(
   logic [ListLenW-1:0] rd_next_line;
   logic [SlotW-1:0] rd_next_slot;
   logic rd_busy;
+  logic rd_unpack;
   logic rsp_rd;
   logic rsp_wr;
   logic rsp_pf;
@@ -306,7 +307,8 @@ module axl_lpf_engine #(
       .done_o      (rd_done),
       .next_line_o (rd_next_line),
       .next_slot_o (rd_next_slot),
-      .busy_o      (rd_busy)
+      .busy_o      (rd_busy),
+      .unpack_o    (rd_unpack)
   );
 
   logic rec_valid;
@@ -339,11 +341,11 @@ module axl_lpf_engine #(
       .close_ready_o(close_ready),
       .wr_valid_o   (wr_valid),
       .wr_line_o    (wr_line),
-      .wr_slot_o    (wr_slot),
+      .wr_tag_o     (wr_slot),
       .wr_gnt_i     (wr_gnt),
       .wr_data_o    (wr_data_o),
       .rsp_valid_i  (rsp_wr),
-      .rsp_slot_i   (rsp_i.tag[0]),
+      .rsp_tag_i    (rsp_i.tag[0]),
       .rsp_err_i    (rsp_i.resp != AXL_RESP_OKAY),
       .err_valid_o  (wr_err_valid),
       .err_line_o   (wr_err_line),
@@ -637,6 +639,12 @@ module axl_lpf_engine #(
   end
 
   assign busy = rd_busy || wr_inflight || (slot_busy_q != '0);
+  // Work the engine may still do in RUN without a new event: a prefetch within the depth (sent,
+  // skipped, or waiting for a slot, a credit or the candidate register), a list read, entries
+  // moving into the ring.
+  logic work;
+  assign work = running && ((play_mode && (dist_i < PtrW'(depth)) && (dist_i < count)) ||
+                            rd_valid || (rd_unpack && push_ready));
   assign pending = close_pend_q || wr_busy;
 
   logic ready_d;
@@ -652,7 +660,7 @@ module axl_lpf_engine #(
     status_d.state = state_q;
     status_d.mode = mode_q;
     status_d.sel = sel_q;
-    status_d.busy = busy || ((state_q != LPF_ST_ERROR) && pending);
+    status_d.busy = busy || ((state_q != LPF_ST_ERROR) && pending) || work;
     status_d.ready = status_q.ready || ready_d;
     status_d.play_end = status_q.play_end || play_end_d;
     status_d.rec_ovf = rec_ovf;
@@ -684,6 +692,7 @@ module axl_lpf_engine #(
       sel_q <= 1'b0;
       refused_q <= LPF_REF_NONE;
       err_q <= LPF_ERR_NONE;
+      err_line_q <= '0;
       close_pend_q <= 1'b0;
       close_end_q <= 1'b0;
       vld_q <= '0;
@@ -693,6 +702,7 @@ module axl_lpf_engine #(
       cand_vld_q <= 1'b0;
       slot_busy_q <= '0;
       rec_count_q <= '0;
+      last_part_q <= '0;
       status_q <= '0;
     end else begin
       state_q <= state_d;
@@ -707,9 +717,15 @@ module axl_lpf_engine #(
         mode_q <= cmd_q.mode;
         sel_q <= cmd_q.sel;
         err_q <= LPF_ERR_NONE;
+        err_line_q <= '0;
         rec_count_q <= '0;
+        last_part_q <= '0;
       end else begin
-        if (err_valid && (state_q != LPF_ST_IDLE) && (err_q == LPF_ERR_NONE)) err_q <= err_kind;
+        if (e2_match) last_part_q <= e2_q.part;
+        if (err_valid && (state_q != LPF_ST_IDLE) && (err_q == LPF_ERR_NONE)) begin
+          err_q <= err_kind;
+          err_line_q <= err_line;
+        end
         if (rec_strobe && (rec_count_q != '1)) rec_count_q <= rec_count_q + RecOne;
         // The new list replaces the old one at the end of a re-recording pass without error.
         if ((state_q == LPF_ST_STOPPING) && (state_d == LPF_ST_IDLE) &&
@@ -734,8 +750,6 @@ module axl_lpf_engine #(
     cand_bank_q  <= ring_q[i_q[RingW-1:0]].bank;
     cand_spm_q   <= ring_q[i_q[RingW-1:0]].spm;
     if (pf_gnt) slot_bank_q[free_idx] <= cand_bank_q;
-    if (e2_match) last_part_q <= e2_q.part;
-    if (err_valid && (state_q != LPF_ST_IDLE) && (err_q == LPF_ERR_NONE)) err_line_q <= err_line;
   end
 
   assign status_o = status_q;

@@ -52,7 +52,8 @@ module axl_lpf_rdbuf #(
     output logic done_o,  // every entry of the list has been pushed
     output logic [axl_lpf_pkg::ListLenW-1:0] next_line_o,  // position of the next entry: line
     output logic [axl_lpf_pkg::SlotW-1:0] next_slot_o,  // and entry index
-    output logic busy_o  // a list read is in flight
+    output logic busy_o,  // a list read is in flight
+    output logic unpack_o  // entries of an answered line are still to be pushed
 );
 
   import axl_pkg::*;
@@ -275,6 +276,7 @@ module axl_lpf_rdbuf #(
   assign err_line_o = sline_q[uslot_q];
   assign done_o = udone_q && !u1_valid_q;
   assign busy_o = (issued_q != '0);
+  assign unpack_o = u_ready || u1_valid_q;
 
   // Position of the next entry to be pushed: the U1 entry, else the unpacker's.
   always_comb begin : p_next

@@ -5,9 +5,11 @@
 // header are zero. The 21st entry also writes the header (count 21, end mark on line len - 1)
 // and closes the line; a close command (pause or stop) writes the header of a partly filled
 // line, or at a stop with an empty open line an empty end line. A closed line waits to be
-// offered (wr_valid_o); when the unit takes it (wr_gnt_i) its RAM word is read, and wr_data_o
-// holds it from the next cycle until the next grant. An entry that arrives when len lines have
-// been written sets the overflow flag and is not recorded.
+// offered (wr_valid_o) while one of the two write tags is free; when the unit takes it
+// (wr_gnt_i) its RAM word is read into the RAM's read register, where wr_data_o holds it from
+// the next cycle until the next grant, and the line's slot is free again; the tag stays busy
+// until the write is answered. An entry that arrives when len lines have been written sets the
+// overflow flag and is not recorded.
 // Latency: a line is offered the cycle after it closes. Handshakes: entry_valid_i/entry_ready_o
 // and close_valid_i/close_ready_o, valid/ready; wr_valid_o/wr_gnt_i; answers always taken.
 `include "axl_assert.svh"
@@ -30,12 +32,12 @@ module axl_lpf_wrbuf (
     // List write request
     output logic wr_valid_o,  // a closed line is offered
     output logic [axl_pkg::LineAddrW-1:0] wr_line_o,  // its line address
-    output logic wr_slot_o,  // its buffer slot (request tag)
+    output logic wr_tag_o,  // its write tag (request tag)
     input logic wr_gnt_i,  // the write is taken
     output logic [axl_pkg::LineBits-1:0] wr_data_o,  // its data, from the cycle after wr_gnt_i
     // List write answer
     input logic rsp_valid_i,  // answer of a list write of this engine
-    input logic rsp_slot_i,  // its buffer slot
+    input logic rsp_tag_i,  // its write tag
     input logic rsp_err_i,  // answered SLVERR or DECERR
     output logic err_valid_o,  // strobe: a list write failed
     output logic [axl_pkg::LineAddrW-1:0] err_line_o,  // its line address
@@ -43,7 +45,7 @@ module axl_lpf_wrbuf (
     output logic rec_o,  // strobe: an entry was written
     output logic ovf_o,  // an entry found the list full
     output logic [axl_lpf_pkg::ListLenW-1:0] rec_line_o,  // next list line to write
-    output logic busy_o,  // a line is closed and not yet acknowledged
+    output logic busy_o,  // a line is closed and not yet taken, or a write is not yet answered
     output logic inflight_o  // a list write is taken and not yet acknowledged
 );
 
@@ -54,8 +56,10 @@ module axl_lpf_wrbuf (
   localparam logic [SlotW-1:0] LastIdx = SlotW'(EntriesPerLine - 1);
 
   logic [NumSlots-1:0] pend_q;  // closed, not yet taken
-  logic [NumSlots-1:0] out_q;  // taken, not yet acknowledged
   logic [NumSlots-1:0][LineAddrW-1:0] sline_q;  // line address of the slot's line
+  logic [NumSlots-1:0] tag_busy_q;  // write tag taken, not yet answered
+  logic [NumSlots-1:0][LineAddrW-1:0] tag_line_q;  // line address of the tag's write
+  logic wtag_q;  // tag of the next write
   logic oslot_q;  // slot of the open line
   logic [SlotW-1:0] oidx_q;  // entries in the open line
   logic wnext_q;  // next slot to offer
@@ -76,7 +80,7 @@ module axl_lpf_wrbuf (
 
   assign list_full = (rline_q == buf_i.len);
   assign last_line = (rline_q == (buf_i.len - LenOne));
-  assign ofree = !pend_q[oslot_q] && !out_q[oslot_q];
+  assign ofree = !pend_q[oslot_q];
   assign entry_ready_o = list_full || ovf_q || ofree;
   assign e_take = entry_valid_i && entry_ready_o;
   assign e_write = e_take && !list_full && !ovf_q;
@@ -139,21 +143,23 @@ module axl_lpf_wrbuf (
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
     if (!rst_ni) begin
-      pend_q  <= '0;
-      out_q   <= '0;
-      oslot_q <= 1'b0;
-      oidx_q  <= '0;
-      wnext_q <= 1'b0;
-      rline_q <= '0;
-      ovf_q   <= 1'b0;
+      pend_q     <= '0;
+      tag_busy_q <= '0;
+      wtag_q     <= 1'b0;
+      oslot_q    <= 1'b0;
+      oidx_q     <= '0;
+      wnext_q    <= 1'b0;
+      rline_q    <= '0;
+      ovf_q      <= 1'b0;
     end else if (clear_i) begin
-      pend_q  <= '0;
-      out_q   <= '0;
-      oslot_q <= 1'b0;
-      oidx_q  <= '0;
-      wnext_q <= 1'b0;
-      rline_q <= start_line_i;
-      ovf_q   <= 1'b0;
+      pend_q     <= '0;
+      tag_busy_q <= '0;
+      wtag_q     <= 1'b0;
+      oslot_q    <= 1'b0;
+      oidx_q     <= '0;
+      wnext_q    <= 1'b0;
+      rline_q    <= start_line_i;
+      ovf_q      <= 1'b0;
     end else begin
       if (e_take && (list_full || ovf_q)) ovf_q <= 1'b1;
       if (e_write) oidx_q <= oidx_q + SlotOne;
@@ -165,10 +171,11 @@ module axl_lpf_wrbuf (
       end
       if (wr_gnt_i) begin
         pend_q[wnext_q] <= 1'b0;
-        out_q[wnext_q]  <= 1'b1;
-        wnext_q         <= !wnext_q;
+        tag_busy_q[wtag_q] <= 1'b1;
+        wnext_q <= !wnext_q;
+        wtag_q <= !wtag_q;
       end
-      if (rsp_valid_i) out_q[rsp_slot_i] <= 1'b0;
+      if (rsp_valid_i) tag_busy_q[rsp_tag_i] <= 1'b0;
     end
   end
 
@@ -179,18 +186,19 @@ module axl_lpf_wrbuf (
       raddr_q <= raddr_q + LineOne;
     end
     if (close) sline_q[oslot_q] <= raddr_q;
+    if (wr_gnt_i) tag_line_q[wtag_q] <= sline_q[wnext_q];
   end
 
-  assign wr_valid_o = pend_q[wnext_q];
+  assign wr_valid_o = pend_q[wnext_q] && !tag_busy_q[wtag_q];
   assign wr_line_o = sline_q[wnext_q];
-  assign wr_slot_o = wnext_q;
+  assign wr_tag_o = wtag_q;
   assign err_valid_o = rsp_valid_i && rsp_err_i;
-  assign err_line_o = sline_q[rsp_slot_i];
+  assign err_line_o = tag_line_q[rsp_tag_i];
   assign rec_o = e_write;
   assign ovf_o = ovf_q;
   assign rec_line_o = rline_q;
-  assign busy_o = (pend_q != '0) || (out_q != '0);
-  assign inflight_o = (out_q != '0);
+  assign busy_o = (pend_q != '0) || (tag_busy_q != '0);
+  assign inflight_o = (tag_busy_q != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -202,9 +210,10 @@ module axl_lpf_wrbuf (
   `AXL_ASSERT(a_idx_bound, oidx_q <= LastIdx)
   `AXL_ASSERT_NEVER(a_entry_and_close, entry_valid_i && close_valid_i)
   `AXL_ASSERT(a_gnt_offered, wr_gnt_i |-> wr_valid_o)
-  `AXL_ASSERT(a_rsp_out, rsp_valid_i |-> out_q[rsp_slot_i])
+  `AXL_ASSERT(a_rsp_out, rsp_valid_i |-> tag_busy_q[rsp_tag_i])
   `AXL_ASSERT(a_close_free, close |-> ofree)
-  `AXL_ASSERT(a_line_bound, rline_q <= buf_i.len || clear_i)
+  // The list buffer may be reprogrammed between passes: the bound holds while the engine records.
+  `AXL_ASSERT(a_line_bound, (e_take || c_take) |-> (rline_q <= buf_i.len))
   `AXL_ASSERT_HANDSHAKE(a_entry_stable, entry_valid_i, entry_ready_o, entry_i)
   `AXL_ASSERT_KNOWN(a_known_valid, {wr_valid_o, err_valid_o, entry_ready_o})
   /* verilator lint_on SYNCASYNCNET */
