@@ -1067,6 +1067,86 @@ Prefetcher (``tb_axl_pf_*``, ``dv/unit/pf/tb_axl_pf_body.sv``)
   continuation (CONT), retraining, the donor, the aggressive hint, stream replacement under
   ``pf_streams`` and ``pf_max_depth`` below the configuration's maximum.
 
+List prefetcher (``tb_axl_lpf_*``, ``dv/unit/lpf/tb_axl_lpf_body.sv``)
+  Written from ``lpf.rst``; the expected values come from the reference model of one engine
+  (``dv/model/axl_ref_lpf.svh``: state, mode, buffer select, flags, positions and counts, the
+  list replayed as the reader rules decode it, the match pointer, the record line and the list
+  writes it owes) and from the list memory (``dv/model/axl_ref_lpf_mem.svh``: lines by address,
+  injected answers per line, a log of every list access with its place, DRAM or scratchpad
+  window). The bench drives the banks' events from the bank each line hashes to, the free
+  counts, the commands and the configuration, and plays the cache for its demand accesses: a
+  line the unit prefetched and the bench answered gives ``PF_HIT`` at its next demand access,
+  one still outstanding ``INFLIGHT_HIT``, any other ``DEMAND_MISS``. It takes the unit's
+  requests under a ready profile (80%) and answers each after 8 to 40 cycles, in any order.
+  Always on: request fields (source, tag layout, op by placement, address, partition, hint,
+  QoS, AxPROT and allocate of list accesses, scratchpad bank and way, full strobes and data of
+  list writes, every other field zero; a prefetch's AxPROT is not stated by the specification
+  and not checked), stability until taken, no tag reused in flight, at most ``PfSlots``
+  prefetches in flight per engine, the credit rule over all engines, ``rsp_ready_o`` high;
+  list writes in line order with the exact line image the model owes (entries, count, end
+  mark, zero bytes); list reads in line order from the start line, below ``len`` and at most one
+  line past the end line; prefetches in list order, each entry at most once, below ``m +
+  depth``, passing over only entries skipped by a match or in the scratchpad window, never an
+  entry skipped by a match, never past the end; no prefetch or list read after PAUSE, STOP or
+  an error (four cycles' allowance for a request already on its way), no list write after an
+  error; the E2 strobes of every event (``rec``, ``match``, ``match_miss``, ``pf_useful``,
+  ``pf_late``) in event order, three to eleven cycles after it; ``pf_issued``, ``list_rd``,
+  ``list_wr`` exactly on the handshakes, ``pf_dropped`` in the cycle of the ``pf_drop`` answer
+  or the next; ``evt_drop`` never (the bench sends at most one event per engine per cycle).
+  At each quiet point (nothing in flight, ``busy`` clear, no entry left that the model says
+  may still be prefetched, 16 cycles in a row) the status against the model: ``state``,
+  ``mode``, ``sel``, ``play_end``, ``rec_ovf``, ``rec_line``, ``rec_count``, ``refused``,
+  ``err`` and ``err_line``, the saved position in ``PAUSED``, ``ready`` in a replay in
+  ``RUN``, no list write still owed. List read errors count when the engine's status shows
+  ``ERROR`` (the unpacker reaches the line in list order): the model then takes the error of
+  the lowest list line answered with one; ``ERROR`` without such an answer fails. Commands are
+  given once the engine's events already sent are past E2.
+  Cases (``+lpf_case=NAME`` runs one): ``reset_values`` (the whole status zero); ``refusals``
+  (RESUME and PAUSE in ``IDLE``, STOP in ``IDLE`` taken; START with mode ``RSVD``, a port at
+  ``NumPorts`` where there is one, mode reported before port, window high below low, a window
+  of ``WinMaxPages + 1`` pages, one of exactly ``WinMaxPages`` taken as far as the length, a
+  length of zero, the record buffer of ``REPLAY_RECORD`` of length zero, the unused buffer of
+  length zero taken, START, RESTORE and RESUME in ``RUN``, an unaligned base, length reported
+  before alignment, buffers across the scratchpad window's start and end, past the end of the
+  map, and one ending at the map's last line taken, with its empty end line written; RESTORE
+  with ``play_line`` at ``len`` and with ``rec_line`` beyond ``len`` refused, at the last lines
+  taken);
+  ``filter`` (another port, another partition with the partition bound, the other hints, a
+  write, pages above and below the window, kind ``RSVD``, a source that is not a port, events
+  while ``IDLE``); ``record_format`` (0, 1, 20, 21, 22, 42, 43 and 64 entries, a one-line list
+  filled by 21, an overflow of a two-line list by 50 entries, 60 entries one per cycle);
+  ``pause_record`` (PAUSE writes the open line without end, events while paused discarded, the
+  list with a short line replays); ``replay_depth`` (depths 0, 1, 5, 16 and 31, skips of 1 to
+  7 entries, an access eight or more ahead and one in the window but not in the list);
+  ``ready`` (clear while the list reads are held, set after; a three-entry list; an empty
+  list); ``spm`` (the list in the scratchpad window: SPM_WRITE and SPM_READ with the slot's bank
+  and way, no list access toward DRAM; entries whose lines are in the window skipped);
+  ``save_restore`` (a ``REPLAY_RECORD`` pass paused after 37 of 90 accesses, its saved fields
+  restored into another engine bound alike, resumed and run to the end); ``pf_answers`` (half
+  the prefetches answered ``pf_drop``: counted, not issued again; prefetches answered SLVERR and
+  DECERR: no engine error); ``credit`` (every bank at its reserve: no prefetch in 200 cycles,
+  then all of them; reserve 0); ``errors`` (list read SLVERR on line 1 and DECERR on line 0
+  while another engine replays, a poisoned list read, list writes answered SLVERR and DECERR,
+  headers with count 22, 0 without end and 31 with bits 6:5 set, a list in a scratchpad slot
+  beyond the ways for a replay and for a record pass; START from ``ERROR`` afterwards);
+  ``chase`` (a random permutation of ``CacheLines + CacheLines / 4`` lines drawn from twice as
+  many, recorded, replayed in ``REPLAY_RECORD`` so that the new list replaces the old one, the
+  new list replayed, then one visit in eight absent for a ``REPLAY_RECORD`` pass and a replay
+  of the list it wrote; no miss of match where the model finds none); ``two_engines`` (two
+  engines on two ports with their own windows, lists and chases at once, depths 6 and 10);
+  ``chase_pause`` (PAUSE, accesses while paused, RESUME, then PAUSE, save, STOP, RESTORE into
+  the same engine, RESUME, to the end); ``reset_active`` (a reset 3,000 to 5,000 cycles into a
+  ``REPLAY_RECORD`` chase with another engine recording: the whole status zero, no request,
+  then a record and a replay). A visit of the chase waits for the one before: 100 cycles after
+  a ``DEMAND_MISS``, 10 after a ``PF_HIT``, until the prefetch's answer plus 10 after an
+  ``INFLIGHT_HIT``. Each replay prints ``PERF lpf_unit_coverage``: the fraction of its visits
+  whose line had a list prefetch issued before the visit (``PF_HIT`` or ``INFLIGHT_HIT``), with
+  no target of its own (the targets are the top-level ones).
+  Not covered by this bench: commands given while events of the engine are still before E2,
+  intake drops and E2 stalls (``evt_drop``, both record lines waiting), two events of one
+  engine in one cycle from two banks, a change of ``spm_base`` or of the binding during a pass,
+  START in ``ERROR`` with requests in flight.
+
 Runs (``make BUILD=... build/.../test/unit/<tb>.<seed>.res``, Verilator 5.052,
 on a loaded shared machine): ``tb_axl_pf_gw``, ``_ctl``, ``_smoke`` seeds 1 and 2 pass. The bank
 benches on the bank with the fill beat interface and early restart: ``tb_axl_bank_gw``,

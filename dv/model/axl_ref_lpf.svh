@@ -232,8 +232,14 @@ class axl_ref_lpf;
   // Commands
   // -------------------------------------------------------------------------------------------
   // Configuration checks of START and RESTORE, in the specification's order of reporting.
-  function axl_lpf_pkg::axl_lpf_refuse_e check_cfg(axl_lpf_pkg::axl_lpf_mode_e md, bit s);
+  function axl_lpf_pkg::axl_lpf_refuse_e check_cfg(axl_lpf_pkg::axl_lpf_cmd_t c);
     bit use_b[2];
+    bit rb;
+    axl_lpf_pkg::axl_lpf_mode_e md;
+    bit s;
+    md = c.mode;
+    s  = c.sel;
+    rb = (md == axl_lpf_pkg::LPF_MODE_RECORD) ? s : !s;  // buffer recorded into
     if (md == axl_lpf_pkg::LPF_MODE_RSVD) return axl_lpf_pkg::LPF_REF_MODE;
     if (32'(cfg.port) >= num_ports) return axl_lpf_pkg::LPF_REF_PORT;
     if (cfg.win_hi < cfg.win_lo || 32'(cfg.win_hi - cfg.win_lo) >= axl_lpf_pkg::WinMaxPages) begin
@@ -243,8 +249,18 @@ class axl_ref_lpf;
     use_b[1] = 1'b0;
     use_b[s] = 1'b1;
     if (md == axl_lpf_pkg::LPF_MODE_REPLAY_RECORD) use_b[!s] = 1'b1;
-    for (int b = 0; b < 2; b++)
-    if (use_b[b] && cfg.lbuf[b].len == 0) return axl_lpf_pkg::LPF_REF_LEN;
+    for (int b = 0; b < 2; b++) begin
+      if (use_b[b] && cfg.lbuf[b].len == 0) return axl_lpf_pkg::LPF_REF_LEN;
+    end
+    // RESTORE: the positions must lie inside the buffers.
+    if (c.op == axl_lpf_pkg::LPF_CMD_RESTORE) begin
+      if (md != axl_lpf_pkg::LPF_MODE_RECORD && c.play_line >= cfg.lbuf[s].len) begin
+        return axl_lpf_pkg::LPF_REF_LEN;
+      end
+      if (md != axl_lpf_pkg::LPF_MODE_REPLAY && c.rec_line > cfg.lbuf[rb].len) begin
+        return axl_lpf_pkg::LPF_REF_LEN;
+      end
+    end
     for (int b = 0; b < 2; b++) begin
       if (use_b[b] && cfg.lbuf[b].base[5:0] != 0) return axl_lpf_pkg::LPF_REF_ALIGN;
     end
@@ -284,7 +300,7 @@ class axl_ref_lpf;
             !(c.op == axl_lpf_pkg::LPF_CMD_RESTORE && state == axl_lpf_pkg::LPF_ST_PAUSED)) begin
           r = axl_lpf_pkg::LPF_REF_STATE;
         end else begin
-          r = check_cfg(c.mode, c.sel);
+          r = check_cfg(c);
         end
       end
       axl_lpf_pkg::LPF_CMD_STOP: begin
@@ -475,7 +491,12 @@ class axl_ref_lpf;
     if (j < 0) begin
       return $sformatf(
           "prefetch of line %h: not the next entry after %0d below %0d (m %0d, %0d entries)",
-          l, last_iss, lim, m, list.size());
+          l,
+          last_iss,
+          lim,
+          m,
+          list.size()
+      );
     end
     if (in_spm(l)) return $sformatf("prefetch of line %h in the scratchpad window", l);
     if (32'(j) < m_lo) begin
@@ -526,8 +547,17 @@ class axl_ref_lpf;
       err_line = l;
     end
     open.delete();
-    wr_exp.delete();
     state = axl_lpf_pkg::LPF_ST_ERROR;
+  endfunction
+
+  // List line n (from the buffer's line 0) is part of the list replayed in this run.
+  function bit in_list(int unsigned n);
+    return n >= rd_first && n < rd_first + list_lines;
+  endfunction
+
+  // Entries from list line n on never reach the ring (a list error there).
+  function void truncate(int unsigned n);
+    while (list.size() > 0 && list[$].n >= n) void'(list.pop_back());
   endfunction
 
 endclass

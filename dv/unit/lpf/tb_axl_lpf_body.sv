@@ -42,7 +42,8 @@ module tb_axl_lpf_body #(
   localparam int unsigned MHist = 4000;  // cycles of match pointer history kept
   localparam int unsigned E2Lat = 3;  // cycles: event strobe to its E2 strobes
   localparam int unsigned E2Slack = 8;  // E2 strobes at most this much later
-  localparam int unsigned CmdLat = 2;  // cycles: command strobe to no new request after it
+  localparam int unsigned CmdLat = 4;  // cycles: command strobe (or the status showing ERROR)
+                                       // to the last request that may still leave
   localparam int unsigned LowLat = 4;  // cycles for a free count to stop issues to its bank
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned QuietCycles = 16;  // cycles an engine must stay quiet to settle
@@ -140,6 +141,41 @@ module tb_axl_lpf_body #(
   longint m_cyc[NumEngines][$];  // match pointer history: cycle of each change
   int unsigned m_val[NumEngines][$];  // and the value from then on
   longint quiet_from[NumEngines];  // cycle of the last PAUSE, STOP or error of the engine
+  // List errors answered and not yet reached by the unpacker: kind, line address, list line
+  axl_lpf_err_e pe_kind[NumEngines][$];
+  line_t pe_line[NumEngines][$];
+  int unsigned pe_n[NumEngines][$];
+
+  // A list error that stops engine e once its unpacker reaches list line n; the model drops
+  // the entries from that line on (they never reach the ring).
+  function automatic void pend_error(int unsigned e, axl_lpf_err_e k, line_t l, int unsigned n);
+    pe_kind[e].push_back(k);
+    pe_line[e].push_back(l);
+    pe_n[e].push_back(n);
+    eng[e].truncate(n);
+  endfunction
+
+  // The engine's status shows ERROR: the model takes the pending error of the lowest line.
+  function automatic void take_error(int unsigned e);
+    int unsigned b;
+    if (pe_n[e].size() == 0) begin
+      fail($sformatf(
+           "engine %0d entered ERROR (%s, line %h) without a list error",
+           e,
+           status[e].err.name(),
+           status[e].err_line
+           ));
+      eng[e].error(status[e].err, status[e].err_line);
+    end else begin
+      b = 0;
+      foreach (pe_n[e][i]) if (pe_n[e][i] < pe_n[e][b]) b = i;
+      eng[e].error(pe_kind[e][b], pe_line[e][b]);
+    end
+    quiet_from[e] = cycle;
+    pe_kind[e].delete();
+    pe_line[e].delete();
+    pe_n[e].delete();
+  endfunction
   axl_ref_lpf::e2_t e2_exp[NumEngines][$];  // E2 strobes owed, in event order
   longint e2_cyc[NumEngines][$];  // and the cycle of each event
   longint drop_cyc[NumEngines][$];  // cycles of pf_drop answers, for pf_dropped
@@ -234,7 +270,7 @@ module tb_axl_lpf_body #(
     x = '0;
     x.op = r.op;
     x.addr = {r.addr[AddrW-1:OffW], 6'd0};
-    x.src = SrcLpf;
+    x.src = AXL_SRC_LPF;
     x.tag = r.tag;
     x.pf_hint = AXL_PF_NONE;
     if (r.op == AXL_OP_PREFETCH) begin
@@ -281,8 +317,7 @@ module tb_axl_lpf_body #(
       return;
     end
     if (trace) begin
-      $display("cycle %0d: engine %0d %s line %h tag %h", cycle, e, req.op.name(), f.line,
-               req.tag);
+      $display("cycle %0d: engine %0d %s line %h tag %h", cycle, e, req.op.name(), f.line, req.tag);
     end
     x = exp_fields(e, req);
     if (req !== x) fail($sformatf("engine %0d request fields: %p, expected %p", e, req, x));
@@ -294,9 +329,10 @@ module tb_axl_lpf_body #(
              ));
       end
     end
-    if (eng[e].state != LPF_ST_RUN && req.op inside {AXL_OP_PREFETCH, AXL_OP_READ,
-                                                        AXL_OP_SPM_READ}) begin
-      if (cycle > quiet_from[e] + longint'(CmdLat)) begin
+    if ((eng[e].state != LPF_ST_RUN && req.op inside {AXL_OP_PREFETCH, AXL_OP_READ,
+                                                         AXL_OP_SPM_READ}) ||
+        eng[e].state == LPF_ST_ERROR) begin
+      if (req_vcyc > quiet_from[e] + longint'(CmdLat)) begin
         fail($sformatf(
              "engine %0d: %s of line %h in state %s", e, req.op.name(), f.line, eng[e].state.name()
              ));
@@ -349,7 +385,7 @@ module tb_axl_lpf_body #(
         s = eng[e].check_read(f.line);
         if (s != "") fail($sformatf("engine %0d: %s", e, s));
         begin
-          axl_ref_lpf_mem::err_e a;
+          axl_ref_lpf_mem::err_e  a;
           axl_ref_lpf_mem::data_t d;
           a = mem.read(f.line, d);
           f.resp = mem_resp(a);
@@ -400,17 +436,14 @@ module tb_axl_lpf_body #(
         end
       end
       AXL_OP_READ, AXL_OP_SPM_READ: begin
-        if (eng[e].state == LPF_ST_RUN || eng[e].state == LPF_ST_PAUSED) begin
-          if (f.resp != AXL_RESP_OKAY) begin
-            eng[e].error(LPF_ERR_RD_RESP, f.line);
-            quiet_from[e] = cycle;
-          end else if (f.poison != 0) begin
-            eng[e].error(LPF_ERR_RD_POISON, f.line);
-            quiet_from[e] = cycle;
-          end else if (eng[e].fmt_err && f.line == eng[e].buf_line(eng[e].sel, eng[e].fmt_n)) begin
-            eng[e].error(LPF_ERR_FORMAT, f.line);
-            quiet_from[e] = cycle;
-          end
+        // A line's errors count when the unpacker reaches it, in list order; a line past the
+        // end line is never decoded (specification, "Lines beyond the end").
+        int unsigned n;
+        n = 32'(f.line - eng[e].buf_line(eng[e].sel, 0));
+        if (eng[e].state != LPF_ST_ERROR && eng[e].in_list(n)) begin
+          if (f.resp != AXL_RESP_OKAY) pend_error(e, LPF_ERR_RD_RESP, f.line, n);
+          else if (f.poison != 0) pend_error(e, LPF_ERR_RD_POISON, f.line, n);
+          else if (eng[e].fmt_err && n == eng[e].fmt_n) pend_error(e, LPF_ERR_FORMAT, f.line, n);
         end
       end
       default: begin
@@ -505,6 +538,13 @@ module tb_axl_lpf_body #(
     if (req_hold && (!req_valid || req !== req_prev)) fail("request changed before it was taken");
     if (req_valid && !req_hold) req_vcyc = cycle;
     check_pmu();
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      // The status shows a command's state three cycles after its strobe.
+      if (status[e].state == LPF_ST_ERROR && eng[e].state != LPF_ST_ERROR &&
+          cycle > cmd_cyc[e] + 3) begin
+        take_error(e);
+      end
+    end
     if (req_valid && req_ready) on_req();
     req_hold = req_valid && !req_ready;
     req_prev = req;
@@ -518,6 +558,8 @@ module tb_axl_lpf_body #(
   // Driving, on the falling edge
   // -------------------------------------------------------------------------------------------
   axl_lpf_event_t evq[NumBanks][$];  // events waiting for their bank's strobe
+  longint last_evt[NumEngines];  // cycle of the last event sent that belongs to the engine
+  longint cmd_cyc[NumEngines];  // cycle of the last command strobe of the engine
 
   function automatic void drive();
     int unsigned pick;
@@ -531,6 +573,7 @@ module tb_axl_lpf_body #(
         evt[k] = ev;
         for (int unsigned e = 0; e < NumEngines; e++) begin
           axl_ref_lpf::e2_t o;
+          if (eng[e].belongs(ev)) last_evt[e] = cycle;
           o = eng[e].on_event(ev);
           m_note(e);
           if (o != '{0, 0, 0, 0, 0}) begin
@@ -560,7 +603,7 @@ module tb_axl_lpf_body #(
                  f.eng, f.req.op.name(), f.line, f.req.tag, f.resp.name(), f.poison, f.drop);
       end
       rsp_valid = 1'b1;
-      rsp.src = SrcLpf;
+      rsp.src = AXL_SRC_LPF;
       rsp.tag = f.req.tag;
       rsp.op = f.req.op;
       rsp.resp = f.resp;
@@ -616,12 +659,24 @@ module tb_axl_lpf_body #(
   endtask
 
   // A command to engine e, taken in the cycle after its strobe; the model follows it.
+  // The bench gives a command only once the events of the engine already sent are past E2, so
+  // that the model, which takes events as they are sent, agrees on the state each one meets.
+  function automatic bit evt_waiting(int unsigned e);
+    if (cycle < last_evt[e] + longint'(E2Lat + 1)) return 1'b1;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      foreach (evq[k][i]) if (eng[e].belongs(evq[k][i])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic command(int unsigned e, axl_lpf_cmd_t c);
     @(negedge clk);
+    while (evt_waiting(e)) @(negedge clk);
     #1;
     model_cfg();
     cmd_valid[e] = 1'b1;
     cmd[e] = c;
+    cmd_cyc[e] = cycle;
     void'(eng[e].cmd(c, mem));
     if (trace) begin
       $display("cycle %0d: engine %0d %s mode %s sel %0d: model %s refused %s", cycle, e,
@@ -648,16 +703,15 @@ module tb_axl_lpf_body #(
   // events through E2, busy clear, no transitional state, and (replay in RUN) no entry the
   // model says it may still prefetch; then `extra` cycles more.
   function automatic bit busy_now(int unsigned e);
-    return count_eng(e) != 0 || status[e].busy || e2_exp[e].size() != 0 ||
-        status[e].state inside {LPF_ST_PAUSING, LPF_ST_STOPPING} ||
-        (eng[e].state == LPF_ST_RUN && eng[e].pending() != 0);
+    return count_eng(e) != 0 || status[e].busy || e2_exp[e].size() != 0 || status[e].state inside {
+        LPF_ST_PAUSING, LPF_ST_STOPPING} || (eng[e].state == LPF_ST_RUN && eng[e].pending() != 0);
   endfunction
 
   task automatic settle(int unsigned e, int unsigned extra = 40);
     longint t0;
     int unsigned q;
     t0 = cycle;
-    q = 0;
+    q  = 0;
     wait_cycles(E2Lat + E2Slack + 2);
     while (q < QuietCycles && cycle - t0 < SettleMax) begin
       @(posedge clk);
@@ -665,8 +719,7 @@ module tb_axl_lpf_body #(
       q = busy_now(e) ? 0 : q + 1;
     end
     if (q < QuietCycles) begin
-      fail($sformatf("engine %0d not quiet %0d cycles after the command or access", e,
-                     SettleMax));
+      fail($sformatf("engine %0d not quiet %0d cycles after the command or access", e, SettleMax));
     end
     wait_cycles(extra);
   endtask
@@ -739,6 +792,7 @@ module tb_axl_lpf_body #(
            r.last_iss
            ));
     end
+    if (r.state == LPF_ST_ERROR) r.wr_exp.delete();  // closed lines not sent are dropped
     if (r.wr_exp.size() != 0) begin
       fail($sformatf(
            "%s: engine %0d owes %0d list writes (next line %0d)",
@@ -805,6 +859,9 @@ module tb_axl_lpf_body #(
       e2_exp[e].delete();
       e2_cyc[e].delete();
       drop_cyc[e].delete();
+      pe_kind[e].delete();
+      pe_line[e].delete();
+      pe_n[e].delete();
       m_clear(e);
     end
     wait_cycles(cycles);
@@ -935,7 +992,8 @@ module tb_axl_lpf_body #(
     do_reset(4);
     run_all();
     wait_cycles(20);
-    if (only_case == "" && checks < 1000) fail($sformatf("only %0d checks compared anything", checks));
+    if (only_case == "" && checks < 1000)
+      fail($sformatf("only %0d checks compared anything", checks));
     if (errors == 0) $display("TEST PASSED: %0d checks", checks);
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -167,6 +167,25 @@ task automatic t_refusals();
   settle(e);
   check_status(e, "STOP, empty end line at the map's last lines");
   bind_default(e);
+  // RESTORE positions outside the buffers: play_line at len, rec_line beyond len.
+  c = mk_cmd(LPF_CMD_RESTORE, LPF_MODE_REPLAY, 1'b0);
+  c.play_line = cfg[e].lbuf[0].len;
+  command(e, c);
+  settle(e, 4);
+  check_status(e, "RESTORE play_line at len");
+  c = mk_cmd(LPF_CMD_RESTORE, LPF_MODE_REPLAY_RECORD, 1'b0);
+  c.rec_line = cfg[e].lbuf[1].len + 1;
+  command(e, c);
+  settle(e, 4);
+  check_status(e, "RESTORE rec_line beyond len");
+  c.rec_line  = cfg[e].lbuf[1].len;  // every line written: taken
+  c.play_line = cfg[e].lbuf[0].len - 1;
+  command(e, c);
+  settle(e, 4);
+  check_status(e, "RESTORE at the last lines");
+  command(e, mk_cmd(LPF_CMD_STOP));
+  settle(e);
+  check_status(e, "STOP after RESTORE at the last lines");
 endtask
 
 // -------------------------------------------------------------------------------------------

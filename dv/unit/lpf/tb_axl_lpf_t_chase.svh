@@ -15,6 +15,7 @@ localparam int unsigned ChaseSpan = 2 * ChaseLines;  // lines of the window the 
 localparam int unsigned ChaseListLen = ChaseLines / EntriesPerLine + 2;
 
 int unsigned cov_hit[NumEngines];
+int unsigned cov_full[NumEngines];  // visits that found the line resident (PF_HIT)
 int unsigned cov_visits[NumEngines];
 
 // Window of the chase of engine e: ChaseSpan lines from page data_pg(e) (whole pages).
@@ -43,6 +44,7 @@ task automatic chase_pass(int unsigned e, tb_axl_lpf_chase c, bit skip_absent,
     case (k)
       AXL_PFE_PF_HIT: begin
         cov_hit[e]++;
+        cov_full[e]++;
         pfl.delete(l);
         wait_cycles(HitLat);
       end
@@ -59,12 +61,28 @@ task automatic chase_pass(int unsigned e, tb_axl_lpf_chase c, bit skip_absent,
 endtask
 
 task automatic perf_line(int unsigned e, string what);
-  real pct;
+  real   pct;
+  string s;
   pct = (cov_visits[e] == 0) ? 0.0 : 100.0 * real'(cov_hit[e]) / real'(cov_visits[e]);
-  $display({"PERF lpf_unit_coverage %s engine %0d %s: %0.1f%% of %0d visits had a list ",
-            "prefetch issued ahead (depth %0d; unit level, no target of its own)"}, CfgName, e,
-             what, pct, cov_visits[e], eng[e].depth());
+  s = $sformatf(
+      "PERF lpf_unit_coverage %s engine %0d %s: %0.1f%% of %0d visits",
+      CfgName,
+      e,
+      what,
+      pct,
+      cov_visits[e]
+  );
+  s = {
+    s,
+    $sformatf(
+        " had a list prefetch issued ahead, %0.1f%% found it resident",
+        100.0 * real'(cov_full[e]) / real'((cov_visits[e] == 0) ? 1 : cov_visits[e])
+    )
+  };
+  s = {s, $sformatf(" (depth %0d; unit level, no target of its own)", eng[e].depth())};
+  $display("%s", s);
   cov_hit[e] = 0;
+  cov_full[e] = 0;
   cov_visits[e] = 0;
 endtask
 
@@ -239,6 +257,7 @@ task automatic t_reset_active();
   end
   if (fl.size() != 0) fail("requests after the reset without a command");
   cov_hit[e] = 0;
+  cov_full[e] = 0;
   cov_visits[e] = 0;
   bind_default(e, 16, 6);
   rand_lines(e, 60, ls);

@@ -104,15 +104,14 @@ task automatic err_spm_case();
   b = csr.spm_base + 40'h40 * 40'(1 << (SelW + SetW));  // slot 1
   bind_eng(e, e, data_pg(e), 64, b, b, 4, 4);
   command(e, mk_cmd(LPF_CMD_START, LPF_MODE_REPLAY, 1'b0));
-  eng[e].error(LPF_ERR_SPM_SLOT, line_t'(b >> 6));
-  quiet_from[e] = cycle;
+  pend_error(e, LPF_ERR_SPM_SLOT, line_t'(b >> 6), 0);
   settle(e);
   check_status(e, "list read in a scratchpad slot beyond the ways");
   command(e, mk_cmd(LPF_CMD_START, LPF_MODE_RECORD, 1'b0));
   void'(access (dline(e, 5), e, 3'd0));
   wait_cycles(5);
   command(e, mk_cmd(LPF_CMD_STOP));
-  eng[e].error(LPF_ERR_SPM_SLOT, line_t'(b >> 6));
+  pend_error(e, LPF_ERR_SPM_SLOT, line_t'(b >> 6), 0);
   settle(e);
   check_status(e, "list write in a scratchpad slot beyond the ways");
   set_spm(0);
