@@ -172,12 +172,16 @@ module tb_axl_lpf_body #(
       eng[e].error(pe_kind[e][b], pe_line[e][b]);
     end
     quiet_from[e] = cycle;
+    // Events at E2 after the engine stopped are discarded: those sent in the last cycles may
+    // give their strobes or not.
+    foreach (e2_cyc[e][i]) if (e2_cyc[e][i] + longint'(E2Lat + 3) >= cycle) e2_opt[e][i] = 1'b1;
     pe_kind[e].delete();
     pe_line[e].delete();
     pe_n[e].delete();
   endfunction
   axl_ref_lpf::e2_t e2_exp[NumEngines][$];  // E2 strobes owed, in event order
   longint e2_cyc[NumEngines][$];  // and the cycle of each event
+  bit e2_opt[NumEngines][$];  // and whether it may be missing (the engine stopped meanwhile)
   longint drop_cyc[NumEngines][$];  // cycles of pf_drop answers, for pf_dropped
 
   // Bank of a line under the bank hash (architecture, "Bank hash").
@@ -450,6 +454,7 @@ module tb_axl_lpf_body #(
         if (f.resp != AXL_RESP_OKAY && eng[e].state != LPF_ST_ERROR) begin
           eng[e].error(LPF_ERR_WR_RESP, f.line);
           quiet_from[e] = cycle;
+          foreach (e2_cyc[e][i]) if (e2_cyc[e][i] + longint'(E2Lat + 3) >= cycle) e2_opt[e][i] = 1;
         end
       end
     endcase
@@ -526,6 +531,7 @@ module tb_axl_lpf_body #(
           end
           void'(e2_cyc[e].pop_front());
           void'(e2_exp[e].pop_front());
+          void'(e2_opt[e].pop_front());
           checks++;
         end
       end
@@ -557,29 +563,44 @@ module tb_axl_lpf_body #(
   // -------------------------------------------------------------------------------------------
   // Driving, on the falling edge
   // -------------------------------------------------------------------------------------------
-  axl_lpf_event_t evq[NumBanks][$];  // events waiting for their bank's strobe
+  // Events waiting for their bank's strobe, in the order the stimulus made them. Each cycle
+  // the bench sends from the head, in order, at most one per bank and at most one per engine
+  // (so that every engine takes its events in that order), and stops at the first it cannot.
+  axl_lpf_event_t evq[$];
   longint last_evt[NumEngines];  // cycle of the last event sent that belongs to the engine
   longint cmd_cyc[NumEngines];  // cycle of the last command strobe of the engine
 
   function automatic void drive();
+    logic [NumEngines-1:0] eng_used;
     int unsigned pick;
     bit found;
     evt_valid = '0;
-    for (int unsigned k = 0; k < NumBanks; k++) begin
-      if (evq[k].size() > 0) begin
-        axl_lpf_event_t ev;
-        ev = evq[k].pop_front();
-        evt_valid[k] = 1'b1;
-        evt[k] = ev;
-        for (int unsigned e = 0; e < NumEngines; e++) begin
-          axl_ref_lpf::e2_t o;
-          if (eng[e].belongs(ev)) last_evt[e] = cycle;
-          o = eng[e].on_event(ev);
-          m_note(e);
-          if (o != '{0, 0, 0, 0, 0}) begin
-            e2_exp[e].push_back(o);
-            e2_cyc[e].push_back(cycle);
-          end
+    eng_used  = '0;
+    while (evq.size() > 0) begin
+      axl_lpf_event_t ev;
+      int unsigned k;
+      bit clash;
+      ev = evq[0];
+      k = bank_of(ev.pf.line);
+      clash = evt_valid[k];
+      for (int unsigned e = 0; e < NumEngines; e++)
+      if (eng[e].belongs(ev) && eng_used[e]) clash = 1;
+      if (clash) break;
+      void'(evq.pop_front());
+      evt_valid[k] = 1'b1;
+      evt[k] = ev;
+      for (int unsigned e = 0; e < NumEngines; e++) begin
+        axl_ref_lpf::e2_t o;
+        if (eng[e].belongs(ev)) begin
+          last_evt[e] = cycle;
+          eng_used[e] = 1'b1;
+        end
+        o = eng[e].on_event(ev);
+        m_note(e);
+        if (o != '{0, 0, 0, 0, 0}) begin
+          e2_exp[e].push_back(o);
+          e2_cyc[e].push_back(cycle);
+          e2_opt[e].push_back(1'b0);
         end
       end
     end
@@ -649,13 +670,13 @@ module tb_axl_lpf_body #(
     ev.pf.pf_hint = hint;
     ev.src = axl_src_e'(port);
     ev.write = write;
-    evq[bank_of(l)].push_back(ev);
+    evq.push_back(ev);
     return k;
   endfunction
 
   // Sends a raw event (for the filter cases).
   task automatic raw_event(axl_lpf_event_t ev);
-    evq[bank_of(ev.pf.line)].push_back(ev);
+    evq.push_back(ev);
   endtask
 
   // A command to engine e, taken in the cycle after its strobe; the model follows it.
@@ -663,9 +684,7 @@ module tb_axl_lpf_body #(
   // that the model, which takes events as they are sent, agrees on the state each one meets.
   function automatic bit evt_waiting(int unsigned e);
     if (cycle < last_evt[e] + longint'(E2Lat + 1)) return 1'b1;
-    for (int unsigned k = 0; k < NumBanks; k++) begin
-      foreach (evq[k][i]) if (eng[e].belongs(evq[k][i])) return 1'b1;
-    end
+    foreach (evq[i]) if (eng[e].belongs(evq[i])) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -843,8 +862,8 @@ module tb_axl_lpf_body #(
     @(negedge clk);
     rst_n = 1'b0;
     fl.delete();
+    evq.delete();
     for (int unsigned k = 0; k < NumBanks; k++) begin
-      evq[k].delete();
       pf_out[k]  = 0;
       low_cnt[k] = 0;
     end
@@ -858,6 +877,7 @@ module tb_axl_lpf_body #(
       eng[e].reset();
       e2_exp[e].delete();
       e2_cyc[e].delete();
+      e2_opt[e].delete();
       drop_cyc[e].delete();
       pe_kind[e].delete();
       pe_line[e].delete();

@@ -13,6 +13,10 @@
 localparam int unsigned ChaseLines = CacheLines + CacheLines / 4;
 localparam int unsigned ChaseSpan = 2 * ChaseLines;  // lines of the window the chase draws from
 localparam int unsigned ChaseListLen = ChaseLines / EntriesPerLine + 2;
+// Lines of the chases of the two-engine and pause cases (the cache size plays no part there).
+localparam int unsigned ShortLines = (ChaseLines / 2 < 2048) ? ChaseLines / 2 : 2048;
+localparam int unsigned PfLatLo = 80;  // prefetch answer latency during a chase replay, as a
+localparam int unsigned PfLatHi = 120;  // miss to memory
 
 int unsigned cov_hit[NumEngines];
 int unsigned cov_full[NumEngines];  // visits that found the line resident (PF_HIT)
@@ -103,7 +107,11 @@ task automatic chase_replay(int unsigned e, tb_axl_lpf_chase c, bit sel, axl_lpf
                             bit skip_absent, string what);
   command(e, mk_cmd(LPF_CMD_START, mode, sel));
   settle(e, 4);
+  lat_lo = PfLatLo;
+  lat_hi = PfLatHi;
   chase_pass(e, c, skip_absent);
+  lat_lo = 8;
+  lat_hi = 40;
   settle(e);
   check_status(e, {what, ": end of pass"});
   command(e, mk_cmd(LPF_CMD_STOP));
@@ -148,7 +156,7 @@ task automatic t_two_engines();
   if (NumEngines < 2) return;
   for (int unsigned e = 0; e < 2; e++) begin
     c[e] = new();
-    c[e].draw(chase_lo(e), ChaseSpan, ChaseLines / 2);
+    c[e].draw(chase_lo(e), ChaseSpan, ShortLines);
     bind_chase(e, 6 + 4 * e);
   end
   fork
@@ -172,7 +180,7 @@ task automatic t_chase_pause();
   axl_lpf_cmd_t r;
   e = 0;
   c = new();
-  n = ChaseLines / 2;
+  n = ShortLines;
   c.draw(chase_lo(e), ChaseSpan, n);
   bind_chase(e, 10);
   chase_record(e, c, 1'b0);
@@ -249,7 +257,7 @@ task automatic t_reset_active();
   if (eng[e].state != LPF_ST_RUN) fail("reset case: engine 0 no longer running at the reset");
   do_reset(3);
   disable fork;
-  for (int unsigned k = 0; k < NumBanks; k++) evq[k].delete();
+  evq.delete();
   wait_cycles(20);
   for (int unsigned i = 0; i < NumEngines; i++) begin
     if (status[i] !== '0) fail($sformatf("engine %0d status after a reset: %p", i, status[i]));
