@@ -564,14 +564,16 @@ module tb_axl_lpf_body #(
   // Driving, on the falling edge
   // -------------------------------------------------------------------------------------------
   // Events waiting for their bank's strobe, in the order the stimulus made them. Each cycle
-  // the bench sends from the head, in order, at most one per bank and at most one per engine
-  // (so that every engine takes its events in that order), and stops at the first it cannot.
+  // the bench sends from the head, in order, at most one per bank, and for each engine only in
+  // rising bank index within the cycle (the engine takes the events of one cycle in bank index
+  // order: specification, "Event order"); it stops at the first it cannot send.
   axl_lpf_event_t evq[$];
   longint last_evt[NumEngines];  // cycle of the last event sent that belongs to the engine
   longint cmd_cyc[NumEngines];  // cycle of the last command strobe of the engine
 
   function automatic void drive();
     logic [NumEngines-1:0] eng_used;
+    int eng_bank[NumEngines];  // highest bank index sent this cycle per engine
     int unsigned pick;
     bit found;
     evt_valid = '0;
@@ -583,8 +585,9 @@ module tb_axl_lpf_body #(
       ev = evq[0];
       k = bank_of(ev.pf.line);
       clash = evt_valid[k];
-      for (int unsigned e = 0; e < NumEngines; e++)
-      if (eng[e].belongs(ev) && eng_used[e]) clash = 1;
+      for (int unsigned e = 0; e < NumEngines; e++) begin
+        if (eng[e].belongs(ev) && eng_used[e] && int'(k) <= eng_bank[e]) clash = 1'b1;
+      end
       if (clash) break;
       void'(evq.pop_front());
       evt_valid[k] = 1'b1;
@@ -594,6 +597,7 @@ module tb_axl_lpf_body #(
         if (eng[e].belongs(ev)) begin
           last_evt[e] = cycle;
           eng_used[e] = 1'b1;
+          eng_bank[e] = int'(k);
         end
         o = eng[e].on_event(ev);
         m_note(e);
