@@ -178,9 +178,11 @@ Engine of an event
   - ``src`` is a port (below ``NumPorts``) and equals ``cfg.port``;
   - ``cfg.part_en`` is clear, or ``pf.part == cfg.part``;
   - the page of the line (``pf.line[33:6]``) lies in ``[cfg.win_lo, cfg.win_hi]``;
-  - the engine is in state ``RUN`` in the cycle the event is at stage E2 ("Event order and
-    latencies"): an event at E2 in any other state is discarded. A command's state change acts
-    from the cycle after ``cmd_valid_i``.
+  - the engine is in state ``RUN`` when the event is at stage E2 ("Event order and
+    latencies"); an event at E2 in any other state is discarded. Events and commands are in
+    order: an event strobed in the cycle of a command's ``cmd_valid_i`` or earlier is decided
+    in the state before the command, a later one in the state after it (below, "Commands,
+    states and save/restore").
 
   Several engines may take the same event (bound alike); each acts on its own copy.
 
@@ -283,12 +285,21 @@ Commands, states and save/restore
 
 Each engine has a command strobe ``cmd_valid_i[e]`` with ``cmd_i[e]`` (``axl_lpf_cmd_t``), no
 ready. The command and its configuration checks (which read ``cfg_i`` and ``csr_i.spm_base`` in
-the cycle of ``cmd_valid_i``) are registered; in the next cycle the engine takes or refuses it,
-and the new state is in ``state_q`` from the cycle after that (two cycles after
-``cmd_valid_i``; ``status_o``, registered, one more). A command ``LPF_CMD_NONE`` is ignored.
-A refused command changes nothing but ``status.refused`` (the reason, below), which holds
-until the next command that is taken (which clears it to ``REF_NONE``). One command per cycle
-at most; a command in the cycle after another is registered while the first acts.
+the cycle of ``cmd_valid_i``) are registered. The command then waits until every event of the
+engine strobed up to that cycle has passed E2 (or was dropped at intake); in the first cycle
+with none left, at the earliest the cycle after ``cmd_valid_i``, the engine takes or refuses
+it, and the new state holds from the next cycle (``status_o``, registered, one cycle later).
+A PAUSE or STOP that waits already holds the engine's new prefetches and list reads from the
+cycle after ``cmd_valid_i`` (a request granted into the unit's output register before that is
+still sent, when the crossbar takes it).
+While a command waits, the intake lets only the earlier events through to E1, so no later
+event is decided before it. Each event carries a one-bit command generation for this, and the
+engine counts its events in flight per generation. A command ``LPF_CMD_NONE`` is ignored. A
+command strobe while an earlier command still waits is refused (``REF_STATE``; the waiting one
+is unaffected); commands written through the register port are far enough apart for this not
+to happen (several APB cycles each). A refused command changes nothing but
+``status.refused`` (the reason, below), which holds until the next command that is taken
+(which clears it to ``REF_NONE``).
 
 .. list-table::
    :header-rows: 1

@@ -124,16 +124,45 @@ module axl_lpf_engine #(
     end
   end
 
+  // A command waits in its register until every event strobed up to its own strobe cycle (its
+  // generation, cmd_gen_q) has passed E2; it acts in the cycle it finds none left (cmd_act). A
+  // command strobe while another one waits is refused (cmd_busy_ref).
+  logic cmd_in;  // a command enters the register
+  logic cmd_act;  // the registered command is taken or refused in this cycle
+  logic cmd_busy_ref;  // a command strobe found the register occupied
+  logic gen_q;  // command generation of this cycle's events
+  logic cmd_gen_q;  // generation of the events before the registered command
+  logic [1:0][OccW-1:0] occ_q;  // events between strobe and the end of E2, per generation
+  logic [1:0][OccW-1:0] occ_d;
+  logic [BankW:0] evt_in_n;
+  logic [1:0][BankW:0] evt_drop_n;
+
+  assign cmd_act = cmd_q_valid && (occ_q[cmd_gen_q] == '0);
+  // A PAUSE or STOP that waits for its events already holds new prefetches and list reads.
+  logic issue_hold;
+  assign cmd_in = cmd_valid_i && (cmd_i.op != LPF_CMD_NONE) && (!cmd_q_valid || cmd_act);
+  assign cmd_busy_ref = cmd_valid_i && (cmd_i.op != LPF_CMD_NONE) && cmd_q_valid && !cmd_act;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_cmd_valid
     if (!rst_ni) begin
       cmd_q_valid <= 1'b0;
+      gen_q <= 1'b0;
+      cmd_gen_q <= 1'b0;
+      occ_q <= '0;
     end else begin
-      cmd_q_valid <= cmd_valid_i && (cmd_i.op != LPF_CMD_NONE);
+      if (cmd_in) begin
+        cmd_q_valid <= 1'b1;
+        cmd_gen_q <= gen_q;
+        gen_q <= !gen_q;
+      end else if (cmd_act) begin
+        cmd_q_valid <= 1'b0;
+      end
+      occ_q <= occ_d;
     end
   end
 
   always_ff @(posedge clk_i) begin : p_cmd_data
-    if (cmd_valid_i) begin
+    if (cmd_in) begin
       cmd_q <= cmd_i;
       chk_q <= chk_d;
     end
@@ -177,7 +206,8 @@ module axl_lpf_engine #(
     pause_take = 1'b0;
     refused_d = refused_q;
     quiet_ok = !busy && ((state_q == LPF_ST_IDLE) || (state_q == LPF_ST_ERROR));
-    if (cmd_q_valid) begin
+    if (cmd_busy_ref) refused_d = LPF_REF_STATE;
+    if (cmd_act) begin
       refused_d = LPF_REF_NONE;
       case (cmd_q.op)
         LPF_CMD_START: begin
@@ -226,7 +256,7 @@ module axl_lpf_engine #(
       LPF_ST_PAUSED: begin
         if (stop_take) state_d = LPF_ST_STOPPING;
         else if (restore_take) state_d = LPF_ST_PAUSED;
-        else if (cmd_q_valid && (cmd_q.op == LPF_CMD_RESUME)) state_d = LPF_ST_RUN;
+        else if (cmd_act && (cmd_q.op == LPF_CMD_RESUME)) state_d = LPF_ST_RUN;
       end
       LPF_ST_STOPPING: begin
         if (!busy && !pending) state_d = LPF_ST_IDLE;
@@ -288,7 +318,7 @@ module axl_lpf_engine #(
       .start_line_i(restore_take ? cmd_q.play_line : '0),
       .start_slot_i(restore_take ? cmd_q.play_slot : '0),
       .buf_i       (cfg_i.lbuf[play_buf_sel]),
-      .run_i       (running && play_mode),
+      .run_i       (running && play_mode && !issue_hold),
       .win_lo_i    (cfg_i.win_lo),
       .csr_i       (csr_i),
       .rd_valid_o  (rd_valid),
@@ -376,7 +406,12 @@ module axl_lpf_engine #(
       .cfg_i      (cfg_i),
       .evt_valid_i(evt_valid_i),
       .evt_i      (evt_i),
+      .gen_i      (gen_q),
+      .hold_i     (cmd_q_valid),
+      .hold_gen_i (cmd_gen_q),
       .drop_o     (evt_drop),
+      .in_n_o     (evt_in_n),
+      .drop_n_o   (evt_drop_n),
       .out_valid_o(e1_valid),
       .out_ready_i(e1_ready),
       .out_o      (e1)
@@ -421,6 +456,14 @@ module axl_lpf_engine #(
   );
 
   assign e2_act = e2_valid_q && running;
+
+  // Events in flight per generation: in at the strobe, out at a drop or at the end of E2.
+  always_comb begin : p_occ_d
+    for (int unsigned g = 0; g < 2; g++) begin
+      occ_d[g] = occ_q[g] + ((gen_q == 1'(g)) ? OccW'(evt_in_n) : '0) - OccW'(evt_drop_n[g]) -
+          OccW'(e2_adv && (e2_q.gen == 1'(g)));
+    end
+  end
   assign e2_rec = e2_act && rec_mode && !e2_q.write;
   assign e2_stall = e2_rec && !rec_ready;
   assign e2_adv = e2_valid_q && !e2_stall;
@@ -486,8 +529,9 @@ module axl_lpf_engine #(
   logic [PartW-1:0] last_part_q;
   logic [PtrW-1:0] i_adv;  // issue pointer after this cycle's issue or skip
 
-  assign depth   = (cfg_i.depth > DepthW'(MaxDepth)) ? DepthW'(MaxDepth) : cfg_i.depth;
-  assign pf_elig = cand_vld_q && running && play_mode && (dist_i < PtrW'(depth));
+  assign depth = (cfg_i.depth > DepthW'(MaxDepth)) ? DepthW'(MaxDepth) : cfg_i.depth;
+  assign issue_hold = cmd_q_valid && ((cmd_q.op == LPF_CMD_PAUSE) || (cmd_q.op == LPF_CMD_STOP));
+  assign pf_elig = cand_vld_q && running && !issue_hold && play_mode && (dist_i < PtrW'(depth));
   assign pf_skip = pf_elig && cand_spm_q;
 
   axl_prio_enc #(
@@ -779,6 +823,9 @@ module axl_lpf_engine #(
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ASSERT(a_ring_count, count <= RingCnt)
+  `AXL_ASSERT(a_occ_bound,
+              (occ_q[0] <= OccW'(3 * NumBanks + 2)) && (occ_q[1] <= OccW'(3 * NumBanks + 2)))
+  `AXL_ASSERT(a_e2_gen, e2_valid_q && cmd_q_valid |-> (e2_q.gen == cmd_gen_q))
   `AXL_ASSERT(a_issue_in_ring, dist_i <= count)
   `AXL_ASSERT(a_vld_count, $countones(vld_q) == int'(count))
   `AXL_ASSERT(a_gnt_offered, gnt_i |-> req_valid_o)

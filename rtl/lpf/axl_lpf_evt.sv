@@ -8,6 +8,10 @@
 // Latency: an event is in out_o two cycles after its strobe when its FIFO is empty and the
 // output register is free. Handshake: out_valid_o/out_ready_i, valid/ready, out_valid_o from a
 // flop. The engine's state is not looked at here: the engine decides an event's fate at E2.
+// Each event carries the engine's command generation of its strobe cycle; while a command
+// waits for the events before it (hold_i), only FIFO heads of that older generation compete,
+// so that no later event passes an earlier one of another bank. The unit counts the events it
+// takes (in_n_o, all of generation gen_i) and those it drops, by generation (drop_n_o).
 `include "axl_assert.svh"
 
 module axl_lpf_evt #(
@@ -24,7 +28,12 @@ module axl_lpf_evt #(
     // Events from the banks
     input logic [NumBanks-1:0] evt_valid_i,  // event strobe per bank
     input axl_lpf_pkg::axl_lpf_event_t [NumBanks-1:0] evt_i,  // event per bank
+    input logic gen_i,  // command generation of this cycle's events
+    input logic hold_i,  // a command waits for the events of generation hold_gen_i
+    input logic hold_gen_i,  // that generation
     output logic drop_o,  // an event of the engine was dropped at a full FIFO
+    output logic [axl_pkg::BankW:0] in_n_o,  // events of the engine strobed in this cycle
+    output logic [1:0][axl_pkg::BankW:0] drop_n_o,  // events dropped, per generation
     // Event toward the match stages
     output logic out_valid_o,  // event valid (stage E1)
     input logic out_ready_i,  // the engine takes it
@@ -68,6 +77,7 @@ module axl_lpf_evt #(
     // has six zero bits, so the low six bits pass and the upper 18 bits are subtracted.
     always_comb begin : p_f_d
       f_d[k].kind = evt_i[k].pf.kind;
+      f_d[k].gen = gen_i;
       f_d[k].write = evt_i[k].write;
       f_d[k].part = evt_i[k].pf.part;
       f_d[k].value = {
@@ -115,9 +125,19 @@ module axl_lpf_evt #(
 
   assign drop_o = |drop;
 
+  always_comb begin : p_counts
+    in_n_o   = '0;
+    drop_n_o = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      in_n_o = in_n_o + (BankW + 1)'(mine[k]);
+      if (drop[k]) drop_n_o[f_q[k].gen] = drop_n_o[f_q[k].gen] + (BankW + 1)'(1'b1);
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Stage A: arbitration into the output register
   // ---------------------------------------------------------------------------------------------
+  logic         [NumBanks-1:0] heads;  // FIFO heads that may compete
   logic         [NumBanks-1:0] gnt;
   logic         [BankIdxW-1:0] gnt_idx;
   logic                        gnt_valid;
@@ -131,12 +151,16 @@ module axl_lpf_evt #(
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (fifo_out_valid),
+      .req_i      (heads),
       .advance_i  (load),
       .gnt_o      (gnt),
       .gnt_idx_o  (gnt_idx),
       .gnt_valid_o(gnt_valid)
   );
+
+  for (genvar k = 0; k < NumBanks; k++) begin : gen_heads
+    assign heads[k] = fifo_out_valid[k] && (!hold_i || (fifo_out[k].gen == hold_gen_i));
+  end
 
   assign load     = gnt_valid && (!out_valid_q || out_ready_i);
   assign fifo_pop = load ? gnt : '0;

@@ -16,6 +16,7 @@ package axl_lpf_pkg;
   localparam int unsigned ListRdLines = 2;  // list lines read ahead per engine
   localparam int unsigned ListWrLines = 2;  // record buffer lines per engine
   localparam int unsigned EvtFifoDepth = 2;  // intake FIFO entries per engine and bank
+  localparam int unsigned OccW = 5;  // count of events in an engine's intake and E1, E2
 
   // ---------------------------------------------------------------------------------------------
   // List format
@@ -169,6 +170,7 @@ package axl_lpf_pkg;
   // An event of one engine after intake (stages E1 and E2).
   typedef struct packed {
     axl_pkg::axl_pf_event_e    kind;
+    logic                      gen;    // command generation at the event's strobe
     logic                      write;  // write or atomic: matched, not recorded
     logic [axl_pkg::PartW-1:0] part;
     logic [EntryW-1:0]         value;  // entry value of the event's line

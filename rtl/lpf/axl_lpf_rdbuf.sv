@@ -308,7 +308,10 @@ module axl_lpf_rdbuf #(
   `AXL_ASSERT(a_gnt_offered, rd_gnt_i |-> rd_valid_o)
   `AXL_ASSERT(a_no_overwrite, rd_gnt_i |-> !issued_q[wslot_q] && !full_q[wslot_q])
   `AXL_ASSERT(a_idx_bound, u_take |-> (uidx_q < SlotW'(EntriesPerLine)))
-  `AXL_ASSERT_HANDSHAKE(a_push_stable, push_valid_o, push_ready_i, push_o)
+  // An offered entry stays until taken, except at a clear (its position fields are its own; the
+  // bank and the scratchpad flag follow the register values).
+  `AXL_ASSERT(a_push_stable, push_valid_o && !push_ready_i && !clear_i |=> push_valid_o && $stable
+                             ({u1_value_q, u1_line_q, u1_slot_q}))
   `AXL_ASSERT_KNOWN(a_known_valid, {rd_valid_o, push_valid_o, err_valid_o})
   /* verilator lint_on SYNCASYNCNET */
 
