@@ -52,7 +52,7 @@ Files and parameters
      - top of the unit: the engines, the per-bank prefetch credits, the request arbiter and
        output register, response routing; interface assertions
    * - ``rtl/lpf/axl_lpf_evt.sv``
-     - event intake of one engine: filter per bank, per-bank FIFOs, round-robin arbiter
+     - event intake of one engine: filter per bank, ordered event queue
    * - ``rtl/lpf/axl_lpf_engine.sv``
      - one engine: command and state, match stages, record, prefetch candidate, slots
    * - ``rtl/lpf/axl_lpf_rdbuf.sv``
@@ -108,9 +108,9 @@ Parameters of ``axl_lpf``: ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``CfgGateway
      - record buffer lines per engine (filling, or closed and waiting to be taken); a line's
        slot is free again once the unit takes its write, whose tag (0 or 1) stays busy until
        the answer
-   * - ``EvtFifoDepth``
-     - 2
-     - intake FIFO entries per engine and bank
+   * - ``QueueDepth`` (in ``axl_lpf_evt``)
+     - 8 (four banks), 4 (one or two)
+     - ordered event queue entries per engine
 
 List format
 -----------
@@ -378,18 +378,19 @@ Event order and latencies
 -------------------------
 
 Event order
-  Each engine takes at most one event per cycle. Events of the banks in one cycle enter the
-  engine's per-bank FIFOs; a round-robin arbiter over the FIFO heads (bank 0 first after reset)
-  picks one per cycle. Events from one bank keep their order. A FIFO that is full drops the
-  event (PMU ``evt_drop``); the FIFOs fill only when the engine stalls (a record line cannot be
-  written, below) or when more than one bank sends events every cycle for a while.
+  Each engine takes at most one event per cycle, in strobe order: events of one cycle in bank
+  index order, after every event of earlier cycles. The events of a cycle enter the engine's
+  ordered queue together (up to ``NumBanks`` per cycle); those that find no free position are
+  dropped (PMU ``evt_drop``), the lower banks' first. The queue fills only when the engine
+  stalls (a record line cannot be written, below) or when more than one bank sends events every
+  cycle for a while.
 
 Pipeline of an event
   - cycle 0: ``evt_valid_i[k]``;
   - F (end of cycle 0): the filter result and the entry value (``line - (win_lo << 6)``) are
-    registered per engine and bank; the FIFO takes it;
-  - A (cycle 1): arbiter over the FIFO heads (a FIFO is fall-through when empty) into the E1
-    register;
+    registered per engine and bank; the queue takes it in cycle 1;
+  - A (cycle 1): the queue head, or with the queue empty the cycle's first event, into the E1
+    register (the cycle's other events enter the queue);
   - E1 (cycle 2): the event's entry value is compared with every ring entry (the ring as written
     in this cycle), registered;
   - E2 (cycle 3): the window of 8 from ``m``, first match, pointer update at the clock edge; the
@@ -475,9 +476,10 @@ All records are in ``axl_lpf_pkg`` unless marked ``axl_pkg``.
 Request fields
   ``tag = {engine[1:0], idx[3:0]}``: ``idx`` is the prefetch slot (PREFETCH), the read-ahead
   line slot (READ, SPM_READ; 0 or 1) or the list write tag (WRITE, SPM_WRITE; 0 or 1, used in
-  turn: two list writes in flight per engine at most); the response's ``op`` tells them apart. List accesses: ``addr = lbuf.base + 64 n``, ``part =
-  cfg.part`` (0 when not bound), hint ``AXL_PF_NONE``, ``qos = 0``, ``prot = cfg.prot``,
-  ``alloc = cfg.alloc``, ``need_words = 0`` (whole line); in the scratchpad window ``op`` is
+  turn: two list writes in flight per engine at most); the response's ``op`` tells them
+  apart. List accesses: ``addr = lbuf.base + 64 n``, ``part = cfg.part`` (0 when not bound),
+  hint ``AXL_PF_NONE``, ``qos = 0``, ``prot = cfg.prot``, ``alloc = cfg.alloc``,
+  ``need_words = 0`` (whole line); in the scratchpad window ``op`` is
   SPM_READ or SPM_WRITE with ``bank_valid = 1``, ``bank`` and ``way`` decoded as the front end
   does (architecture, "Scratchpad window"); otherwise ``bank_valid = 0`` (the crossbar hashes).
   Every other field is zero; ``wstrb`` is all ones and ``wdata`` the line for a write.
@@ -500,7 +502,7 @@ Status, PMU and budget figures
 - PMU strobes are per engine; ``pf_issued`` on the handshake of a prefetch, ``list_rd`` and
   ``list_wr`` on the handshake of a list read or write; the others in the cycle the engine
   decides them (E2 for ``match``, ``match_miss``, ``pf_useful``, ``pf_late``, ``rec``; the
-  response cycle for ``pf_dropped``; the FIFO push cycle for ``evt_drop``).
+  response cycle for ``pf_dropped``; the queue push cycle (cycle 1) for ``evt_drop``).
 - List traffic per pass: one line per 21 recorded entries (4.8% of one line per demand miss),
   and the same for replay; 9.5% for a ``REPLAY_RECORD`` pass, within the 10% of the target
   (task targets); none toward memory with the list in the scratchpad window.
@@ -524,8 +526,9 @@ Per module, with the macros of ``axl_assert.svh``:
   credit rule, a prefetch answer only for a bank with one outstanding, per-bank counts never
   above ``NumMshr``, arbiter grant one-hot, known valid; parameter checks (configuration,
   ``NumEngines``, tag layout).
-- ``axl_lpf_evt``: drop only with a full FIFO, grant one-hot, output handshake stability, known
-  outputs; the entry width covers the largest window.
+- ``axl_lpf_evt``: queue count bounded, drop only with the queue full, one bypass candidate, no
+  pop together with a bypass, output handshake stability, known outputs; the entry width covers
+  the largest window and the queue one cycle's events.
 - ``axl_lpf_engine``: ring count bounded and equal to the valid positions, issue pointer within
   the ring, a grant only of an offer, a prefetch only into a free slot, under the credit rule,
   within ``MaxDepth`` and never of an entry in the scratchpad window, a prefetch answer only for
@@ -572,6 +575,24 @@ branch):
   unaligned base, window outside the map, buffer across the scratchpad window edge), the PMU
   events into the counters' event selection, the error flag into the error interrupt.
 - Top level: the unit, one ``axl_fe_spm_map`` for its slot table, the wiring above.
+
+Known limitations
+-----------------
+
+- Synchronization is only as wide as the match window: when the demand runs more than seven
+  entries past the match pointer (software enters the segment before ``ready``, or more than
+  seven recorded misses in a row do not recur), no later event matches and the engine prefetches
+  nothing more in the pass (``match_miss`` on every event). There is no resynchronization
+  search beyond the window.
+- An event that finds the intake queue full is lost (``evt_drop``); it is neither recorded nor
+  matched.
+- An engine issues at most one prefetch every other cycle (candidate register reload).
+- The read-ahead may read one list line past the end mark (never decoded, its errors ignored).
+- The scratchpad flag of an entry is taken when the entry enters the ring; a change of
+  ``SPM_BASE`` during a pass applies to later entries only.
+- The unit is not connected at the top level (section "Integration"); the task's coverage,
+  accuracy and traffic targets are top-level figures on Gateway and have not been measured.
+- Timing at 500 MHz is not measured (no synthesis of the unit has been run).
 
 What was run
 ------------

@@ -2,16 +2,18 @@
 //
 // Stage F: each bank's event is checked against the engine's binding (kind, list hint, source
 // port, partition, page window) and, when it belongs to the engine, registered with its entry
-// value (line address minus the window's first line, 24 bits). The register feeds a two-entry
-// fall-through FIFO per bank; an event that finds its FIFO full is dropped (drop_o). Stage A: a
-// round-robin arbiter over the FIFO heads loads the output register (stage E1 of the engine).
-// Latency: an event is in out_o two cycles after its strobe when its FIFO is empty and the
+// value (line address minus the window's first line, 24 bits). Stage A: the events of one cycle
+// enter an ordered queue of QueueDepth entries in bank order (up to NumBanks per cycle), so
+// that the engine takes every event in strobe order, banks in index order within a cycle; the
+// events that find no space are dropped (drop_o). The head (or, with the queue empty, the
+// first event of the cycle) loads the output register (stage E1 of the engine).
+// Latency: an event is in out_o two cycles after its strobe when the queue is empty and the
 // output register is free. Handshake: out_valid_o/out_ready_i, valid/ready, out_valid_o from a
 // flop. The engine's state is not looked at here: the engine decides an event's fate at E2.
 // Each event carries the engine's command generation of its strobe cycle; while a command
-// waits for the events before it (hold_i), only FIFO heads of that older generation compete,
-// so that no later event passes an earlier one of another bank. The unit counts the events it
-// takes (in_n_o, all of generation gen_i) and those it drops, by generation (drop_n_o).
+// waits for the events before it (hold_i), only an event of that older generation may load the
+// output register. The unit counts the events it takes (in_n_o, all of generation gen_i) and
+// those it drops, by generation (drop_n_o).
 `include "axl_assert.svh"
 
 module axl_lpf_evt #(
@@ -43,9 +45,9 @@ module axl_lpf_evt #(
   import axl_pkg::*;
   import axl_lpf_pkg::*;
 
-  localparam int unsigned EvtW = $bits(axl_lpf_evt_t);
-  localparam int unsigned BankIdxW = idx_w(NumBanks);
-  localparam int unsigned CntW = $clog2(EvtFifoDepth + 1);
+  localparam int unsigned QueueDepth = (NumBanks > 2) ? 8 : 4;  // ordered queue entries
+  localparam int unsigned QIdxW = $clog2(QueueDepth);
+  localparam int unsigned QCntW = QIdxW + 1;
 
   // ---------------------------------------------------------------------------------------------
   // Stage F: binding filter and entry value, registered per bank
@@ -54,16 +56,11 @@ module axl_lpf_evt #(
   logic         [NumBanks-1:0] f_valid_q;
   axl_lpf_evt_t [NumBanks-1:0] f_d;
   axl_lpf_evt_t [NumBanks-1:0] f_q;
-  logic         [NumBanks-1:0] fifo_in_ready;
-  logic         [NumBanks-1:0] fifo_out_valid;
-  logic         [NumBanks-1:0] fifo_pop;
-  axl_lpf_evt_t [NumBanks-1:0] fifo_out;
   logic         [NumBanks-1:0] drop;
 
   for (genvar k = 0; k < NumBanks; k++) begin : gen_bank
     logic [PageW-1:0] page;  // page of the event's line
     logic kind_ok;
-    logic [CntW-1:0] count;  // occupancy, read by an assertion only
 
     assign page = evt_i[k].pf.line[LineAddrW-1:LinesPerPageW];
     assign kind_ok = (evt_i[k].pf.kind == AXL_PFE_DEMAND_MISS) ||
@@ -98,29 +95,6 @@ module axl_lpf_evt #(
       if (mine[k]) f_q[k] <= f_d[k];
     end
 
-    assign drop[k] = f_valid_q[k] && !fifo_in_ready[k];
-
-    axl_fifo #(
-        .Width      (EvtW),
-        .Depth      (EvtFifoDepth),
-        .FallThrough(1'b1)
-    ) u_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (f_valid_q[k]),
-        .in_ready_o (fifo_in_ready[k]),
-        .in_data_i  (f_q[k]),
-        .out_valid_o(fifo_out_valid[k]),
-        .out_ready_i(fifo_pop[k]),
-        .out_data_o (fifo_out[k]),
-        .count_o    (count)
-    );
-
-    // The assertion macros sample the asynchronous reset synchronously in "disable iff".
-    /* verilator lint_off SYNCASYNCNET */
-    `AXL_ASSERT(a_drop_full, drop[k] |-> (32'(count) == EvtFifoDepth))
-    /* verilator lint_on SYNCASYNCNET */
   end
 
   assign drop_o = |drop;
@@ -135,39 +109,80 @@ module axl_lpf_evt #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage A: arbitration into the output register
+  // Stage A: ordered queue and output register
   // ---------------------------------------------------------------------------------------------
-  logic         [NumBanks-1:0] heads;  // FIFO heads that may compete
-  logic         [NumBanks-1:0] gnt;
-  logic         [BankIdxW-1:0] gnt_idx;
-  logic                        gnt_valid;
-  logic                        load;  // the output register takes the granted head
-  logic                        out_valid_d;
-  logic                        out_valid_q;
-  axl_lpf_evt_t                out_q;
+  axl_lpf_evt_t [QueueDepth-1:0] q_q;
+  logic [QIdxW-1:0] rd_q;  // queue head
+  logic [QIdxW-1:0] wr_q;  // next free position
+  logic [QCntW-1:0] cnt_q;  // entries held
+  logic [QCntW-1:0] space;  // free positions at the start of the cycle
+  logic q_empty;
+  logic [NumBanks-1:0] lane_first;  // the cycle's first event (bypass candidate)
+  logic [NumBanks-1:0][QCntW-1:0] rank;  // events of the cycle in lower banks
+  logic out_free;  // the output register may load
+  logic may_load;  // the candidate passes the command hold
+  logic bypass;  // the cycle's first event goes straight to the output register
+  logic pop;  // the head goes to the output register
+  logic [NumBanks-1:0] push;  // event k enters the queue
+  logic [NumBanks-1:0][QIdxW-1:0] push_pos;  // its position
+  logic [QCntW-1:0] n_push;
+  axl_lpf_evt_t cand;  // what the output register may load
+  logic out_valid_d;
+  logic out_valid_q;
+  axl_lpf_evt_t out_q;
 
-  axl_rr_arb #(
-      .N(NumBanks)
-  ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (heads),
-      .advance_i  (load),
-      .gnt_o      (gnt),
-      .gnt_idx_o  (gnt_idx),
-      .gnt_valid_o(gnt_valid)
-  );
+  assign q_empty = (cnt_q == '0);
+  assign space = QCntW'(QueueDepth) - cnt_q;
+  assign out_free = !out_valid_q || out_ready_i;
 
-  for (genvar k = 0; k < NumBanks; k++) begin : gen_heads
-    assign heads[k] = fifo_out_valid[k] && (!hold_i || (fifo_out[k].gen == hold_gen_i));
+  always_comb begin : p_rank
+    logic [QCntW-1:0] c;
+    c = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      rank[k] = c;
+      lane_first[k] = f_valid_q[k] && (c == '0);
+      c = c + QCntW'(f_valid_q[k]);
+    end
   end
 
-  assign load     = gnt_valid && (!out_valid_q || out_ready_i);
-  assign fifo_pop = load ? gnt : '0;
+  always_comb begin : p_cand
+    cand = q_q[rd_q];
+    if (q_empty) begin
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        if (lane_first[k]) cand = f_q[k];
+      end
+    end
+  end
+
+  assign may_load = !hold_i || (cand.gen == hold_gen_i);
+  assign pop = !q_empty && out_free && may_load;
+  assign bypass = q_empty && (f_valid_q != '0) && out_free && may_load;
+
+  // Events of the cycle take the free positions in bank order; with the bypass the first one
+  // skips the queue and the others move down by one.
+  always_comb begin : p_push
+    push = '0;
+    push_pos = '0;
+    n_push = '0;
+    drop = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      logic [QCntW-1:0] r;
+      r = rank[k] - QCntW'(bypass);
+      if (f_valid_q[k] && !(bypass && lane_first[k])) begin
+        if (r < space) begin
+          push[k] = 1'b1;
+          push_pos[k] = wr_q + r[QIdxW-1:0];
+          n_push = n_push + QCntW'(1'b1);
+        end else begin
+          drop[k] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin : p_out_valid
     out_valid_d = out_valid_q;
-    if (load) begin
+    if (pop || bypass) begin
       out_valid_d = 1'b1;
     end else if (out_ready_i) begin
       out_valid_d = 1'b0;
@@ -177,13 +192,22 @@ module axl_lpf_evt #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      rd_q <= '0;
+      wr_q <= '0;
+      cnt_q <= '0;
     end else begin
       out_valid_q <= out_valid_d;
+      rd_q <= rd_q + QIdxW'(pop);
+      wr_q <= wr_q + n_push[QIdxW-1:0];
+      cnt_q <= cnt_q + n_push - QCntW'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin : p_data
-    if (load) out_q <= fifo_out[gnt_idx];
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      if (push[k]) q_q[push_pos[k]] <= f_q[k];
+    end
+    if (pop || bypass) out_q <= cand;
   end
 
   assign out_valid_o = out_valid_q;
@@ -192,6 +216,7 @@ module axl_lpf_evt #(
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
+  `AXL_ELAB_CHECK(gen_chk_queue, QueueDepth >= NumBanks, "the queue must take one cycle's events")
   `AXL_ELAB_CHECK(gen_chk_banks, (NumBanks >= 1) && (NumBanks <= MaxBanks),
                   "NumBanks must be 1 to 4")
   `AXL_ELAB_CHECK(gen_chk_entry, EntryW == WinPagesW + LinesPerPageW,
@@ -199,7 +224,10 @@ module axl_lpf_evt #(
 
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
-  `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt)
+  `AXL_ASSERT(a_cnt_bound, cnt_q <= QCntW'(QueueDepth))
+  `AXL_ASSERT_ONEHOT0(a_first_onehot, lane_first)
+  `AXL_ASSERT_NEVER(a_pop_and_bypass, pop && bypass)
+  `AXL_ASSERT(a_drop_full, (drop != '0) |-> (n_push == space))
   `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o, out_ready_i, out_o)
   `AXL_ASSERT_KNOWN(a_known_valid, out_valid_o)
   `AXL_ASSERT_KNOWN(a_known_drop, drop_o)

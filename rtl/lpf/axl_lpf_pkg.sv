@@ -15,7 +15,6 @@ package axl_lpf_pkg;
   localparam int unsigned RingEntries = 32;  // decoded entries held per engine
   localparam int unsigned ListRdLines = 2;  // list lines read ahead per engine
   localparam int unsigned ListWrLines = 2;  // record buffer lines per engine
-  localparam int unsigned EvtFifoDepth = 2;  // intake FIFO entries per engine and bank
   localparam int unsigned OccW = 5;  // count of events in an engine's intake and E1, E2
 
   // ---------------------------------------------------------------------------------------------
