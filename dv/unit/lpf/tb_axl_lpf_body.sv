@@ -499,14 +499,19 @@ module tb_axl_lpf_body #(
       end
       got = '{pmu[e].rec, pmu[e].match, pmu[e].match_miss, pmu[e].pf_useful, pmu[e].pf_late};
       while (e2_cyc[e].size() > 0 && e2_cyc[e][0] + longint'(E2Lat + E2Slack) < cycle) begin
-        fail($sformatf(
-             "engine %0d: no E2 strobe for the event of cycle %0d (expected %p)",
-             e,
-             e2_cyc[e][0],
-             e2_exp[e][0]
-             ));
+        if (!e2_opt[e][0]) begin
+          fail($sformatf(
+               "engine %0d: no E2 strobe for the event of cycle %0d (expected %p)",
+               e,
+               e2_cyc[e][0],
+               e2_exp[e][0]
+               ));
+        end else if (e2_exp[e][0].rec && eng[e].rec_count > 0) begin
+          eng[e].rec_count--;  // discarded by the stopped engine: not recorded
+        end
         void'(e2_cyc[e].pop_front());
         void'(e2_exp[e].pop_front());
+        void'(e2_opt[e].pop_front());
       end
       if (got != '{0, 0, 0, 0, 0}) begin
         if (e2_exp[e].size() == 0) begin

@@ -84,6 +84,7 @@ task automatic err_format_case(logic [7:0] hdr, int unsigned bad, string what);
   d[63*8+:8] = hdr;
   void'(mem.write(eng[e].buf_line(1'b0, bad), d));
   command(e, mk_cmd(LPF_CMD_START, LPF_MODE_REPLAY, 1'b0));
+  settle(e, 4);
   foreach (ls[i]) begin
     void'(access (ls[i], e, 3'd0));
     pfl.delete(ls[i]);
