@@ -82,7 +82,7 @@ class axl_ref_lpf;
   val_t open[$];  // entries of the open record line
   wr_t wr_exp[$];  // list writes owed, in order
 
-  // Event outcome counters (for the figures)
+  // Event outcome counters of the run since START or RESTORE (for the figures)
   int unsigned n_match;
   int unsigned n_match_miss;
   int unsigned n_rec;
@@ -279,6 +279,10 @@ class axl_ref_lpf;
 
   // Starts the replay part of a run from (n0, skip).
   function void start_play(axl_ref_lpf_mem mem, int unsigned n0, int unsigned skip);
+    n_match = 0;
+    n_match_miss = 0;
+    n_useful = 0;
+    n_late = 0;
     issued.delete();
     m = 0;
     last_iss = -1;
