@@ -303,6 +303,26 @@ Verification gaps
 
    * - Fault
      - State
+   * - List prefetcher: unit bench only
+     - ``axl_lpf`` is checked by its unit bench ``tb_axl_lpf_*`` alone (``doc/test_plan.rst``,
+       "Unit tests"); the unit is not connected at the top level, so the top-level tests of
+       the feature (``perf_list_prefetch`` with the coverage, accuracy and list-traffic
+       targets on Gateway, the list in the scratchpad window, two engines on two ports, errors
+       and reset through the register block) are not written. The bench's ``PERF
+       lpf_unit_coverage`` lines are a unit-level figure (visits whose line had a list
+       prefetch issued before the visit, against the bench's own latencies) with no target of
+       their own; they say nothing about the Gateway targets.
+   * - List prefetcher bench: what it does not check
+     - The model takes each event when the bench sends it and the bench gives a command only
+       once the engine's events are past E2, so a command racing events still in the intake
+       is not exercised; ``evt_drop`` fails the run, so intake drops and E2 stalls (both
+       record lines waiting) are not exercised; E2 strobes are checked 3 to 11 cycles after
+       their event and prefetches against the match pointer as it stood 5 and 8 cycles
+       before, not cycle-exactly; the AxPROT of a prefetch is not stated by the specification
+       and not checked; a change of ``SPM_BASE`` or of the binding during a pass, START in
+       ``ERROR`` with requests in flight and a reset during a list write's answer with data in
+       memory are not exercised. Several events of one engine in one cycle occur only where
+       the stimulus happens to make them (Gateway and the smoke point, several banks).
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
        point. Run here: ``controller/sw_driver`` seed 1 passed on the RTL before the

@@ -1092,7 +1092,7 @@ List prefetcher (``tb_axl_lpf_*``, ``dv/unit/lpf/tb_axl_lpf_body.sv``)
   error; the E2 strobes of every event (``rec``, ``match``, ``match_miss``, ``pf_useful``,
   ``pf_late``) in event order, three to eleven cycles after it; ``pf_issued``, ``list_rd``,
   ``list_wr`` exactly on the handshakes, ``pf_dropped`` in the cycle of the ``pf_drop`` answer
-  or the next; ``evt_drop`` never (the bench sends at most one event per engine per cycle).
+  or the next; ``evt_drop`` never (the bench's pace stays within the intake queue).
   At each quiet point (nothing in flight, ``busy`` clear, no entry left that the model says
   may still be prefetched, 16 cycles in a row) the status against the model: ``state``,
   ``mode``, ``sel``, ``play_end``, ``rec_ovf``, ``rec_line``, ``rec_count``, ``refused``,
@@ -1139,13 +1139,20 @@ List prefetcher (``tb_axl_lpf_*``, ``dv/unit/lpf/tb_axl_lpf_body.sv``)
   ``REPLAY_RECORD`` chase with another engine recording: the whole status zero, no request,
   then a record and a replay). A visit of the chase waits for the one before: 100 cycles after
   a ``DEMAND_MISS``, 10 after a ``PF_HIT``, until the prefetch's answer plus 10 after an
-  ``INFLIGHT_HIT``. Each replay prints ``PERF lpf_unit_coverage``: the fraction of its visits
-  whose line had a list prefetch issued before the visit (``PF_HIT`` or ``INFLIGHT_HIT``), with
-  no target of its own (the targets are the top-level ones).
-  Not covered by this bench: commands given while events of the engine are still before E2,
-  intake drops and E2 stalls (``evt_drop``, both record lines waiting), two events of one
-  engine in one cycle from two banks, a change of ``spm_base`` or of the binding during a pass,
-  START in ``ERROR`` with requests in flight.
+  ``INFLIGHT_HIT``; during the replays of ``chase`` and ``two_engines`` every request is
+  answered after 80 to 120 cycles, as a miss to memory. Each replay prints ``PERF lpf_unit_coverage``: the fraction of its visits
+  whose line had a list prefetch issued before the visit (``PF_HIT`` or ``INFLIGHT_HIT``) and
+  the fraction that found the line resident (``PF_HIT``), with no target of its own (the
+  targets are the top-level ones). The chases of ``two_engines`` and ``chase_pause`` are of
+  ``min(ChaseLines / 2, 2048)`` lines.
+  Events: the bench sends them in the order its stimulus makes them, at most one per bank per
+  cycle and, within a cycle, to each engine in rising bank index (the engine's order), so that
+  the model takes them in the engine's order; a cycle with several events of one engine occurs
+  only where the stimulus makes them (Gateway and the smoke point). Not covered by this bench:
+  commands given while events of the engine are still before E2 (the bench waits), intake drops
+  and E2 stalls (``evt_drop`` fails the run), a change of ``spm_base`` or of the binding during
+  a pass, START in ``ERROR`` with requests in flight, the AxPROT of a prefetch (not stated by the
+  specification), the cycle-exact latency of E2 and of issue (bounds only).
 
 Runs (``make BUILD=... build/.../test/unit/<tb>.<seed>.res``, Verilator 5.052,
 on a loaded shared machine): ``tb_axl_pf_gw``, ``_ctl``, ``_smoke`` seeds 1 and 2 pass. The bank
