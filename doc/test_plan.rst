@@ -1131,8 +1131,9 @@ List prefetcher (``tb_axl_lpf_*``, ``dv/unit/lpf/tb_axl_lpf_body.sv``)
   beyond the ways for a replay and for a record pass; START from ``ERROR`` afterwards);
   ``chase`` (a random permutation of ``CacheLines + CacheLines / 4`` lines drawn from twice as
   many, recorded, replayed in ``REPLAY_RECORD`` so that the new list replaces the old one, the
-  new list replayed, then one visit in eight absent for a ``REPLAY_RECORD`` pass and a replay
-  of the list it wrote; no miss of match where the model finds none); ``two_engines`` (two
+  new list replayed in ``REPLAY_RECORD`` with one visit in eight absent, then (not on Gateway,
+  for run time: 20,480 visits a pass) a replay of the list that pass wrote; no miss of match
+  where the model finds none); ``two_engines`` (two
   engines on two ports with their own windows, lists and chases at once, depths 6 and 10);
   ``chase_pause`` (PAUSE, accesses while paused, RESUME, then PAUSE, save, STOP, RESTORE into
   the same engine, RESUME, to the end); ``reset_active`` (a reset 3,000 to 5,000 cycles into a

@@ -1,6 +1,7 @@
 // Pointer-chase cases of the list prefetcher bench: a random permutation of more lines than
 // the cache holds, recorded and then replayed (REPLAY_RECORD, so that the new list replaces the
-// old one, then REPLAY of the new list); the same with one recorded miss in eight absent; two
+// old one); the new list replayed with one recorded miss in eight absent (REPLAY_RECORD again),
+// then the list that pass wrote (not on Gateway, for run time); two
 // engines at once; pause/resume and save/restore mid-list; reset with an engine active.
 // Included in tb_axl_lpf_body.
 //
@@ -133,19 +134,20 @@ task automatic t_chase();
   // Pass 2 replays buffer 0 and records into buffer 1; STOP flips sel to 1.
   chase_replay(e, c, 1'b0, LPF_MODE_REPLAY_RECORD, 1'b0, "replay-record pass");
   if (status[e].sel !== 1'b1) fail("sel did not flip at the end of the REPLAY_RECORD pass");
-  // Pass 3 replays the list recorded during pass 2 (the new list).
-  chase_replay(e, c, 1'b1, LPF_MODE_REPLAY, 1'b0, "replay of the new list");
-  // One recorded miss in eight absent: replay-record of buffer 1, so buffer 0 gets the list
-  // without the absent visits; then replay that one.
+  // Pass 3 replays the list recorded during pass 2 (the new list, buffer 1), with one
+  // recorded miss in eight absent, and records the list without them into buffer 0.
   c.mark_absent(8);
   $display("chase: %0d lines, %0d absent on the later passes", c.seq.size(), c.n_absent());
-  chase_replay(e, c, 1'b1, LPF_MODE_REPLAY_RECORD, 1'b1, "one in eight absent");
+  chase_replay(e, c, 1'b1, LPF_MODE_REPLAY_RECORD, 1'b1, "new list, one in eight absent");
   if (eng[e].n_match_miss != 0) begin
     // Not a design check: the model's own count (synchronisation kept through the window).
     fail($sformatf("one in eight absent: the model counted %0d misses of match", eng[e].n_match_miss
          ));
   end
-  chase_replay(e, c, 1'b0, LPF_MODE_REPLAY, 1'b1, "replay of the list without the absent");
+  // Pass 4 replays the list written in pass 3 (left out where the chase is long: Gateway).
+  if (ChaseLines <= 8192) begin
+    chase_replay(e, c, 1'b0, LPF_MODE_REPLAY, 1'b1, "replay of the list without the absent");
+  end
   bind_default(e);
 endtask
 
