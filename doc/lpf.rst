@@ -601,7 +601,20 @@ What was run
   ``-Weverything``, Gateway, ``NumEngines`` = 4): clean. The same two tools on the unit under a
   wrapper with ``CfgController`` and ``CfgSmoke`` (outside the repository): no message on
   ``rtl/lpf``. ``make elab-units`` target ``build/<b>/elab/unit/axl_lpf/ok`` (Yosys and slang):
-  clean. Verible format and line-length checks on ``rtl/lpf``: clean.
-- No test of the unit is in the repository: its reference model and unit bench are written
-  separately from this document. Nothing has been synthesized; no figure of this document is
-  measured.
+  clean. Verible format and line-length checks on
+  ``rtl/lpf``: clean.
+- The unit bench and reference model (``dv/unit/lpf``, ``dv/model/axl_ref_lpf*.svh``) are
+  written separately from this document and are not in this branch. Run against this RTL
+  (Verilator 5.052, C++ at ``-O0``, each case alone with ``+seed=1 +lpf_case=NAME``): on
+  Controller, the smoke point and Gateway every case passes except ``errors`` (chase on
+  Gateway not finished at the time of writing; it passes on Controller and the smoke point).
+  The failures of ``errors`` are of three kinds: demand events sent right after START while the
+  model has the list loaded at once (this document: matching uses loaded entries only; software
+  waits for ``ready``), an event near an error that the bench marks optional but still
+  requires, and the recorded count of an event in flight at a list write's failing answer
+  (decided at E2 here, by the bench at its strobe).
+- Unit-level figures printed by that bench (``PERF lpf_unit_coverage``, no target of their
+  own; the task's targets are top-level): Gateway, two engines at once, 69.0% and 77.2% of 2,048
+  visits found the list prefetch resident (depths 6 and 10); pause, resume, save and restore,
+  100.0%. Controller (four MSHRs, one bank), chase passes, 21.6% to 30.4%.
+- Nothing has been synthesized; no figure of this document is measured otherwise.
