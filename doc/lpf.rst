@@ -605,16 +605,17 @@ What was run
   ``rtl/lpf``: clean.
 - The unit bench and reference model (``dv/unit/lpf``, ``dv/model/axl_ref_lpf*.svh``) are
   written separately from this document and are not in this branch. Run against this RTL
-  (Verilator 5.052, C++ at ``-O0``, each case alone with ``+seed=1 +lpf_case=NAME``): on
-  Controller, the smoke point and Gateway every case passes except ``errors`` (chase on
-  Gateway not finished at the time of writing; it passes on Controller and the smoke point).
-  The failures of ``errors`` are of three kinds: demand events sent right after START while the
-  model has the list loaded at once (this document: matching uses loaded entries only; software
-  waits for ``ready``), an event near an error that the bench marks optional but still
-  requires, and the recorded count of an event in flight at a list write's failing answer
-  (decided at E2 here, by the bench at its strobe).
-- Unit-level figures printed by that bench (``PERF lpf_unit_coverage``, no target of their
-  own; the task's targets are top-level): Gateway, two engines at once, 69.0% and 77.2% of 2,048
-  visits found the list prefetch resident (depths 6 and 10); pause, resume, save and restore,
-  100.0%. Controller (four MSHRs, one bank), chase passes, 21.6% to 30.4%.
+  (Verilator 5.052, C++ at ``-O0``, the bench's runs ``unit/tb_axl_lpf_<cfg>.<seed>`` through
+  ``dv/scripts/run_test.sh`` as ``make test`` runs them): Controller seeds 1 and 2 and the
+  smoke point seed 1 passed (Controller seed 1: 10,947 checks). On Gateway each case was run
+  alone with ``+seed=1 +lpf_case=NAME`` on an earlier version of the bench: every case passed
+  except ``errors``, whose failures were the bench's and are fixed in its later version (the
+  Controller ``errors`` case of the later version passed).
+- Unit-level figures printed by that bench (``PERF lpf_unit_coverage``: visits whose line was
+  resident when visited, against the bench's 100-cycle memory and 10-cycle hits; no target of
+  their own, the task's targets are top-level): Gateway chase of 20,480 lines at depth 8,
+  65.3% on the replay-record pass and on the replay of the new list, 60.3% with one recorded
+  miss in eight absent; two engines at once, 69.0% and 77.2% (depths 6 and 10); pause,
+  resume, save and restore, 100.0%. Controller (four MSHRs, one bank), chase passes, 21.6% to
+  30.4%: its prefetch credits (three per bank at a reserve of one) bound the lines in flight.
 - Nothing has been synthesized; no figure of this document is measured otherwise.
