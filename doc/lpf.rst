@@ -601,7 +601,21 @@ What was run
   ``-Weverything``, Gateway, ``NumEngines`` = 4): clean. The same two tools on the unit under a
   wrapper with ``CfgController`` and ``CfgSmoke`` (outside the repository): no message on
   ``rtl/lpf``. ``make elab-units`` target ``build/<b>/elab/unit/axl_lpf/ok`` (Yosys and slang):
-  clean. Verible format and line-length checks on ``rtl/lpf``: clean.
-- No test of the unit is in the repository: its reference model and unit bench are written
-  separately from this document. Nothing has been synthesized; no figure of this document is
-  measured.
+  clean. Verible format and line-length checks on
+  ``rtl/lpf``: clean.
+- The unit bench and reference model (``dv/unit/lpf``, ``dv/model/axl_ref_lpf*.svh``) are
+  written separately from this document and are not in this branch. Run against this RTL
+  (Verilator 5.052, C++ at ``-O0``, the bench's runs ``unit/tb_axl_lpf_<cfg>.<seed>`` through
+  ``dv/scripts/run_test.sh`` as ``make test`` runs them): Controller seeds 1 and 2 and the
+  smoke point seed 1 passed (Controller seed 1: 10,947 checks). On Gateway each case was run
+  alone with ``+seed=1 +lpf_case=NAME`` on an earlier version of the bench: every case passed
+  except ``errors``, whose failures were the bench's and are fixed in its later version (the
+  Controller ``errors`` case of the later version passed).
+- Unit-level figures printed by that bench (``PERF lpf_unit_coverage``: visits whose line was
+  resident when visited, against the bench's 100-cycle memory and 10-cycle hits; no target of
+  their own, the task's targets are top-level): Gateway chase of 20,480 lines at depth 8,
+  65.3% on the replay-record pass and on the replay of the new list, 60.3% with one recorded
+  miss in eight absent; two engines at once, 69.0% and 77.2% (depths 6 and 10); pause,
+  resume, save and restore, 100.0%. Controller (four MSHRs, one bank), chase passes, 21.6% to
+  30.4%: its prefetch credits (three per bank at a reserve of one) bound the lines in flight.
+- Nothing has been synthesized; no figure of this document is measured otherwise.
