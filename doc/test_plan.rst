@@ -1160,10 +1160,11 @@ List prefetcher (``tb_axl_lpf_*``, ``dv/unit/lpf/tb_axl_lpf_body.sv``)
   limitations": ``tb_axl_lpf_ctl`` seeds 1 and 2 pass (Controller: the chase's visits all had
   a prefetch issued ahead, 21% to 32% found the line resident, since the single bank's three
   prefetch credits at 80 to 120 cycles per answer limit the rate); ``tb_axl_lpf_smoke`` seed 1
-  passes (100% with a prefetch issued ahead, 60% to 65% resident). The form of the bench before
-  the fourth chase pass was left out on Gateway passed ``tb_axl_lpf_gw`` seed 1 in 784 s
-  (100% of 20,480 visits with a prefetch issued ahead, 65% resident; one in eight absent, 100%
-  and 60%). On earlier RTL of the unit the bench stopped at two of its assertions, both
+  passes (100% with a prefetch issued ahead, 60% to 65% resident); ``tb_axl_lpf_gw`` seed 1
+  passes in 145 s (130,664 checks; chase of 20,480 visits: 100% with a prefetch issued ahead,
+  65.2% resident; the new list with one in eight absent, 17,920 visits: 100% and 59.7%; two
+  engines at depths 6 and 10: 68.8% and 77.7% resident). The form of the bench with a fourth
+  chase pass on Gateway passed seed 1 in 784 s under heavier load. On earlier RTL of the unit the bench stopped at two of its assertions, both
   on legal programming: ``a_line_bound`` of the record buffer when a buffer length was written
   below the last record line in ``IDLE``, and ``a_push_stable`` of the read-ahead at a START or
   RESTORE after the STOP of a replay; neither fires on the RTL above.
