@@ -593,6 +593,11 @@ Known limitations
 - The unit is not connected at the top level (section "Integration"); the task's coverage,
   accuracy and traffic targets are top-level figures on Gateway and have not been measured.
 - Timing at 500 MHz is not measured (no synthesis of the unit has been run).
+- Depth: a chase that visits a resident line every ``T`` cycles needs about ``L / T`` lines in
+  flight ahead of the match, ``L`` the prefetch latency (about 160 cycles at a 100-cycle
+  memory, as for the stream prefetcher): about 13 at ``T`` = 12, close to ``MaxDepth`` = 16.
+  The unit bench's chase at depth 8 finds 65% of its visits resident ("What was run"); whether
+  the task's 90% coverage is reached at depth 16 on Gateway is not measured.
 
 What was run
 ------------
@@ -606,16 +611,14 @@ What was run
 - The unit bench and reference model (``dv/unit/lpf``, ``dv/model/axl_ref_lpf*.svh``) are
   written separately from this document and are not in this branch. Run against this RTL
   (Verilator 5.052, C++ at ``-O0``, the bench's runs ``unit/tb_axl_lpf_<cfg>.<seed>`` through
-  ``dv/scripts/run_test.sh`` as ``make test`` runs them): Controller seeds 1 and 2 and the
-  smoke point seed 1 passed (Controller seed 1: 10,947 checks). On Gateway each case was run
-  alone with ``+seed=1 +lpf_case=NAME`` on an earlier version of the bench: every case passed
-  except ``errors``, whose failures were the bench's and are fixed in its later version (the
-  Controller ``errors`` case of the later version passed).
+  ``dv/scripts/run_test.sh`` as ``make test`` runs them): Controller seeds 1 and 2, the
+  smoke point seed 1 and Gateway seed 1 passed (Controller seed 1: 10,947 checks; Gateway
+  seed 1: 209,298 checks, 250 s). Gateway seed 2 was not run.
 - Unit-level figures printed by that bench (``PERF lpf_unit_coverage``: visits whose line was
   resident when visited, against the bench's 100-cycle memory and 10-cycle hits; no target of
-  their own, the task's targets are top-level): Gateway chase of 20,480 lines at depth 8,
-  65.3% on the replay-record pass and on the replay of the new list, 60.3% with one recorded
-  miss in eight absent; two engines at once, 69.0% and 77.2% (depths 6 and 10); pause,
+  their own, the task's targets are top-level), Gateway seed 1: chase of 20,480 lines at depth
+  8, 65.2% on the replay-record pass and 65.3% on the replay of the new list, 60.0% with one
+  recorded miss in eight absent; two engines at once, 67.1% and 77.5% (depths 6 and 10); pause,
   resume, save and restore, 100.0%. Controller (four MSHRs, one bank), chase passes, 21.6% to
   30.4%: its prefetch credits (three per bank at a reserve of one) bound the lines in flight.
 - Nothing has been synthesized; no figure of this document is measured otherwise.
