@@ -20,6 +20,7 @@ module axl_lpf #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Registers, per engine
     input axl_lpf_pkg::axl_lpf_cfg_t [NumEngines-1:0] cfg_i,  // configuration
     input logic [NumEngines-1:0] cmd_valid_i,  // command strobe
@@ -91,6 +92,7 @@ module axl_lpf #(
         .Cfg(Cfg)
     ) u_engine (
         .clk_i         (clk_i),
+        .test_mode_i   (test_mode_i),
         .rst_ni        (rst_ni),
         .cfg_i         (cfg_i[e]),
         .cmd_valid_i   (cmd_valid_i[e]),

@@ -21,6 +21,7 @@ module axl_lpf_engine #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Registers
     input axl_lpf_pkg::axl_lpf_cfg_t cfg_i,  // configuration of the engine
     input logic cmd_valid_i,  // command strobe
@@ -313,6 +314,7 @@ module axl_lpf_engine #(
       .Cfg(Cfg)
   ) u_rdbuf (
       .clk_i       (clk_i),
+      .test_mode_i (test_mode_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .start_line_i(restore_take ? cmd_q.play_line : '0),
@@ -359,6 +361,7 @@ module axl_lpf_engine #(
 
   axl_lpf_wrbuf u_wrbuf (
       .clk_i        (clk_i),
+      .test_mode_i  (test_mode_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),
       .start_line_i (restore_take ? cmd_q.rec_line : '0),

@@ -17,6 +17,7 @@ module axl_lpf_rdbuf #(
 ) (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Control from the engine
     input logic clear_i,  // drop every line and restart at start_line_i, start_slot_i
     input logic [axl_lpf_pkg::ListLenW-1:0] start_line_i,  // first list line
@@ -151,6 +152,7 @@ module axl_lpf_rdbuf #(
       .Depth(NumSlots)
   ) u_store (
       .clk_i  (clk_i),
+      .test_mode_i(test_mode_i),
       .we_i   (rsp_valid_i),
       .waddr_i(rsp_slot_i),
       .wdata_i(rsp_i.rdata),

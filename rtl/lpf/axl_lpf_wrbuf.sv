@@ -17,6 +17,7 @@
 module axl_lpf_wrbuf (
     input logic clk_i,  // clock
     input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test mode
     // Control from the engine
     input logic clear_i,  // restart at start_line_i with an empty open line
     input logic [axl_lpf_pkg::ListLenW-1:0] start_line_i,  // next list line to write
@@ -129,6 +130,7 @@ module axl_lpf_wrbuf (
       .Depth(NumSlots)
   ) u_buf (
       .clk_i  (clk_i),
+      .test_mode_i(test_mode_i),
       .we_i   (e_write || c_write),
       .waddr_i(oslot_q),
       .wdata_i(wdata),

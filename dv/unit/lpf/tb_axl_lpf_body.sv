@@ -94,6 +94,7 @@ module tb_axl_lpf_body #(
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .test_mode_i   (1'b0),
       .cfg_i         (cfg),
       .cmd_valid_i   (cmd_valid),
       .cmd_i         (cmd),
