@@ -25,16 +25,16 @@ module axl_ram_2p #(
     localparam int unsigned Bytes = (Width + 7) / 8,  // byte lanes of axl_ram_2p_be
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
-    input  logic             clk_i,    // clock
-    input logic test_mode_i,  // scan test mode
+    input  logic             clk_i,        // clock
+    input  logic             test_mode_i,  // scan test mode
     // Write port
-    input  logic             we_i,     // write in this cycle
-    input  logic [AddrW-1:0] waddr_i,  // write address
-    input  logic [Width-1:0] wdata_i,  // write data
+    input  logic             we_i,         // write in this cycle
+    input  logic [AddrW-1:0] waddr_i,      // write address
+    input  logic [Width-1:0] wdata_i,      // write data
     // Read port
-    input  logic             re_i,     // read in this cycle
-    input  logic [AddrW-1:0] raddr_i,  // read address
-    output logic [Width-1:0] rdata_o   // read data, one cycle after re_i
+    input  logic             re_i,         // read in this cycle
+    input  logic [AddrW-1:0] raddr_i,      // read address
+    output logic [Width-1:0] rdata_o       // read data, one cycle after re_i
 );
 
   axl_ram_2p_be #(

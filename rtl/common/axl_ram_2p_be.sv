@@ -25,17 +25,17 @@ module axl_ram_2p_be #(
     localparam int unsigned Bytes = (Width + 7) / 8,  // byte lanes of a word
     localparam int unsigned AddrW = axl_pkg::idx_w(Depth)  // address width
 ) (
-    input  logic             clk_i,    // clock
-    input logic test_mode_i,  // scan test mode
+    input  logic             clk_i,        // clock
+    input  logic             test_mode_i,  // scan test mode
     // Write port
-    input  logic             we_i,     // write in this cycle
-    input  logic [AddrW-1:0] waddr_i,  // write address
-    input  logic [Width-1:0] wdata_i,  // write data
-    input  logic [Bytes-1:0] wbe_i,    // 1: write this byte lane
+    input  logic             we_i,         // write in this cycle
+    input  logic [AddrW-1:0] waddr_i,      // write address
+    input  logic [Width-1:0] wdata_i,      // write data
+    input  logic [Bytes-1:0] wbe_i,        // 1: write this byte lane
     // Read port
-    input  logic             re_i,     // read in this cycle
-    input  logic [AddrW-1:0] raddr_i,  // read address
-    output logic [Width-1:0] rdata_o   // read data, one cycle after re_i
+    input  logic             re_i,         // read in this cycle
+    input  logic [AddrW-1:0] raddr_i,      // read address
+    output logic [Width-1:0] rdata_o       // read data, one cycle after re_i
 );
 
 `ifdef AXL_ASAP7
@@ -128,9 +128,9 @@ module axl_ram_2p_be #(
     ) u_rdata (
         .clk_i(clk_i),
         .test_mode_i(test_mode_i),
-        .en_i (re_i),
-        .d_i  (rdata_d),
-        .q_o  (rdata_o)
+        .en_i(re_i),
+        .d_i(rdata_d),
+        .q_o(rdata_o)
     );
 
 `ifndef SYNTHESIS
