@@ -562,9 +562,9 @@ module axl_fe_rob #(
   `AXL_ASSERT_KNOWN(a_known, {amo_ack_valid_o, rd_alloc_avail_o, amo_alloc_gnt_o})
 
 `ifndef AXL_ASSERT_OFF
-  // In-order check per ID, independent of the predecessor pointers: every allocation gets a sequence
-  // number; when a slot is released, no reserved slot of the same ID may be older (the signed
-  // 32-bit difference tells the age).
+  // In-order check per ID, independent of the predecessor pointers: every allocation gets a
+  // sequence number; when a slot is released, no reserved slot of the same ID may be older (the
+  // signed 32-bit difference tells the age).
   logic [31:0] chk_seq_q;
   logic [31:0] chk_slot_seq_q[N];
   logic [N-1:0] chk_older;

@@ -124,9 +124,9 @@ module axl_xbar_voq #(
       // Passed through when the empty queue's request is taken in the same cycle.
       assign q_store[k] = q_push[k] && !(q_empty[k] && out_ready_i[k]);
 
-      // ---------------------------------------------------------------------------------------------
+      // -------------------------------------------------------------------------------------------
       // Data slot of bank k
-      // ---------------------------------------------------------------------------------------------
+      // -------------------------------------------------------------------------------------------
       if (HasData) begin : gen_slot
         logic          slot_write;
         logic          slot_release;  // stored head with data taken: the slot frees
