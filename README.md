@@ -98,6 +98,11 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   bypasses both reset synchronizers; top-level parameter checks whose named message is the first
   and only one for an illegal parameter set (the units are then built with a legal stand-in).
 
+- In development, not part of either configuration: a list prefetcher unit (`rtl/lpf/`,
+  specified in `doc/lpf.rst`) that records a port's read misses into a list in memory and
+  replays it as prefetches; it is checked by its unit bench only (`dv/unit/lpf/`) and is not
+  yet connected to the crossbar, the banks or the register block.
+
 What is not built, what misses its target and which weaknesses are known is listed in
 `doc/known_issues.rst`.
 
@@ -215,7 +220,9 @@ and every test of one configuration:
   `TEST_CONFIGS` of `cfg.mk`, which lint and elab leave out); it prints one line per test and
   `N passed, N failed`. Tests listed in `dv/tests/known_failures.list` run and are reported, not counted.
 - `make elab`: Yosys (`read_slang`) elaboration with checks for latches, combinational loops,
-  undriven and multiply driven nets, plus slang's checks for the same faults.
+  undriven and multiply driven nets, plus slang's checks for the same faults; the whole-top
+  Yosys runs read the RAMs through their ASAP7 macro wrappers (each RAM model is elaborated as a
+  unit of its own), slang reads every RAM model at every shape.
 - `make coverage`: the coverage data of `make test`'s own runs (the test builds carry coverage)
   per unit and configuration, failing below 90% of lines or branches on Gateway or Controller
   and on a cover point never hit that `doc/known_issues.rst` does not list (`doc/coverage.rst`).
