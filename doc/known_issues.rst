@@ -73,9 +73,9 @@ Features not built
        Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
        no traffic) and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
        (``test_bugs.rst``, "Gate level"; one flop, one output). The Verilator run of a testbench
-       test on the netlist (``gatesim-test``) has no result: its build had been verilating the
-       220,278-cell netlist with the platform's cell models for over 90 minutes (about 30
-       minutes of CPU, 2.4 GB) when it was stopped at the end of the session. The check finds
+       test on the netlist (``gatesim-test``) has no result: the Verilator step of the
+       220,278-cell netlist with the platform's cell models took 86 minutes (35 minutes of CPU,
+       6.2 GB, 510.7 MB of C++), and the rule lacked the C++ step (fixed, not yet run). The check finds
        only state that holds X without traffic: a flop that loads a function of reset state in
        every cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)

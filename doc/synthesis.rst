@@ -1435,7 +1435,14 @@ configuration as the make rule's own synthesis, ``syn/top/controller.mk``;
 - ``make BUILD=build/pnr gatesim-xreset-bug GL_NETLIST=<that netlist>``: the same check on a
   copy of the netlist with the reset of port 0's B valid flop removed failed as it must
   (``s_axi_bvalid_o[0]`` unknown in all 2,000 cycles; ``test_bugs.rst``, "Gate level");
-- ``make BUILD=build/pnr gatesim-test GL_NETLIST=<that netlist> NUM_CORES=2``: see below.
+- ``make BUILD=build/pnr gatesim-test GL_NETLIST=<that netlist> NUM_CORES=2``: no result. The
+  Verilator step finished (5,184 s of wall time on the loaded machine, 2,075 s of CPU on two
+  threads, 6.2 GB; 42.5 MB of sources in 417 modules into 510.7 MB of C++ in 732 files), and
+  the rule then reported ``build failed``: it ran Verilator without its C++ step (the rule had
+  never run before, and ``-MAKEFLAGS`` only reaches Verilator's own ``--build``). The rule now
+  runs the two steps as two targets (``Vaxl_gl_tb_top.mk``, then the binary through Verilator's
+  makefile at ``-O0``), so a finished Verilator step is kept; the C++ step of those 510.7 MB has
+  not been run, and no test has run on the netlist.
 
 The previous release's run (RTL of commit ``f3917f2``) had passed ``gatesim-xreset`` on its own
 netlist and had not run ``gatesim-test``.

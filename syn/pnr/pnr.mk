@@ -55,8 +55,9 @@ GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(GL_CELL_DIR)/empty.v
 # The cell models' specify blocks, timescales and primitives raise warnings of no meaning here.
 GL_VL_WAIVE := -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Wno-lint -Wno-style -Wno-MULTIDRIVEN
-# The netlist is large generated C++ for a short run: compiled without optimization.
-GL_VL_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# The netlist is large generated C++ for a short run: compiled without optimization (variables
+# of Verilator's makefile).
+GL_VL_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: gatesim gatesim-test gatesim-xreset gatesim-xreset-bug
 gatesim: gatesim-test gatesim-xreset
@@ -73,13 +74,21 @@ $(GL_DIR)/synth/results/asap7/axl_l2c_controller/base/1_2_yosys.v: $(ALL_SRCS) c
 	    > $(GL_DIR)/synth.log 2>&1 || { echo "gatesim: synthesis failed" >&2; exit 1; }
 	@test -s $@ || { echo "gatesim: no netlist $@" >&2; exit 1; }
 
-$(GL_DIR)/obj/Vaxl_gl_tb_top: $(GL_NETLIST) $(ALL_SRCS) cfg.mk
+# Two steps, so that a finished Verilator step (86 minutes on the loaded machine for the
+# Controller netlist) is not repeated when the C++ step fails or is stopped.
+$(GL_DIR)/obj/Vaxl_gl_tb_top.mk: $(GL_NETLIST) $(ALL_SRCS) cfg.mk
 	@mkdir -p $(@D)
-	@echo "gatesim: Verilator build of the netlist testbench: $(@D)/build.log"
-	@$(VL_SIM) $(GL_VL_WAIVE) $(GL_VL_OPT) -j $(or $(NUM_CORES),2) -Mdir $(@D) -f dv/gl/gl.f \
+	@echo "gatesim: Verilator step of the netlist testbench: $(@D)/build.log"
+	@$(VL_SIM) $(GL_VL_WAIVE) -j $(or $(NUM_CORES),2) -Mdir $(@D) -f dv/gl/gl.f \
 	    $(GL_CELLS) $(GL_NETLIST) --top-module axl_gl_tb_top \
 	    $(call vl_params,controller) > $(@D)/build.log 2>&1 \
-	    || { rm -f $@; echo "gatesim: build failed: $(@D)/build.log" >&2; exit 1; }
+	    || { rm -f $@; echo "gatesim: Verilator step failed: $(@D)/build.log" >&2; exit 1; }
+
+$(GL_DIR)/obj/Vaxl_gl_tb_top: $(GL_DIR)/obj/Vaxl_gl_tb_top.mk
+	@echo "gatesim: C++ step of the netlist testbench: $(@D)/build_cpp.log"
+	@$(MAKE) --no-print-directory -C $(@D) -f Vaxl_gl_tb_top.mk $(GL_VL_OPT) \
+	    -j $(or $(NUM_CORES),2) Vaxl_gl_tb_top > $(@D)/build_cpp.log 2>&1 \
+	    || { rm -f $@; echo "gatesim: C++ step failed: $(@D)/build_cpp.log" >&2; exit 1; }
 
 # The run's verdict is that of dv/scripts/run_test.sh (exit status, TEST PASSED, no error).
 gatesim-test: $(GL_DIR)/obj/Vaxl_gl_tb_top

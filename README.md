@@ -161,7 +161,7 @@ complete in this release:
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
 | `make gatesim-xreset` | Controller top | passed: 18 control outputs known in each of 2,000 cycles after reset (netlist of `make synth`) |
 | `make gatesim-xreset-bug` | Controller top | the reset check failed as it must on a netlist copy with port 0's B valid flop unreset (`doc/test_bugs.rst`) |
-| `make gatesim-test` | Controller top | not finished: the Verilator build of the 220,278-cell netlist had not finished when this release closed |
+| `make gatesim-test` | Controller top | no result: the Verilator step of the 220,278-cell netlist finished (86 minutes on the loaded machine, 6.2 GB); its C++ step has not run |
 
 Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
