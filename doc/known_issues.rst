@@ -57,8 +57,10 @@ Features not built
        the pin placer (1,744 pins, 1,472 positions on a 40% core), and the cores of the units
        with many pins are now sized for their pin count (``maint`` 12%, ``pf`` 16%, ``xbar``
        5%: the block is mostly empty, a unit alone having every internal bus as pins).
-       ``mem_mgr`` (now 20% with a 5 um macro halo), ``pf``, ``regs`` and ``xbar`` were not run
-       (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
+       ``mem_mgr`` (now 20% with a 5 um macro halo) ran to the detailed router's first pass
+       (global routing 3 min 21 s against 9 min before, no overflow; 628 violations at 80% of
+       the first pass) and was stopped by a 1,500 s time-out set to end in the session;
+       ``pf``, ``regs`` and ``xbar`` were not run (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
        57 minutes, two full passes of about 24 minutes at about a third of a core per thread).
        The previous ``mem_mgr`` run's stop in detailed routing is explained by the same router
        time on a loaded machine (``maint`` showed no congestion: 4.35% of the routing resources,

@@ -1312,6 +1312,20 @@ clocks, in ps; the setup goal is +200 ps at ``WC``):
 Setup and hold TNS are 0 at both corners; verdict ``pass`` (no violation, no unrouted net, no
 negative slack, goal met). Cells exclude the physical-only cells (tap, fill, decap).
 
+- ``mem_mgr``, with the new floorplan (20%, 5 um halo; ``make BUILD=build/pnr pnr
+  PNR_UNITS=mem_mgr NUM_CORES=2 PNR_TIMEOUT=1500``, started 06:11 UTC when the machine's load
+  had fallen to about 10, with a time-out chosen to end within this session): core 9,717 um2;
+  1,506 pins on 4,132 positions; the macro placer 1 min 59 s (13 macros, 1,328 um2, 5,602 um2
+  with their halos); placement 2 min 44 s, clock-tree synthesis 35 s; global routing 3 min 21 s
+  (9 min 2 s in the first run), of which pin access 144 s and the router 14 s: 10.66% of the
+  resources used (M2 14.9%, M3 18.6%, M4 7.4%, M5 9.8%), no overflow, 93,763 um, no antenna
+  violation; the flow's worst slack +730.7 ps setup, +22.8 ps hold after global routing. The
+  detailed router's pin access took 1 min 54 s, and its first pass had 412 violations at 70%
+  at 06:32 UTC and 628 at 80% at 06:34, when the time-out stopped the run (status 124 after
+  1,500 s; the target failed, as it must). No routed block, no
+  table row; the floorplan removed the first run's slow global routing, and whether detailed
+  routing now finishes within ``PNR_TIMEOUT`` is not shown.
+
 Why the routing takes so long. The logs of ``maint`` show no congestion: global routing used
 4.35% of the routing resources (M2 11.2%, M3 7.3%, M6 and M7 none) with no overflow on any
 layer, and the global router itself ran 4 s of its stage's 6 min 49 s; 290 s of that stage
@@ -1326,8 +1340,8 @@ edges add pin-access and escape work) stopped after 55 minutes of detailed routi
 violations in its first repair iteration. Its log was not kept, so how many of those were at
 the macro edges is not known. What the configuration changes for ``mem_mgr``: a core of twice
 the area (20%) and a 5 um halo (``MACRO_PLACE_HALO``, 2 um before), giving each macro's pin
-edge room for its escapes and the pins a longer die edge; ``mem_mgr`` has not been run with it
-(one layout at a time, no time left in this session), so the effect is not measured.
+edge room for its escapes and the pins a longer die edge; its run with them (above) was
+stopped in the detailed router's first pass, so the effect on detailed routing is not measured.
 ``PNR_TIMEOUT`` (7,200 s per unit) stays: on an unloaded machine the flow's CPU times above
 fit it.
 
@@ -1373,9 +1387,8 @@ parasitics estimates; not the table's figures, which are read from the routed bl
 
 Global routing found no antenna violation in that run.
 
-Not run in this release: ``mem_mgr`` with the new configuration, the prefetcher, the register
-block and the crossbar (no time after the ``maint`` runs on the shared machine, one layout at a
-time). Whether their routed blocks meet the setup goal (+200 ps at ``WC``) and hold at ``BC``
+Not run in this release: the prefetcher, the register block and the crossbar, and ``mem_mgr``
+to the end (no time after the ``maint`` runs on the shared machine, one layout at a time). Whether their routed blocks meet the setup goal (+200 ps at ``WC``) and hold at ``BC``
 is not known.
 
 Gate level

@@ -157,7 +157,8 @@ complete in this release:
 | Target | Unit | State |
 |---|---|---|
 | `make pnr PNR_UNITS=maint` | `maint` | routed, filled and timed: 3,746 cells, 525 um2, 13.0% utilisation; setup WNS +955.2 ps at WC, +1,314.5 ps at BC; hold WNS +83.0 ps at WC, +39.4 ps at BC; 0 DRC violations, 0 unrouted nets; 15,680 um of wire; 4,533 s on the shared machine (goal of +200 ps setup at WC met) |
-| `make pnr` | `mem_mgr`, `pf`, `regs`, `xbar` | not run on this RTL (one layout at a time; `maint` took 75 minutes on the loaded machine); the previous release's `mem_mgr` run stopped in detailed routing at the 2-hour time-out |
+| `make pnr` | `mem_mgr` | not finished: with the new floorplan it reached the detailed router's first pass (628 violations at 80%) when a 1,500 s time-out stopped it; the previous release's run stopped in detailed routing at the 2-hour time-out |
+| `make pnr` | `pf`, `regs`, `xbar` | not run on this RTL (one layout at a time; `maint` took 75 minutes on the loaded machine) |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
 | `make gatesim-xreset` | Controller top | passed: 18 control outputs known in each of 2,000 cycles after reset (netlist of `make synth`) |
 | `make gatesim-xreset-bug` | Controller top | the reset check failed as it must on a netlist copy with port 0's B valid flop unreset (`doc/test_bugs.rst`) |
