@@ -81,8 +81,10 @@ Features not built
        the pin placer (1,744 pins, 1,472 positions on a 40% core), and the cores of the units
        with many pins are now sized for their pin count (``maint`` 12%, ``pf`` 16%, ``xbar``
        5%: the block is mostly empty, a unit alone having every internal bus as pins).
-       ``mem_mgr`` (now 20% with a 5 um macro halo), ``pf``, ``regs`` and ``xbar`` were not run
-       (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
+       ``mem_mgr`` (now 20% with a 5 um macro halo) ran to the detailed router's first pass
+       (global routing 3 min 21 s against 9 min before, no overflow; 628 violations at 80% of
+       the first pass) and was stopped by a 1,500 s time-out set to end in the session;
+       ``pf``, ``regs`` and ``xbar`` were not run (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
        57 minutes, two full passes of about 24 minutes at about a third of a core per thread).
        The previous ``mem_mgr`` run's stop in detailed routing is explained by the same router
        time on a loaded machine (``maint`` showed no congestion: 4.35% of the routing resources,
@@ -97,9 +99,9 @@ Features not built
        Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
        no traffic) and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
        (``test_bugs.rst``, "Gate level"; one flop, one output). The Verilator run of a testbench
-       test on the netlist (``gatesim-test``) has no result: its build had been verilating the
-       220,278-cell netlist with the platform's cell models for over 90 minutes (about 30
-       minutes of CPU, 2.4 GB) when it was stopped at the end of the session. The check finds
+       test on the netlist (``gatesim-test``) has no result: the Verilator step of the
+       220,278-cell netlist with the platform's cell models took 86 minutes (35 minutes of CPU,
+       6.2 GB, 510.7 MB of C++), and the rule lacked the C++ step (fixed, not yet run). The check finds
        only state that holds X without traffic: a flop that loads a function of reset state in
        every cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
