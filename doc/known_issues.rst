@@ -407,6 +407,13 @@ Verification gaps
        lane for other widths, a clock gate per word). Partial lanes and byte enables are exercised
        at the top level only: the replacement state's 3-bit and 15-bit arrays and the MSHR line
        buffer (the smoke point's list, seed 1, on this RTL).
+   * - Directed atomic test and the table of atomic misses
+     - With mutant ``m01`` (an entry of the new table of atomic misses never cleared by its
+       fill) the directed test ``atomics`` still passed on Controller (``make mutants`` on this
+       release); ``random_amo`` and ``amo_err`` report it by the bank's assertion
+       ``a_amo_pend_mshr``, and the row now names ``random_amo``. Why ``atomics`` does not run
+       into the stuck entry (too few atomic misses per bank to fill the two entries) was not
+       examined.
    * - List prefetcher: unit bench only
      - ``axl_lpf`` is checked by its unit bench ``tb_axl_lpf_*`` alone (``doc/test_plan.rst``,
        "Unit tests"); the unit is not connected at the top level, so the top-level tests of
@@ -1172,12 +1179,26 @@ figure below the target, and on a row that is no longer a miss.
    * - ``line repl controller``
      - 85.7% (12 of 14), as ``line repl gateway``.
    * - ``branch pkg gateway``
-     - 50.0% (2 of 4): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
+     - 50.0% (3 of 6; ``.ci/run`` on this release): the bank-select comparison of ``bank_hash`` (``i < sel_w``) is constant
        in one configuration (always true on Gateway, always false on Controller; both branches
        are taken over all runs), and the plusarg test of ``sim_ram_seed`` (simulation only, the
        RAM models' initial fill) always finds ``+seed``, which every run passes.
    * - ``branch pkg controller``
-     - 50.0% (2 of 4), as ``branch pkg gateway``.
+     - 50.0% (3 of 6), as ``branch pkg gateway``.
+   * - ``branch xbar gateway``
+     - 87.5% (28 of 32; ``.ci/run`` on this release): branches whose condition is constant in a
+       configuration or an instance. The response register of each requester (``axl_xbar.sv``,
+       ``gen_requester``) loads when it is empty or its requester takes the response, and every
+       requester holds its response ready high, so the arms for a held response
+       (``rsp_stage_ready`` low: the ``else`` of the load and of ``rsp_take``) are never taken;
+       ``req_bank_of`` tests ``NumBanks == 1``, constant per configuration; and the queues of the
+       auxiliary requesters (no write data, ``HasData`` 0) never take the data arms that the
+       ports' queues take. The fix is in the RTL (the response register loaded every cycle with
+       an assertion on the requester's ready, and the constant conditions as generate blocks or
+       masks), not done in this release.
+   * - ``branch xbar controller``
+     - 86.4% (19 of 22), as ``branch xbar gateway`` (with one bank, the pass-through data arm
+       ``HasData ? in_data_i : '0`` of ``axl_xbar_voq`` is constant per instance).
 
 Cover points not hit
 --------------------
