@@ -709,7 +709,9 @@ Controller under misses (measured; no target)
   miss per bank and a 4-entry merge buffer; after: the depths of the configuration table.
 
   ``perf_hit_under_miss``: port 1's hit bandwidth while port 0 misses, relative to port 0 idle,
-  0.787 before and 0.834 after (Gateway's target of 0.95 is not Controller's). Controller has one
+  0.787 before and 0.834 after on the bank-depth change alone; 0.812 on this release's merged
+  RTL (front end and crossbar rework included; ``.ci/run`` clean clone, seed 1); Gateway's target of
+  0.95 is not Controller's. Controller has one
   bank, so port 0's misses and port 1's hits share one request window, one wait table and four
   MSHRs. Port 0 sends more misses than there are MSHRs, atomic misses and stores to lines in
   flight: each waits, first in the wait table and, once it is full, by holding the window, which

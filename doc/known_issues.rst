@@ -227,9 +227,13 @@ no target there).
      - ``gateway/perf_atomic``. Met.
    * - Hit bandwidth under miss
      - at least 0.95
-     - 0.994
-     - ``gateway/perf_hit_under_miss``. Met (Controller 0.787, smoke point 0.980; no target
-       there).
+     - 0.992
+     - ``gateway/perf_hit_under_miss`` (``.ci/run`` clean clone of this release, seed 1). Met
+       (Controller 0.812, smoke point 0.997; no target there). The last release measured 0.994
+       on Gateway; the front-end and crossbar rework alone kept 0.994, and the merged RTL with the
+       bank depths (an atomic behind an atomic of another line waits one cycle at S1, the
+       merge buffer and wait table sized per configuration) gives 0.992; the cause of the 0.002
+       was not isolated.
    * - Prefetch: demand reads resident at the banks' S3 decision, eight ascending streams at
        one line per 32 cycles
      - at least 90% (goal 97%)
