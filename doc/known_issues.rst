@@ -481,20 +481,19 @@ Verification gaps
        error record of each of the first three sources on its own.
    * - CI time
      - Targets: at most 30 minutes on 8 cores and 100 minutes on 2 cores for ``.ci/run`` from a
-       clean clone with an empty HOME. Not shown met: no clean-clone run of this release's
-       ``.ci/run`` finished in the time, and no 2-core run was made (``test_plan.rst``, "CI
-       time", with what was measured). The last clean-clone run that finished (main at the
-       previous release, the machine otherwise idle) took 6,052 s on 8 cores, run one step
-       after another. This release runs the steps side by side as one ``make ci`` under one
-       job server (the total is bounded by the CPU seconds over the cores and the Gateway
-       testbench chain, not by the sum of the steps), compiles each testbench's small files in
-       16 groups (the Controller testbench's C++ from about 1,130 to 375 CPU s), shares one
-       baseline between the mutant and test-bug tables, and no longer gives the model's and
-       the one-time code's precompiled headers the same compiler-cache key in the copies (the
-       first rows of a configuration compiled every model file again); ``elab`` starts with
-       ``test`` again since its Gateway elaboration reads the RAMs as macros (below). Of the
-       testbench builds with groups only Controller's and the smoke point's were measured;
-       the unit benches were not.
+       clean clone with an empty HOME. Missed after two attempts; best figures: **2,378 s (39.6
+       minutes) on 8 cores**, all steps passed, 17,829 CPU s (clean clone of this release, the
+       machine otherwise idle; ``test_plan.rst``, "CI time"), against 6,052 s for the previous
+       release. The 2-core time was not measured: the CPU seconds put it at 149 minutes at
+       least, missed. This release runs the steps side by side as one ``make ci`` under one job
+       server, compiles each testbench's small files in 16 groups, shares one baseline between
+       the mutant and test-bug tables, fixes a compiler-cache key clash of the copies, reads
+       the RAMs as macros in the whole-top Yosys elaboration and builds the register bench with
+       ``-fno-gate``. What remains is CPU: ``make test`` 8,465 CPU s (five testbench builds with
+       coverage, the unit benches, 239 runs), the test-bug and mutant rows 8,825 CPU s. Next
+       levers, not measured: rows that stop at their first mismatch, the longest runs
+       shortened where their checks allow, fewer testbench builds for the test-only
+       configurations.
    * - CI, the top level's Yosys elaboration reads the RAMs as macros
      - Read with every RAM as its behavioural flop array, ``make elab``'s Yosys elaboration of
        Gateway reached 14.8 GB and was killed by the kernel after 441 CPU s. It now reads the

@@ -1443,6 +1443,51 @@ Target (specification): ``.ci/run`` from a clean clone with an empty HOME in at 
 on 8 cores and at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or
 test-bug tables removed and no test shortened below what its check needs.
 
+Measured on this release: a clean clone of main with an empty HOME on the 8-core machine with
+nothing else running, started 07:09 UTC on 2026-12-20 (``git clone <repo> /tmp/ci-run2 && cd
+/tmp/ci-run2 && HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run``), the compiler cache empty:
+**2,378 s (39.6 minutes) on 8 cores, all seven steps passed, 17,829 CPU s** (user 16,630 s and
+system 1,199 s by ``time``; 749% of a core on average; largest process 3.7 GB). The 30-minute
+target is missed. The 2-core time was not measured; the CPU seconds bound it from below at
+8,915 s (149 minutes) on 2 cores, so the 100-minute target is missed too. The steps (wall time,
+CPU s, side by side):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall s
+     - CPU s
+   * - ``test`` (239 runs passed, 0 failed; five testbench builds and every unit bench)
+     - 2,358
+     - 8,465
+   * - ``test-bugs`` (18 rows, 18 caught)
+     - 2,068
+     - 4,703
+   * - ``mutants`` (30 rows: 27 killed, 1 proved equivalent, 2 waived)
+     - 1,943
+     - 4,122
+   * - ``elab``
+     - 258
+     - 237
+   * - ``lint``
+     - 190
+     - 147
+   * - ``formal`` (37 of 37)
+     - 71
+     - 132
+   * - ``coverage`` (after ``test``)
+     - 20
+     - 19
+
+The testbench builds of a first run of the same tree (started 06:26 UTC, two formatting
+slips and three table rows failing, 2,390 s and 16,832 CPU s in all) took, wall time beside the
+other steps: Gateway 1,072 s (Verilator 210 s, C++ 862 s), smoke point 769 s, Controller 640 s,
+``bank1m`` 573 s, ``spm2k`` 555 s. The previous release's clean-clone run, its steps one after
+another, took 6,052 s. What remains is CPU: the make test step alone is 8,465 CPU s, over 17
+minutes of all 8 cores, and the mutant and test-bug rows together 8,825 CPU s (each row builds
+a copy at ``-O0`` and runs its test; a failing row runs its test to its end).
+
 How ``.ci/run`` runs the steps (``Makefile``, "ci"; ``.ci/step``): one ``make ci`` with ``nproc``
 jobs, whose goals are the seven steps, each a make of its own that takes its jobs from the outer
 make's job server (a make started under a job server no longer forces its own ``--jobs``, so the
