@@ -411,6 +411,15 @@ Verification gaps
        lane for other widths, a clock gate per word). Partial lanes and byte enables are exercised
        at the top level only: the replacement state's 3-bit and 15-bit arrays and the MSHR line
        buffer (the smoke point's list, seed 1, on this RTL).
+   * - Repeated bench and RTL code added in this release
+     - ``duplicates --change --base 036b452`` lists 114 pairs of places that share six or more
+       lines with code this release added, among them: the test-mode unit benches
+       (``tb_axl_test_mode_gate``, ``tb_axl_test_mode_rst``) repeat the clock and check harness
+       of ``tb_axl_clk_gate`` and ``tb_axl_rst_sync`` and each other's; the list prefetcher's
+       bench body repeats the stream prefetcher bench's crossbar and bank side; the request
+       record's conversion functions in ``axl_pkg`` and the crossbar's auxiliary split and join
+       have the same shape; the split reorder buffer's modules repeat header and select code.
+       Not factored out in this release.
    * - Directed atomic test and the table of atomic misses
      - With mutant ``m01`` (an entry of the new table of atomic misses never cleared by its
        fill) the directed test ``atomics`` still passed on Controller (``make mutants`` on this
