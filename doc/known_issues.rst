@@ -83,7 +83,7 @@ Features not built
        5%: the block is mostly empty, a unit alone having every internal bus as pins).
        ``mem_mgr`` (now 20% with a 5 um macro halo) ran to the detailed router's first pass
        (global routing 3 min 21 s against 9 min before, no overflow; 628 violations at 80% of
-       the first pass) and was stopped by a 1,500 s time-out set to end in the session;
+       the first pass) and was stopped by a 1,500 s time-out chosen to fit the time available;
        ``pf``, ``regs`` and ``xbar`` were not run (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
        57 minutes, two full passes of about 24 minutes at about a third of a core per thread).
        The previous ``mem_mgr`` run's stop in detailed routing is explained by the same router
@@ -147,7 +147,7 @@ Features not built
        a scan enable, so in capture the gates stay on and the gate enable logic is observed only
        where it also feeds a flop; the block has no scan-mode constraints (the SDC files set
        ``test_mode_i`` to 0); the SRAM macros have no bypass or self-test. The checks of test
-       mode are written by another helper from the specification. Not run in this change: the
+       mode are written by another author from the specification. Not run in this change: the
        ASAP7 synthesis and layout flow with the direct ``ICGx1_ASAP7_75t_R`` instance (the
        clock-gate wrapper no longer uses the flow's ``OPENROAD_CLKGATE`` map), ``make macros``,
        and the SDC files' case analysis in OpenSTA.

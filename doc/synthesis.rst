@@ -1314,7 +1314,7 @@ negative slack, goal met). Cells exclude the physical-only cells (tap, fill, dec
 
 - ``mem_mgr``, with the new floorplan (20%, 5 um halo; ``make BUILD=build/pnr pnr
   PNR_UNITS=mem_mgr NUM_CORES=2 PNR_TIMEOUT=1500``, started 06:11 UTC when the machine's load
-  had fallen to about 10, with a time-out chosen to end within this session): core 9,717 um2;
+  had fallen to about 10, with a time-out chosen to fit the time available): core 9,717 um2;
   1,506 pins on 4,132 positions; the macro placer 1 min 59 s (13 macros, 1,328 um2, 5,602 um2
   with their halos); placement 2 min 44 s, clock-tree synthesis 35 s; global routing 3 min 21 s
   (9 min 2 s in the first run), of which pin access 144 s and the router 14 s: 10.66% of the
