@@ -370,7 +370,8 @@ Error responses
      - each such word marked poisoned until the line is invalidated or replaced by a full-line
        write; error logged
    * - Refill answered SLVERR or DECERR downstream
-     - the same response to every target of the MSHR
+     - the same response to every target of the MSHR, except a primary read already answered
+       from its beats before the failing beat (OKAY, memory's data)
      - line not installed
    * - Scratchpad slot beyond the scratchpad ways (decoded per line: a burst may cross slots
        that are smaller than 4 KiB)

@@ -249,8 +249,8 @@ Error record queue
   next cycle. A record that finds the queue full is lost: ``ERR_LOST`` counts it, the newest
   queued record gets ``OF``, and ``IRQ_STATUS.ERR_OVF`` is raised. ``OF`` is also set when the
   bank flagged ``ovf`` (records of that bank were lost before this one). ``BANK`` is the index of
-  the reporting bank interface. The line address is the bank's ``line`` field: the line address
-  when known; for a tag error found before the address is known, the set index in the low bits.
+  the reporting bank interface. The line address is the bank's ``line`` field: the line address;
+  for a tag error (kinds 0 and 7), the set index in the low bits.
   Every record, queued or lost, raises ``IRQ_STATUS.ERR_CORR`` (kinds 0 and 2) or ``ERR_UNCORR``
   (every other kind). The fields of a released record are not kept.
   Depth: four records on every configuration (``axl_regs_pkg::ErrQueueDepth``). Four is this
@@ -417,8 +417,13 @@ Error handling
    ``ERR_UNCORR``, ``CE_THRESH``, ``ERR_OVF``, ``INJ_DONE``) first. A record that arrives after
    this write raises its bit again, so no event is lost between the clear and the reads below.
 2. Read ``ERR_STATUS``. While ``V`` = 1: read ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_MISC``
-   (stable while ``V`` = 1), handle the record (``UE`` = 1: the line is poisoned until
-   invalidated), write ``ERR_STATUS`` = 0x1 to release it, and read ``ERR_STATUS`` again.
+   (stable while ``V`` = 1), handle the record, write ``ERR_STATUS`` = 0x1 to release it, and
+   read ``ERR_STATUS`` again. ``UE`` = 1, by ``KIND``: 3 and 6, the uncorrectable words are
+   poisoned (reads answer SLVERR) until the line is invalidated or replaced by a full-line
+   write; 4, the line was written back (evicted or cleaned) with those words flagged poisoned;
+   5, memory answered a write-back of the line with an error and may not hold its data; 7, a
+   line of that set and way, possibly dirty, may be lost, unmarked: reads of it answer OKAY with
+   memory's data.
 3. ``OF`` = 1 or ``IRQ_STATUS.ERR_OVF``: records were lost; read and clear ``ERR_LOST``.
 4. ``CE_THRESH``: read the ``ERR_CE_COUNTk``; write the one that reached the threshold to clear it
    and re-arm.

@@ -325,8 +325,9 @@ addrmap axl_l2c_regs {
     field { sw = r; hw = w; desc = "Corrected error (kinds 0 and 2)."; } CE[3:3] = 0;
     field {
       sw = r; hw = w;
-      desc = "axl_err_kind_e: 0 tag corrected, 1 tag uncorrectable, 2 data corrected, 3 data
-              uncorrectable, 4 uncorrectable dirty victim, 5 write-back error, 6 refill error,
+      desc = "axl_err_kind_e: 0 tag corrected, 1 tag uncorrectable (not produced: every
+              uncorrectable tag is reported as 7), 2 data corrected, 3 data uncorrectable,
+              4 uncorrectable dirty victim, 5 write-back error, 6 refill with poisoned words,
               7 tag lost.";
     } KIND[6:4] = 0;
     field {

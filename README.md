@@ -123,8 +123,9 @@ parameters, clocks, resets and ports for integration.
 
 ## Measured results
 
-Gateway, from the performance tests of `make test` (`dv/tests/axl_test_perf_*.svh`; each prints
-one `PERF` line in its log under `build/test/gateway/`):
+Gateway, seed 1, from the performance tests of `make test` in the clean-clone `.ci/run` of this
+release (`dv/tests/axl_test_perf_*.svh`; each prints one `PERF` line in its log under
+`build/test/gateway/`):
 
 | Figure | Specification | Measured | Test |
 |---|---|---|---|
@@ -133,7 +134,7 @@ one `PERF` line in its log under `build/test/gateway/`):
 | Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
 | Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, classified by the banks' own state | at least 90% | 92.3% | `perf_prefetch` |
-| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.4% | `perf_hit_under_miss` |
+| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.2% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | memory latency + 16 = 116 cycles | 115 cycles | `perf_miss_latency` |
 | Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.958 | `perf_miss_bw_dirty` |
 
