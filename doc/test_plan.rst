@@ -754,13 +754,15 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        ready 1% of cycles and B delayed at random; the cycle at which a written 8-byte value
        appears in the DRAM model's memory (applied when B is presented) against the first
        ``MNT_STATUS`` read whose ``DONE_COUNT`` includes the command. Cases: a set/way CLEAN of
-       a set whose dirty line was just evicted (write-back in flight, checked); set/way CLEANs of
-       every way of a dirty line's set then a CLEAN_INVAL by address (line read back; the line
-       is allocated in the set's last way, ``PART_WAYS0`` holding that way alone while it is
-       written, so that the CLEAN_INVAL enters the command queue while the write-back is in
-       flight); two
-       cleans of one dirty line in a row, by address and by set and way. A case whose
-       write-back was already in memory is not counted; each case must be reached once.
+       a set whose dirty line was just evicted (write-back in flight, checked; ``PART_WAYS0``
+       holds the set's last way alone while the line is written and its set read, so that the
+       first read evicts it); set/way CLEANs of every way of a dirty line's set then a
+       CLEAN_INVAL by address (line read back; the line is allocated in the set's last way,
+       ``PART_WAYS0`` holding that way alone while it is written, so that the CLEAN_INVAL enters
+       the command queue while the write-back is in flight); two cleans of one dirty line in a
+       row, by address and by set and way. Trial k of each case uses bank (3 k) mod
+       ``NumBanks`` (both manager ports on Gateway). A case whose write-back was already in
+       memory is not counted; each case must be reached once.
    * - ``excl_plain_read``
      - A plain read neither takes nor refreshes a reservation: eight IDs of a port reserve a
        line each, another port writes every line, every line is read plainly with every one of

@@ -13,7 +13,10 @@
 // the real completion), and must come at or after that cycle.
 // 1. Set/way barrier: a dirty line is evicted by reads of its set (its write-back in flight, not
 //    yet in the DRAM model, checked); a set/way CLEAN of that set then completes only after the
-//    write-back is in memory.
+//    write-back is in memory. The line is written and its set read while PART_WAYS0 holds the
+//    set's last way alone, so that the first read must take that way and evict the line: with
+//    every way allowed, tree pseudo-LRU under concurrent misses does not promise to evict a
+//    given line within a fixed number of misses of its set.
 // 2. A set/way CLEAN of every way of a dirty line's set, then a CLEAN_INVAL by address of the
 //    line: the last command completes only after the line's write-back; the line read back
 //    (scoreboard) holds the value. The line is allocated in the set's last way (PART_WAYS0 of
@@ -26,7 +29,8 @@
 // 3. Two cleans of one dirty line in a row, by address and by set and way: the younger completes
 //    only after the write-back that the older pushed.
 // A case whose write-back reached memory before the command was issued is not counted; each
-// case must be reached at least once.
+// case must be reached at least once. Trial k of each case uses bank (3 k) mod NumBanks, so that
+// both manager ports and several banks are reached where the configuration has them.
 class axl_test_maint_clean_wb extends axl_test_ras_base;
 
   localparam bit [33:0] Base = 34'h02A0_0000;
@@ -60,10 +64,15 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     end
   endfunction
 
-  // A fresh line of bank 0, set `set` (address map, "Bank hash").
-  function bit [33:0] fresh_line(int unsigned set);
+  // Bank of trial k.
+  function int unsigned bank_of_trial(int trial);
+    return (3 * trial) % cfg.num_banks;
+  endfunction
+
+  // A fresh line of bank `bank`, set `set` (address map, "Bank hash").
+  function bit [33:0] fresh_line(int unsigned bank, int unsigned set);
     bit [33:0] q[$];
-    lines_of_set(Base + 34'(n_line) * env.ref_mem.map.set_stride(), 0, set, 1, q);
+    lines_of_set(Base + 34'(n_line) * env.ref_mem.map.set_stride(), bank, set, 1, q);
     n_line += 1;
     return q[0];
   endfunction
@@ -159,10 +168,16 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     bit [63:0] v;
     longint t_cmd;
     int unsigned set;
-    set = 5 + 7 * trial;
-    l   = fresh_line(set);
+    int unsigned bank;
+    bit [31:0] part_ways;
+    set  = 5 + 7 * trial;
+    bank = bank_of_trial(trial);
+    l    = fresh_line(bank, set);
+    reg_rd(RegPartWays0, part_ways);
+    reg_wr(RegPartWays0, 32'(1) << (cfg.num_ways - 1));
+    wait_drain();
     dirty(0, l, v);
-    lines_of_set(l + env.ref_mem.map.set_stride(), 0, set, int'(cfg.num_ways) + 2, q);
+    lines_of_set(l + env.ref_mem.map.set_stride(), bank, set, 2, q);
     foreach (q[i]) begin
       axl_axi_txn t;
       t = gen.line_read(i % int'(cfg.num_ports), q[i], 6'(16 + i % 8));
@@ -172,18 +187,20 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     env.wait_quiet();
     if (dram_word({l, 6'd0}) == v) begin
       note($sformatf("evict trial %0d: the write-back was already in memory", trial));
-      return;
+    end else begin
+      n_reached[0]++;
+      watching = 1'b1;
+      fork
+        watch(l, v);
+      join_none
+      cnt_begin();
+      mnt_setway(MntClean, bank, set, trial % int'(cfg.num_ways));
+      wait_count(1, t_cmd);
+      watch_end();
+      check_order($sformatf("set/way CLEAN after the eviction of line %h", l), t_cmd, t_wb);
     end
-    n_reached[0]++;
-    watching = 1'b1;
-    fork
-      watch(l, v);
-    join_none
-    cnt_begin();
-    mnt_setway(MntClean, 0, set, trial % int'(cfg.num_ways));
-    wait_count(1, t_cmd);
-    watch_end();
-    check_order($sformatf("set/way CLEAN after the eviction of line %h", l), t_cmd, t_wb);
+    reg_wr(RegPartWays0, part_ways);
+    wait_drain();
   endtask
 
   // 2. Set/way CLEAN of every way of the set, then CLEAN_INVAL by address.
@@ -194,8 +211,10 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     int unsigned set;
     axl_axi_txn r;
     bit [31:0] part_ways;
-    set = 6 + 7 * trial;
-    l   = fresh_line(set);
+    int unsigned bank;
+    set  = 6 + 7 * trial;
+    bank = bank_of_trial(trial);
+    l    = fresh_line(bank, set);
     reg_rd(RegPartWays0, part_ways);
     reg_wr(RegPartWays0, 32'(1) << (cfg.num_ways - 1));
     wait_drain();
@@ -207,7 +226,7 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
       watch(l, v);
     join_none
     cnt_begin();
-    for (int w = 0; w < int'(cfg.num_ways); w++) mnt_setway(MntClean, 0, set, w);
+    for (int w = 0; w < int'(cfg.num_ways); w++) mnt_setway(MntClean, bank, set, w);
     mnt_range(MntCleanInval, l, l);
     if (dram_word({l, 6'd0}) != v) n_reached[1]++;
     wait_count(int'(cfg.num_ways) + 1, t_cmd);
@@ -224,8 +243,10 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     bit [63:0] v;
     longint t_cmd;
     int unsigned set;
-    set = 7 + 7 * trial;
-    l   = fresh_line(set);
+    int unsigned bank;
+    set  = 7 + 7 * trial;
+    bank = bank_of_trial(trial);
+    l    = fresh_line(bank, set);
     dirty(0, l, v);
     watching = 1'b1;
     fork
@@ -234,7 +255,7 @@ class axl_test_maint_clean_wb extends axl_test_ras_base;
     cnt_begin();
     if (setway) begin
       for (int k = 0; k < 2; k++) begin
-        for (int w = 0; w < int'(cfg.num_ways); w++) mnt_setway(MntClean, 0, set, w);
+        for (int w = 0; w < int'(cfg.num_ways); w++) mnt_setway(MntClean, bank, set, w);
       end
     end else begin
       mnt_range(MntClean, l, l);
