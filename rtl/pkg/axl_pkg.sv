@@ -588,12 +588,12 @@ package axl_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [2:0] {
     AXL_ERR_TAG_CORR    = 3'd0,  // single-bit tag error, corrected in place
-    AXL_ERR_TAG_UNCORR  = 3'd1,  // double-bit tag error; the set's way is treated as invalid
+    AXL_ERR_TAG_UNCORR  = 3'd1,  // not produced: an uncorrectable tag is AXL_ERR_TAG_LOST
     AXL_ERR_DATA_CORR   = 3'd2,  // single-bit data error, corrected in place
-    AXL_ERR_DATA_UNCORR = 3'd3,  // double-bit data error; the line is marked poisoned
-    AXL_ERR_WB_UNCORR   = 3'd4,  // uncorrectable data in a dirty victim being written back
+    AXL_ERR_DATA_UNCORR = 3'd3,  // uncorrectable or poisoned data word read; the word is poisoned
+    AXL_ERR_WB_UNCORR   = 3'd4,  // dirty victim or cleaned line written back with poisoned words
     AXL_ERR_MEM_WRITE   = 3'd5,  // downstream write-back answered SLVERR or DECERR
-    AXL_ERR_MEM_READ    = 3'd6,  // refill answered with an error or with poisoned words
+    AXL_ERR_MEM_READ    = 3'd6,  // refill with poisoned words; refill SLVERR/DECERR is not recorded
     AXL_ERR_TAG_LOST    = 3'd7   // uncorrectable tag of a way that may have held dirty data
   } axl_err_kind_e;
 
