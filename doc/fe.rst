@@ -946,12 +946,14 @@ build of the same RTL plus the removal of the candidate eviction (``COVERAGE=1``
 ``perf_hit_latency`` 7 cycles, ``perf_hit_bw`` 3.995, ``perf_miss_bw`` 0.980,
 ``perf_hit_under_miss`` 0.994, ``perf_miss_bw_dirty`` 0.958, ``perf_atomic`` 2.000,
 ``perf_prefetch`` 92.292%, each equal to the figure of the last release
-(``dv/tests/perf_release.tsv``); 25 of the 61 lines of ``dv/tests/tests_gateway.list`` were
-run and passed (``smoke``, ``random`` seeds 1 to 3, ``backpressure`` seeds 1 and 2, ``reset``,
-``errors``, ``rand_init``, ``races``, ``atomics``, ``exclusives``, ``spm``, ``selftest``,
-``random_amo``, ``id_order``, ``excl_race_id``, ``pf_table`` and the seven performance tests
-above); the other 36 were not run (time). With the reorder buffer
-and the write assembler split into their modules (``COVERAGE=0`` build): every line of the
+(``dv/tests/perf_release.tsv``; the current RTL gives 0.992 in ``gateway/perf_hit_under_miss``,
+seed 1, on the clean-clone ``.ci/run`` of this release); 25 of the 61 lines of
+``dv/tests/tests_gateway.list`` were run and passed (``smoke``, ``random`` seeds 1 to 3,
+``backpressure`` seeds 1 and 2, ``reset``, ``errors``, ``rand_init``, ``races``, ``atomics``,
+``exclusives``, ``spm``, ``selftest``, ``random_amo``, ``id_order``, ``excl_race_id``,
+``pf_table`` and the seven performance tests above); the other 36 were not run (time). With the
+reorder buffer and the write assembler split into their modules (``COVERAGE=0`` build): every
+line of the
 Controller list passed except ``port_user`` (the same check), and every ``PERF`` line of the
 Controller's performance tests equals that of the build before the split; every line of
 ``dv/tests/tests_smoke.list`` (63 runs) passed except the four that

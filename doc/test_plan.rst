@@ -1770,17 +1770,17 @@ Runs of ``.ci/run`` and of its parts:
   MB in 54 files, both ``axl_bank`` instances flattened into the root class. One build per
   configuration would so save about a seventh of the C++, not half, and was not made
   (``known_issues.rst``).
-- No clean-clone ``.ci/run`` of this release was made: the machine stayed at a load average of
-  20 to 33 from other builds, so that neither its 8-core time nor a 2-core time (``taskset -c
-  0,1``) could be measured to its end before the release. Neither target is shown met.
+- The clean-clone ``.ci/run`` of this release is the one under "CI time" above: 2,378 s on 8
+  cores; the 2-core time was not measured. Neither target is met.
 
-Estimate only, of this release's CPU seconds, from the figures above (not measured as a whole): the
-five testbench builds about 3,200 (measured: Controller 460 with Verilator, the smoke point 625; the
-others scaled by the size of their design splits, at 4.8 CPU s a MB of split at ``-O1`` as on
-Controller, plus the same classes, which gave 600 for the smoke point), the runs of ``make test``
-about 3,250 (at ``-Os``), the unit benches' builds not estimated, the mutant and test-bug baselines
-and their 42 rows about 4,000 to 6,000 (a row's Verilator run of 25 to 150 CPU s by configuration, a
-few compiles, its test, a failing test running to its end), lint, formal and elab about 1,000
-(Gateway's elaboration alone over 441 then; 58 since it reads the RAMs as macros, above). That is
-11,500 to 13,500 CPU s plus the unit benches' builds: on 2 cores over the 100-minute target by this
-estimate, and on 8 cores near the 30-minute one only with the cores kept busy throughout.
+Estimate, of this release's CPU seconds, from the figures above (measured as a whole: 17,829 CPU s
+under "CI time"): the five testbench builds about 3,200 (measured: Controller 460 with Verilator,
+the smoke point 625; the others scaled by the size of their design splits, at 4.8 CPU s a MB of
+split at ``-O1`` as on Controller, plus the same classes, which gave 600 for the smoke point), the
+runs of ``make test`` about 3,250 (at ``-Os``), the unit benches' builds not estimated, the mutant
+and test-bug baselines and their 42 rows about 4,000 to 6,000 (a row's Verilator run of 25 to 150
+CPU s by configuration, a few compiles, its test, a failing test running to its end), lint, formal
+and elab about 1,000 (Gateway's elaboration alone over 441 then; 58 since it reads the RAMs as
+macros, above). That is 11,500 to 13,500 CPU s plus the unit benches' builds: on 2 cores over the
+100-minute target by this estimate, and on 8 cores near the 30-minute one only with the cores kept
+busy throughout.
