@@ -5,7 +5,8 @@ This document describes ``axl_pf``, the central stream prefetcher. Its ports are
 architecture specification, section "Unit boundaries", entry "Stream prefetcher"; it is
 requester ``NumPorts`` of the crossbar. It learns ascending, descending and constant-stride line
 streams (up to ``MaxStride`` = 8 lines) from the training events of every bank, issues
-``AXL_OP_PREFETCH`` line requests ahead of each stream inside its 4 KiB page, gives every stream
+``AXL_OP_PREFETCH`` line requests ahead of each stream inside its 4 KiB page (a confirmed ascending
+stream also in the page after it, "Page and window rule"), gives every stream
 its own depth that starts from the observed gap between its first events and adapts to in-flight
 hits under the global line budget, sends a bank only as many prefetches as its MSHRs beyond the
 reserve allow (exact per-bank credits), and issues a line again when the bank drops it.
@@ -30,7 +31,9 @@ Files and parameters
    * - ``rtl/pf/axl_pf_evt.sv``
      - event intake: per-bank FIFOs, round-robin arbiter, output register
    * - ``rtl/pf/axl_pf_train.sv``
-     - stream table, match stage M, update stage U, depth and budget accounting
+     - stream table, match stage M, update stage U (training and pointer rules)
+   * - ``rtl/pf/axl_pf_depth.sv``
+     - depth and budget rules of U (start depth from the gap, free budget, donor)
    * - ``rtl/pf/axl_pf_age.sv``
      - age matrix (exact least-recently-used order), used twice by the training unit
    * - ``rtl/pf/axl_pf_issue.sv``
@@ -129,14 +132,17 @@ State
 Stream table entry (``axl_pf_stream_t``)
   ``valid``; ``conf`` (confirmed: the stride is known); ``page`` (line address bits above the
   4 KiB page offset, 28 bits); ``last`` (demand pointer: line offset in the page of the latest
-  event ahead of it); ``next`` (line offset of the next line to prefetch) and ``done`` (the
-  prefetch pointer has left the page: the stream issues nothing more in this page); ``stride``
+  event ahead of it); ``next`` (line offset of the next line to prefetch, in the page given by
+  ``crossed``); ``crossed`` (the prefetch pointer is in the page after ``page``; only a confirmed
+  ascending stream sets it); ``done`` (the prefetch pointer has left the pages the stream may
+  issue in: below its page for a descending stream, past the page after it for an ascending
+  one; the stream issues nothing until the demand moves it); ``stride``
   (signed line distance between consecutive lines of the stream, -8 to -1 or 1 to 8; +1 while
   not confirmed); ``depth`` (budget lines of the stream: steps of ``stride`` that the prefetch
   pointer may run ahead of ``last``); ``age`` (cycles since the stream's first event, saturating
   at 255); ``part`` and ``hint`` of the first access. ``valid``, ``conf``, ``last``, ``next``,
-  ``done``, ``stride``, ``depth`` and ``age`` are reset; ``page``, ``part`` and ``hint`` are
-  written only when the update stage writes the entry.
+  ``crossed``, ``done``, ``stride``, ``depth`` and ``age`` are reset; ``page``, ``part`` and
+  ``hint`` are written only when the update stage writes the entry.
 
 Budget in use ``B``
   ``min(csr_i.pf_budget, PfBudget)``, at least 1; registered with the other register fields.
@@ -189,14 +195,16 @@ Pipeline
        budget rules below, and writes the entry (and the donor's depth) at the clock edge.
    * - I1
      - per entry, registered: eligible (rule below), and the bank of the next line (the crossbar
-       hash of ``page`` with ``next``).
+       hash of the next line ``{page + crossed, next}``; the 28-bit increment is in I1, from the
+       table's flops, beside the run-ahead product).
    * - I2
      - a slot waiting to issue its line again whose bank has a credit (rule below) goes first,
        lowest slot index first. Otherwise the candidates are the eligible entries that U does
        not write now, did not write in the last cycle and did not issue in the last cycle (their
        I1 result may be stale), and whose next line's bank has a credit; a round-robin arbiter
        picks one, the lowest free slot below ``B`` (``axl_prio_enc``) becomes its tag, and the
-       entry's ``next`` advances by ``stride``. The request enters the spill register.
+       entry's ``next`` advances by ``stride`` (with ``crossed`` and ``done``: "Page and window
+       rule"). The request enters the spill register.
    * - out
      - ``axl_spill_reg`` of the fields that vary (``axl_pf_req_t``: line address, slot tag,
        partition, hint; 45 bits per entry): ``req_valid_o`` from a flop, one request per cycle.
@@ -212,10 +220,12 @@ decrements its bank's ``out_q`` one cycle after it arrives.
 
 Eligibility (I1)
   An entry may issue its next line when it is valid, not ``done``, its partition's
-  ``pf_part_enable`` bit is set, its page is outside the scratchpad window, and the line is
-  within its run-ahead: ``(next - last) * sign(stride)`` is at most ``depth * |stride|`` lines
-  (confirmed entries), or ``next`` is ``last + 1`` (entries not confirmed: the one line after
-  the first event, see training).
+  ``pf_part_enable`` bit is set, the page of that line (``page + crossed``) is outside the
+  scratchpad window, and the line is within its run-ahead: ``(next + 64 * crossed - last) *
+  sign(stride)`` is at most ``depth * |stride|`` lines (confirmed entries), or ``next`` is
+  ``last + 1`` in the same page (entries not confirmed: the one line after the first event, see
+  training). The distance counts lines from the demand pointer, across the page boundary for a
+  pointer in the page after.
 
 Training rules (U)
 ------------------
@@ -223,16 +233,30 @@ Training rules (U)
 Distances below are line offsets within the stream's page; ``d = off - last`` is the distance
 of the event from the demand pointer, *ahead* means ``d * sign(stride) > 0``.
 
+Position of the prefetch pointer
+  In lines from the first line of the entry's page: ``pos = next + 64 * (crossed + done)`` for an
+  entry with ``stride > 0`` (an entry that is not confirmed has ``stride = +1``; its ``done``
+  pointer is the line after its page, ``next`` being that line's offset), ``pos = next`` for a
+  descending entry that is not ``done`` and below line 0 for one that is. The rules below move
+  the pointer to a new position and then place it: an ascending position of 64 to 127 sets
+  ``crossed``, 128 or more sets ``crossed`` and ``done``, a negative one sets ``done``, and ``next``
+  is the position's offset in its page (``pos mod 64``).
+
 ALLOC (first demand miss without a stream)
-  New stream in the victim entry: ``last = off``, ``stride = +1``, ``next = off + 1``
-  (``done`` when ``off`` is the page's last line), ``age = 0``, depth from the budget rules, not
-  confirmed. The first miss therefore issues the next line at once. With the aggressive hint the
-  stream is confirmed at once (``stride = +1``) and asks for ``MaxDepth``.
+  New stream in the victim entry: ``last = off``, ``stride = +1``, ``next = off + 1``,
+  ``crossed = 0`` (``done`` when ``off`` is the page's last line: a stream that is not
+  confirmed issues only in its own page), ``age = 0``, depth from the budget rules, not
+  confirmed. The first miss therefore issues the next line at once. With the aggressive hint
+  the stream is confirmed at once (``stride = +1``) and asks for ``MaxDepth``; on the page's
+  last line it sets ``crossed`` instead of ``done`` (its next line is line 0 of the page
+  after).
 SAME, entry not confirmed, event at ``d != 0``
   With ``1 <= |d| <= MaxStride`` the stream is confirmed: ``stride = d``, ``last = off``, the
   depth becomes the start depth of the observed gap (budget rules), and ``next`` becomes
   ``off + d`` or stays where it is when it is already further in that direction (so the line
-  issued at the first miss is not issued again). With ``|d| > MaxStride`` the entry starts
+  issued at the first miss is not issued again; a pointer that stopped after the page's last
+  line, at position 64, goes on into the page after when the stream is confirmed ascending).
+  With ``|d| > MaxStride`` the entry starts
   again from this event as after ALLOC (``last = off``, ``age = 0``; ``next = off + 1`` only
   when the entry has no line in flight, else ``next`` stays). An entry trained again with lines
   in flight is held (``hold_q``): it issues no new line until all its lines are answered, since
@@ -247,27 +271,67 @@ SAME, confirmed, event ahead
   the same direction sets ``stride = d`` (a constant stride other than the first one).
 SAME, confirmed, demand miss ``MaxStride`` or more lines behind ``last`` (in the stream's direction)
   The demand restarted or turned: train again from the new line as after ALLOC (not confirmed,
-  ``stride = +1``, ``next = off + 1``, ``age = 0``), but only when the entry has no line in
-  flight, so that no line in flight is issued again. The entry keeps its depth until it is
-  confirmed again.
+  ``stride = +1``, ``next = off + 1``, ``crossed = 0``, ``age = 0``), but only when the entry has
+  no line in flight, so that no line in flight is issued again. The entry keeps its depth until
+  it is confirmed again.
 Other events
   Events at the demand pointer or behind it (later accesses to a line, out-of-order demand)
   change nothing but the in-flight-hit order.
 CONT (ascending streams only)
   A confirmed stream with ``stride > 0`` whose ``last`` is in the last ``MaxStride`` lines of its
   page follows a demand event in the first ``MaxStride`` lines of the following page without
-  training: ``page`` moves, ``last = off``, ``next = off + stride``, ``done = 0``; stride, depth
-  and confirmation stay. A descending stream that enters the page below trains again there
-  (ALLOC).
+  training: ``page`` moves to the event's page and ``last = off``; stride, depth and
+  confirmation stay. The prefetch pointer is kept when it crossed into that page before the
+  demand (``crossed`` set): its position drops by 64 lines with the page (``crossed`` takes the
+  value of ``done``, ``done`` clears), so the lines already issued in the new page are not
+  issued again and none after them is skipped. Only when the pointer did not cross (it was
+  held by its depth, a credit or a slot in the old page) or the demand overtook it (``pos -
+  64`` is below ``off + stride``) does it move to ``off + stride``, as for an event ahead in
+  SAME. A descending stream that enters the page below trains again there (ALLOC).
 
 Page and window rule
-  A stream prefetches only inside its own 4 KiB page: when ``next + stride`` leaves the page
-  (above the last line or below the first), ``done`` is set and the stream issues nothing more
-  until a CONT, a re-training or a replacement moves it. No prefetch ever crosses a 4 KiB page,
-  and no prefetch is ever issued into the scratchpad window
-  (``addr[39:log2 CacheBytes] == spm_base[39:log2 CacheBytes]``, the front end's decode): an
-  entry whose page is in the window is not eligible (assertion ``a_no_spm``), whatever
-  ``spm_base`` was when it trained.
+  A descending stream, and a stream that is not confirmed, prefetches only inside its own 4 KiB
+  page: when ``next + stride`` leaves the page, ``done`` is set and the stream issues nothing
+  more until a re-training, a replacement (or, ascending, a confirmation or a CONT) moves it. A
+  confirmed ascending stream continues into the next sequential page: when ``next + stride``
+  passes the last line of its page, ``crossed`` is set and ``next`` takes the offset in the page
+  after; passing the last line of that page as well sets ``done``. The prefetch pointer is
+  therefore never more than one page ahead of the demand pointer's page, and, by the
+  run-ahead, never more than ``depth * stride`` lines ahead of the demand pointer (assertions
+  ``a_issue_page``, ``a_issue_reach``); the stream's run-ahead crosses the page boundary before
+  its demand does, and the demand's first event in the page after moves the stream there by
+  CONT with the pointer kept. A stream that ends in its page, or whose next virtual page is not
+  the next physical page, has prefetched up to ``depth`` lines of the page after for nothing
+  (at most ``MaxDepth`` lines, with the stream's partition and hint).
+
+  No prefetch is ever issued into the scratchpad window (``addr[39:log2 CacheBytes] ==
+  spm_base[39:log2 CacheBytes]``, the front end's decode). The check applies to the page of
+  the line that is prefetched (``page + crossed``), not the page the stream trained in: in I1
+  for eligibility, again in I2 on the winner's line with ``spm_base`` as it is then, and on
+  every waiting re-issue's line (assertion ``a_no_spm`` on every request), whatever
+  ``spm_base`` was when the stream trained. A stream whose page after is in the window stops
+  at its page end.
+
+Descending streams across a page
+  Not followed: a descending stream stops at its page's first line (``done``) and trains again
+  in the page below from its first demand miss there (ALLOC, then a second event to confirm),
+  so the first lines of every lower page are demand misses or late prefetches. Following them
+  would need a second page compare per entry in M (the event's page plus one), on M's path.
+
+Prefetch errors
+  The bank answers every prefetch once (``bank.rst``, decision table): PF_DONE on a hit, on an
+  MSHR of the line or on a drop, else after the fill. A refill answered SLVERR or DECERR (a
+  prefetch into unmapped memory, as a crossing into the page after may be) installs nothing,
+  is not reported by the bank (no error record, no interrupt) and answers the prefetcher with
+  the error in ``rsp.resp`` and no data (architecture specification, "Error responses";
+  ``bank.rst``, "Errors"). The prefetcher reads only ``rsp.tag`` and ``rsp.pf_drop``: the slot
+  is freed as for an OKAY answer, the line is not issued again, and the stream goes on. A
+  prefetch's answer never goes to a requester port (``rsp.src = AXL_SRC_PF``; the crossbar
+  routes it to the prefetcher). No line is installed from a failed refill, so no line is
+  corrupted; a later demand read of that line misses and gets its own refill and its own
+  response. A demand read that merged into the prefetch's MSHR before the fill (an in-flight
+  hit) is a target of that refill and receives its response, as every target of an MSHR does:
+  the memory's answer for the line that the demand itself reads.
 
 Depth and budget rules (U)
 --------------------------
@@ -374,8 +438,11 @@ Hazards
   changes to an entry (a response freeing a slot) only make it more eligible. A hold set by U is
   in I1's eligibility from the cycle after U, while the entry is still excluded as written last
   cycle (assertion ``a_issue_held``).
-- ``next`` is advanced by issue and may be set by U in the same cycle only for an entry that is
-  not a candidate, so the two writes never meet.
+- ``next``, ``crossed`` and ``done`` are advanced by issue and may be set by U in the same cycle
+  only for an entry that is not a candidate, so the two writes never meet. The issue step
+  computes the carry out of the page and the crossing from the entry's flops; the grant only
+  selects it. A CONT reads ``crossed`` and ``done`` after the last issue of the entry has landed
+  (U reads the table as it is now).
 - A re-issue takes no stream pointer and no new slot, so it never meets an update of the table.
 
 Backpressure, queues, reset
@@ -420,18 +487,27 @@ Per module, with the macros of ``axl_assert.svh``:
 - ``axl_pf_evt``: arbiter grant one-hot, output stability, drop only with a full FIFO, known
   outputs.
 - ``axl_pf_train``: budget kept (``free_q`` + depths = ``B``), no two entries of one page,
-  pointer, stride and depth bounds of every entry (depth at most ``MaxDepth`` in use), no entry
+  pointer, stride and depth bounds of every entry (depth at most ``MaxDepth`` in use; a
+  confirmed pointer ahead of ``last``, across the page for ``crossed``; ``crossed`` only on a
+  confirmed ascending entry, and a ``done`` confirmed ascending entry has ``crossed``), no entry
   at or above ``pf_streams`` allocated, one-hot match, destination, donor and issue vectors,
-  donor never the destination, a line moved only from a donor that has one, no issue from a busy
-  or held entry; cover points for allocation, replacement, confirmation of an ascending, a
-  descending and a strided stream, page crossing, retraining, depth raise, donation, a shortfall
-  and an M hold.
+  donor never the destination, no issue from a busy, held, invalid or ``done`` entry; cover
+  points for allocation, replacement, confirmation of an ascending, a
+  descending and a strided stream, page crossing (CONT, a CONT whose prefetch pointer had
+  already crossed, and a prefetch pointer crossing into the page after), retraining, depth
+  raise, donation, a shortfall and an M hold.
+- ``axl_pf_depth``: no line moved from a donor without one, the lines of free budget,
+  destination and donor kept by every update, no depth above ``MaxDepth`` in use.
 - ``axl_pf_issue``: busy slots never above ``B`` and equal to the lines in flight of the entries,
   credits (``out_q[k]`` at most ``NumMshr``; an issue to bank ``k`` only under the credit rule;
   the sum of ``out_q`` equals the busy slots not waiting for a re-issue), response tag in range
   and only for a busy slot that is not waiting (a slot is never freed twice), response source
-  and op, no line issued twice while in flight by one stream, no issue beyond the run-ahead, no
-  issue from a busy entry, no issue outside the stream's page, grant one-hot, request handshake
+  and op, no line issued twice while in flight by one stream, no issue beyond the run-ahead
+  (``a_issue_reach``: the issued line, as a whole line address less the demand line ``{page,
+  last}``, is 1 to ``depth * |stride|`` lines ahead in the stream's direction, exactly 1 for a
+  stream that is not confirmed), no issue from a busy or ``done`` entry, no issue outside the
+  stream's page or, for a confirmed ascending stream, the page after it (``a_issue_page``), no
+  request into the scratchpad window (``a_no_spm``), grant one-hot, request handshake
   stability, known request.
 - ``axl_pf_age``: oldest one-hot, an oldest exists among candidates, the oldest is a candidate.
 
@@ -469,6 +545,16 @@ Latency of a prefetch
   and manager (about 4), memory (100), fill assembly and install (about 10), about 120 cycles;
   with the event path (about 14 cycles from a demand miss to the prefetch of its next line) the
   start depth uses ``PfLat = 160``.
+
+Page crossing
+  With ``T = 32`` a stream holds about ``PfLat / T`` = 5 lines in flight and a depth of 6 or
+  more. Its run-ahead reaches the last line of the page when the demand is about ``depth``
+  lines before it, and goes on into the page after (``crossed``); the demand's first event
+  there (an in-flight hit or a hit on line 0 to 7) moves the stream by CONT with the pointer
+  kept, so the first lines of every page are prefetched as early as any other. A stream held
+  at its page end until its demand arrives in the page after would issue its next prefetch
+  only after that event, and about ``PfLat / T`` lines of every page after the first would be
+  demanded while still in flight.
 
 Start of a stream
   Line 0 misses and allocates the stream, which issues line 1 at once. Line 1 is an in-flight
@@ -576,8 +662,16 @@ Known limitations
   configuration has (16 lines in flight for four streams against 16 MSHRs on two banks; 8 lines
   for two streams against 4 MSHRs): demand misses hold the MSHRs and prefetches find few free.
 
-- A stream stops at its page end; an ascending stream continues into the following page only
-  through CONT, a descending one trains again in the page below (two demand lines).
+- A descending stream stops at its page's first line and trains again in the page below (two
+  demand lines, then the start depth); an ascending stream that is not confirmed stops at its
+  page end.
+- An ascending stream's run-ahead into the page after is lost when the demand's first event in
+  that page is dropped at a full intake FIFO and the next one is beyond the first ``MaxStride``
+  lines (no CONT): the demand then trains a new stream there, which may prefetch lines that the
+  old entry has in flight (the bank answers such a prefetch at once, from the MSHR or the
+  line), and the old entry issues nothing more.
+- A stream whose demand ends in its page, or whose next virtual page is elsewhere in physical
+  memory, has prefetched up to ``depth`` lines of the page after for nothing.
 - Events dropped at a full intake FIFO are lost; a lost PF_HIT or INFLIGHT_HIT delays a stream's
   demand pointer by one event.
 - The credit rule's second condition reads the bank's free count, which does not yet show

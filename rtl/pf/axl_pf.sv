@@ -1,7 +1,8 @@
 // Stream prefetcher: detects ascending, descending and constant-stride line streams in the
 // demand events of every bank and issues AXL_OP_PREFETCH line requests ahead of each stream
-// inside its 4 KiB page, at a depth that starts from the observed gap between the stream's
-// first events and adapts per stream under the global line budget.
+// inside its 4 KiB page (a confirmed ascending stream also in the page after it), at a depth
+// that starts from the observed gap between the stream's first events and adapts per stream
+// under the global line budget.
 //
 // Pipeline: event intake (axl_pf_evt: per-bank FIFOs, round-robin, register), match (M) and
 // update (U) of the stream table (axl_pf_train), then eligibility (I1), line and budget-slot

@@ -2,14 +2,16 @@
 // credits, re-issue of dropped lines, the request output, and slot release on responses.
 //
 // I1 registers, per stream, whether it may issue its next line (valid, not held by the training
-// unit, inside its page, its partition enabled, outside the scratchpad window, in reach of its
-// run-ahead) and the line's bank (crossbar hash). A bank has a credit when this unit's
-// prefetches outstanding there are below NumMshr - reserve and the bank's registered free MSHR
-// count is above the reserve. I2 first re-issues a slot whose prefetch the bank dropped, when
-// its bank has a credit; otherwise it picks one candidate stream round-robin (eligible, not
-// written by the update stage now or last cycle, not issued last cycle, its bank with a credit)
-// and the lowest free slot below the budget in use. The request enters a spill register that
-// holds its varying fields only (axl_pf_req_t); the record's constant fields are added after it.
+// unit, not done, its partition enabled, the line's page outside the scratchpad window, in reach
+// of its run-ahead) and the line's bank (crossbar hash). The next line is in the stream's page,
+// or in the page after it once a confirmed ascending stream's pointer crossed. A bank has a
+// credit when this unit's prefetches outstanding there are below NumMshr - reserve and the
+// bank's registered free MSHR count is above the reserve. I2 first re-issues a slot whose
+// prefetch the bank dropped, when its bank has a credit; otherwise it picks one candidate
+// stream round-robin (eligible, not written by the update stage now or last cycle, not issued
+// last cycle, its bank with a credit) and the lowest free slot below the budget in use. The
+// request enters a spill register that holds its varying fields only (axl_pf_req_t); the
+// record's constant fields are added after it.
 // A stream issues at most every other cycle; the unit issues one line per cycle. A response
 // frees its credit one cycle after it arrives, and its slot too unless the bank dropped the line.
 // Latency: I1 to req_valid_o is two cycles. Handshakes: req valid/ready through the spill
@@ -73,6 +75,8 @@ module axl_pf_issue #(
   localparam int unsigned ProdW = DepthW + StrideW;  // run-ahead in lines
   localparam logic [CntW-1:0] CntOne = 1;
   localparam logic [DistW-1:0] DistOne = 1;
+  localparam logic [PageW-1:0] PageOne = 1;
+  localparam logic [LineAddrW-1:0] LineOne = 1;
   localparam logic [CredW-1:0] CredOne = 1;
 
   // ---------------------------------------------------------------------------------------------
@@ -138,10 +142,11 @@ module axl_pf_issue #(
   logic [NumStreams-1:0]                has_credit;  // the next line's bank has a credit
 
   logic [NumStreams-1:0][LineAddrW-1:0] line;  // next line of each stream
+  logic [NumStreams-1:0][    PageW-1:0] line_page;  // its page: the stream's, or the one after
   logic [NumStreams-1:0][ BankIdxW-1:0] line_bank_s;  // its bank
 
   for (genvar s = 0; s < NumStreams; s++) begin : gen_elig
-    logic               in_spm;  // the stream's page is in the scratchpad window
+    logic               in_spm;  // the next line's page is in the scratchpad window
     logic [  DistW-1:0] run_dist;  // next - last in the stream's direction, lines
     // The sign bit of the negated stride is known (positive) where it is read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -150,16 +155,20 @@ module axl_pf_issue #(
     logic [StrideW-2:0] mag;  // |stride|
     logic [  ProdW-1:0] reach;  // run-ahead in lines: depth * |stride|
     logic               in_reach;  // next line inside the run-ahead
-    assign line[s] = {table_i[s].page, table_i[s].next};
+    // The increment runs from the table's flops, beside the run-ahead product; in I2 the line is
+    // only selected by the grant.
+    assign line_page[s] = table_i[s].crossed ? (table_i[s].page + PageOne) : table_i[s].page;
+    assign line[s] = {line_page[s], table_i[s].next};
     if (NumBanks > 1) begin : gen_hash
       assign line_bank_s[s] = line_bank(line[s], hash_mask_i);
     end else begin : gen_one_bank
       assign line_bank_s[s] = '0;
     end
-    assign in_spm = (table_i[s].page[PageW-1:WinPageLsb] == spm_base_i[AddrW-1:WinLog]);
+    assign in_spm = (line_page[s][PageW-1:WinPageLsb] == spm_base_i[AddrW-1:WinLog]);
+    // A crossed pointer (ascending only) is PageLines further from the demand pointer.
     assign run_dist = table_i[s].stride[StrideW-1] ?
         ({2'b00, table_i[s].last} - {2'b00, table_i[s].next}) :
-        ({2'b00, table_i[s].next} - {2'b00, table_i[s].last});
+        ({1'b0, table_i[s].crossed, table_i[s].next} - {2'b00, table_i[s].last});
     assign neg_stride = -table_i[s].stride;
     assign mag = table_i[s].stride[StrideW-1] ? neg_stride[StrideW-2:0] :
         table_i[s].stride[StrideW-2:0];
@@ -403,6 +412,12 @@ module axl_pf_issue #(
   logic [Budget-1:0][31:0] slot_gen_q;  // generation of the entry when the slot was issued
   logic dup_line;  // the line issued now is in flight from the same stream
   logic spm_line;  // the request issued now is in the scratchpad window
+  logic [PageW-1:0] win_page_dist;  // page of the issued line less the stream's page
+  logic [LineAddrW-1:0] win_ahead;  // issued line less the demand line, in the stream's direction
+  logic [31:0] win_mag;  // |stride| of the winner
+  logic win_asc;  // the winner is a confirmed ascending stream
+  logic page_ok;  // the issued line is in the stream's page, or the page after (win_asc)
+  logic reach_ok;  // the issued line is inside the winner's run-ahead
 
   always_comb begin : p_chk
     busy_slots   = '0;
@@ -429,6 +444,21 @@ module axl_pf_issue #(
   end
 
   assign spm_line = (req_d.line[LineAddrW-1:WinLog-OffW] == spm_base_i[AddrW-1:WinLog]);
+
+  // Whole line addresses, independent of the pointer encoding of the table.
+  always_comb begin : p_chk_reach
+    logic [LineAddrW-1:0] demand;  // demand line of the winner
+    logic [  StrideW-1:0] neg;  // -stride
+    neg = -win.stride;
+    demand = {win.page, win.last};
+    win_page_dist = req_d.line[LineAddrW-1:PageOffW] - win.page;
+    win_asc = win.conf && !win.stride[StrideW-1];
+    win_ahead = win.stride[StrideW-1] ? (demand - req_d.line) : (req_d.line - demand);
+    win_mag = 32'(win.stride[StrideW-1] ? neg : win.stride);
+    page_ok = (win_page_dist == '0) || (win_asc && (win_page_dist == PageOne));
+    reach_ok = win.conf ? ((win_ahead != '0) && (win_ahead <= LineAddrW'(32'(win.depth) * win_mag)))
+        : (win_ahead == LineOne);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_gen
     if (!rst_ni) begin
@@ -462,6 +492,8 @@ module axl_pf_issue #(
   `AXL_ASSERT_NEVER(a_no_dup_line, issue_new && dup_line)
   `AXL_ASSERT_NEVER(a_no_spm, issue && spm_line)
   `AXL_ASSERT_NEVER(a_issue_done, issue_new && win.done)
+  `AXL_ASSERT(a_issue_page, issue_new |-> page_ok)
+  `AXL_ASSERT(a_issue_reach, issue_new |-> reach_ok)
   `AXL_ASSERT_NEVER(a_issue_busy, (issue_o & busy_i) != '0)
   `AXL_ASSERT_ONEHOT0(a_gnt_onehot, gnt)
   `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_o, req_ready_i, req_o)

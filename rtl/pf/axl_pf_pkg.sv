@@ -1,13 +1,14 @@
 // Private types and constants of the stream prefetcher (axl_pf and its submodules).
 //
-// A stream is trained and prefetches inside one 4 KiB page: the table entry holds the page
-// number, the demand pointer and the next line to prefetch as line offsets within that page,
-// and the signed stride. doc/pf.rst describes every field and rule.
+// A stream is trained inside one 4 KiB page: the table entry holds the page number, the demand
+// pointer and the next line to prefetch as line offsets, and the signed stride. The prefetch
+// pointer of a confirmed ascending stream may be in the page after the entry's page (crossed),
+// never further. doc/pf.rst describes every field and rule.
 package axl_pf_pkg;
 
   import axl_pkg::*;
 
-  localparam int unsigned PageBytes = 4096;  // a stream prefetches inside one page
+  localparam int unsigned PageBytes = 4096;  // a stream trains inside one page
   localparam int unsigned PageLines = PageBytes / LineBytes;  // 64 lines per page
   localparam int unsigned PageOffW = $clog2(PageLines);  // line offset within a page
   localparam int unsigned PageW = LineAddrW - PageOffW;  // page number width
@@ -30,18 +31,19 @@ package axl_pf_pkg;
 
   // One entry of the stream table.
   typedef struct packed {
-    logic                valid;   // entry holds a stream
-    logic                conf;    // confirmed: the stride is known
-    logic                done;    // the prefetch pointer has left the page
-    logic [PageW-1:0]    page;    // page number (line address bits above the offset)
-    logic [PageOffW-1:0] last;    // demand pointer: latest line offset seen ahead
-    logic [PageOffW-1:0] next;    // next line offset to prefetch (while !done)
-    logic [StrideW-1:0]  stride;  // two's complement line distance of consecutive lines;
-                                  // +1 while not confirmed
-    logic [DepthW-1:0]   depth;   // steps the stream may run ahead of its demand pointer
-    logic [AgeW-1:0]     age;     // cycles since the first event, saturating
-    logic [PartW-1:0]    part;    // partition of the training access
-    axl_pf_hint_e        hint;    // AXL_PF_NORMAL or AXL_PF_AGGRESSIVE
+    logic                valid;    // entry holds a stream
+    logic                conf;     // confirmed: the stride is known
+    logic                crossed;  // the prefetch pointer is in the page after page
+    logic                done;     // the prefetch pointer has left the pages it may issue in
+    logic [PageW-1:0]    page;     // page number (line address bits above the offset)
+    logic [PageOffW-1:0] last;     // demand pointer: latest line offset seen ahead
+    logic [PageOffW-1:0] next;     // next line offset to prefetch, in page + crossed
+    logic [StrideW-1:0]  stride;   // two's complement line distance of consecutive lines;
+                                   // +1 while not confirmed
+    logic [DepthW-1:0]   depth;    // steps the stream may run ahead of its demand pointer
+    logic [AgeW-1:0]     age;      // cycles since the first event, saturating
+    logic [PartW-1:0]    part;     // partition of the training access
+    axl_pf_hint_e        hint;     // AXL_PF_NORMAL or AXL_PF_AGGRESSIVE
   } axl_pf_stream_t;
 
   // A training event after the intake stage: line split into page and offset, page - 1 ready

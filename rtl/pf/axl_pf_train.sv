@@ -7,13 +7,16 @@
 // the destination entry as it is now and applies training: a first miss allocates a stream
 // that prefetches its next line at once, the next event sets the signed stride (up to
 // MaxStride lines either way) and the start depth from the gap between the two events, later
-// in-flight hits raise the depth under the budget. It writes the entry at the next edge. One
+// in-flight hits raise the depth under the budget (axl_pf_depth), and the demand's arrival in
+// the page after a confirmed ascending stream's page moves the stream there, keeping the
+// prefetch pointer that crossed before it. It writes the entry at the next edge. One
 // event per cycle; M holds its event for one cycle when it could continue a stream that U is
 // changing, or when no victim entry is free of U's write.
 // Latency: an event in evt_i is in U one cycle later and visible in table_o two cycles later.
 // Handshake: evt_valid_i/evt_ready_o, valid/ready; evt_ready_o depends on the event and the U
-// registers. issue_i (from the issue unit) advances an entry's next pointer by its stride; the
-// issue unit never issues from an entry in busy_o or hold_o.
+// registers. issue_i (from the issue unit) advances an entry's next pointer by its stride, into
+// the page after for a confirmed ascending stream; the issue unit never issues from an entry in
+// busy_o or hold_o.
 `include "axl_assert.svh"
 
 module axl_pf_train #(
@@ -46,7 +49,6 @@ module axl_pf_train #(
   localparam int unsigned Budget = Cfg.PfBudget;  // lines in flight, all streams
   localparam int unsigned MaxDepth = (Budget < MaxDepthCap) ? Budget : MaxDepthCap;  // one stream
   localparam logic [DepthW-1:0] MinDepthV = DepthW'(MinDepth);
-  localparam logic [DepthW-1:0] DepthOne = 1;
   localparam logic [PageOffW-1:0] OffOne = 1;
   localparam logic [PageOffW-1:0] OffTop = PageOffW'(PageLines - 1);
   localparam logic [StrideW-1:0] StrideOne = 1;
@@ -57,6 +59,7 @@ module axl_pf_train #(
   // under an enable. tab_q is their combined view.
   logic           [NumStreams-1:0]               valid_q;
   logic           [NumStreams-1:0]               conf_q;
+  logic           [NumStreams-1:0]               crossed_q;
   logic           [NumStreams-1:0]               done_q;
   logic           [NumStreams-1:0][PageOffW-1:0] last_q;
   logic           [NumStreams-1:0][PageOffW-1:0] next_q;
@@ -236,18 +239,6 @@ module axl_pf_train #(
   // =============================================================================================
   // U: training and depth of the destination entry
   // =============================================================================================
-  // Start depth of a stream whose first two events came `gap` cycles apart: one plus the number
-  // of constants floor(PfLat / j), j = 1 .. MaxDepthCap - 1, at or above the gap, which is
-  // 1 + floor(PfLat / gap) without a divider (a thermometer of AgeW-bit compares).
-  function automatic logic [DepthW-1:0] gap_depth(logic [AgeW-1:0] gap);
-    logic [DepthW-1:0] n;
-    n = DepthOne;
-    for (int unsigned j = 1; j < MaxDepthCap; j++) begin
-      if (32'(gap) <= (PfLat / j)) n = n + DepthOne;
-    end
-    return n;
-  endfunction
-
   // Line offset plus a stride, signed, with the carry that tells it left the page.
   // Two's complement arithmetic on unsigned vectors throughout; the top bits of a result other
   // than zero mean that the line is outside the page.
@@ -274,14 +265,7 @@ module axl_pf_train #(
   logic                        u_idle;  // destination has no line in flight
   logic                        u_restart;  // train again from the event
   logic                        u_raise;  // first demand hit on a line still in flight
-  logic                        u_set;  // the depth is set to a target (new, confirmed)
-  logic           [DepthW-1:0] set_need;  // that target
-  logic           [DepthW-1:0] start_depth;  // start depth from the observed gap
-  logic           [DepthW-1:0] avail;  // free budget plus the entry's own depth
-  logic                        set_fits;  // avail covers set_need
-  logic                        donor_ok;  // the donor has a line above MinDepth
-  logic                        want_one;  // an existing stream asks for one more line
-  logic                        take_free;  // that line comes from the free budget
+  logic                        depth_short;  // depth wanted that neither budget nor donor had
   logic           [DepthW-1:0] new_depth;
   logic           [DepthW-1:0] free_d;
   logic           [DepthW-1:0] lrh_depth_new;
@@ -316,79 +300,99 @@ module axl_pf_train #(
   // so a stream gains at most one line per line of demand. A stream held back by a missing
   // credit or slot keeps adapting.
   assign u_raise = (u_evt_q.kind == AXL_PFE_INFLIGHT_HIT) && (u_cont || u_ahead);
-  assign start_depth = (gap_depth(cur.age) < max_depth_i) ? gap_depth(cur.age) : max_depth_i;
 
-  // Budget. A new stream takes one line (max_depth_i with the aggressive hint), a confirmed one
-  // its start depth: from the free budget, to which the entry's own depth has returned, or what
-  // is there; with nothing there it takes one line from the donor. An existing stream gains one
-  // line on an in-flight hit (or when it holds less than MinDepth): from the free budget, else
-  // from the donor.
-  always_comb begin : p_budget
-    u_set      = u_alloc || u_confirm;
-    set_need   = u_alloc ? (u_aggr ? max_depth_i : DepthOne) : start_depth;
-    avail      = free_q + (cur.valid ? cur.depth : '0);
-    set_fits   = (avail >= set_need);
-    donor_ok   = lrh_any && (lrh_depth > MinDepthV);
-    want_one   = (u_raise && (cur.depth < max_depth_i)) || (cur.depth < MinDepthV);
-    take_free  = !u_set && want_one && (free_q != '0);
-    take_steal = donor_ok && (u_set ? (avail == '0) : (want_one && (free_q == '0)));
-    if (u_set) begin
-      new_depth = set_fits ? set_need : (avail | DepthW'(take_steal));
-      free_d    = set_fits ? (avail - set_need) : '0;
-    end else begin
-      new_depth = cur.depth + DepthW'(take_free || take_steal);
-      free_d    = free_q - DepthW'(take_free);
-    end
-    lrh_depth_new = lrh_depth - DepthW'(take_steal);
-  end
+  axl_pf_depth u_depth (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (u_valid_q),
+      .max_depth_i  (max_depth_i),
+      .free_i       (free_q),
+      .alloc_i      (u_alloc),
+      .confirm_i    (u_confirm),
+      .raise_i      (u_raise),
+      .aggr_i       (u_aggr),
+      .dest_valid_i (cur.valid),
+      .dest_depth_i (cur.depth),
+      .dest_age_i   (cur.age),
+      .donor_any_i  (lrh_any),
+      .donor_depth_i(lrh_depth),
+      .depth_o      (new_depth),
+      .free_o       (free_d),
+      .donor_depth_o(lrh_depth_new),
+      .steal_o      (take_steal),
+      .short_o      (depth_short)
+  );
 
-  // Pointers, stride and confirmation.
+  // Pointers, stride and confirmation. The prefetch pointer's position counts lines from the
+  // first line of the event's page: an ascending pointer that crossed is 64 lines further (128
+  // when it also left the page after), a done descending one is below the page. It is kept when
+  // it is at or past the line after the event in the stream's direction, so that nothing is
+  // issued twice; else it moves to that line. A kept or moved ascending position of 64 or more
+  // is placed in the page after (crossed).
   always_comb begin : p_upd
     logic [StrideW-1:0] stride_new;  // stride after the event
     logic [  DistW-1:0] target;  // line after the event's line in the stream
-    logic [  DistW-1:0] next_s;  // the current next pointer, with the sign bits
+    logic [  DistW-1:0] next_s;  // pointer position relative to the event's page, below 128
+    logic               ptr_hi;  // the pointer is in the page after the event's page
+    logic               ptr_behind;  // CONT: the pointer is still in the page the demand left
+    logic               ptr_past;  // SAME: the pointer left the pages it may issue in
+    logic               asc_new;  // the stream ascends after the event
+    logic               tgt_out;  // target is outside the event's page
     logic               flip;  // confirmed descending: the first line guessed +1
     logic               keep;  // the prefetch pointer is already at or past target
     stride_new = cur.stride;
     if (u_confirm || (u_ahead && u_miss && near)) stride_new = ev_dist[StrideW-1:0];
     target = step(u_evt_q.off, stride_new);
-    next_s = {2'b00, cur.next};
+    asc_new = !stride_new[StrideW-1];
+    tgt_out = (target[DistW-1:PageOffW] != '0);
+    // A CONT moves the page up by one: a crossed pointer drops by 64 lines. In SAME a done
+    // pointer of an entry that is not confirmed is the line after the page (position 64).
+    ptr_hi = u_cont ? cur.done : (cur.crossed || cur.done);
+    ptr_behind = u_cont && !cur.crossed;
+    ptr_past = !u_cont && cur.done && (cur.crossed || cur.stride[StrideW-1]);
+    next_s = {1'b0, ptr_hi, cur.next};
     flip = u_confirm && stride_new[StrideW-1];
-    keep = !flip && (cur.done || (stride_new[StrideW-1] ? (signed'(next_s) <= signed'(target)) :
-        (signed'(next_s) >= signed'(target))));
+    keep = !flip && !ptr_behind && (ptr_past || (asc_new ? (signed'(next_s) >= signed'(target)) :
+        (signed'(next_s) <= signed'(target))));
     upd = cur;
     upd.depth = new_depth;
     if (u_alloc) begin
       // The first miss issues the next line at once; the aggressive hint confirms the stream
-      // ascending at once: software declared the access streaming.
-      upd.valid  = 1'b1;
-      upd.conf   = u_aggr;
-      upd.done   = (u_evt_q.off == OffTop);
-      upd.page   = u_evt_q.page;
-      upd.last   = u_evt_q.off;
-      upd.next   = u_evt_q.off + OffOne;
-      upd.stride = StrideOne;
-      upd.age    = '0;
-      upd.part   = u_evt_q.part;
-      upd.hint   = u_evt_q.hint;
-    end else if (u_cont) begin
-      // The demand stream entered the following page: follow it without training again. No
-      // line of that page has been prefetched (a stream stops at its page end).
-      target   = step(u_evt_q.off, cur.stride);
-      upd.page = u_evt_q.page;
-      upd.last = u_evt_q.off;
-      upd.next = target[PageOffW-1:0];
-      upd.done = (target[DistW-1:PageOffW] != '0);
-    end else if (u_confirm || u_ahead) begin
-      // The prefetch pointer never moves backwards in the stream's direction, so no line of
-      // the stream is issued twice while in flight; it jumps forward when the demand overtook
-      // it. A descending stream leaves the line guessed at the first miss behind.
+      // ascending at once: software declared the access streaming. Only a confirmed stream
+      // crosses into the page after.
+      upd.valid   = 1'b1;
+      upd.conf    = u_aggr;
+      upd.crossed = u_aggr && (u_evt_q.off == OffTop);
+      upd.done    = !u_aggr && (u_evt_q.off == OffTop);
+      upd.page    = u_evt_q.page;
+      upd.last    = u_evt_q.off;
+      upd.next    = u_evt_q.off + OffOne;
+      upd.stride  = StrideOne;
+      upd.age     = '0;
+      upd.part    = u_evt_q.part;
+      upd.hint    = u_evt_q.hint;
+    end else if (u_cont || u_confirm || u_ahead) begin
+      // CONT: the demand entered the page after the stream's page; it follows without training
+      // again and keeps the pointer that crossed before it. The prefetch pointer never moves
+      // backwards in the stream's direction, so no line of the stream is issued twice while in
+      // flight; it jumps forward when the demand overtook it. A descending stream leaves the
+      // line guessed at the first miss behind.
       upd.conf   = 1'b1;
       upd.stride = stride_new;
       upd.last   = u_evt_q.off;
-      if (!keep) begin
-        upd.next = target[PageOffW-1:0];
-        upd.done = (target[DistW-1:PageOffW] != '0);
+      if (u_cont) upd.page = u_evt_q.page;
+      if (keep) begin
+        if (u_cont) begin
+          upd.crossed = cur.done;
+          upd.done    = 1'b0;
+        end else if (asc_new) begin
+          upd.crossed = cur.crossed || cur.done;
+          upd.done    = cur.crossed && cur.done;
+        end
+      end else begin
+        upd.next    = target[PageOffW-1:0];
+        upd.crossed = asc_new && tgt_out;
+        upd.done    = !asc_new && tgt_out;
       end
     end else if (u_restart) begin
       // Train again from the event. Only an entry without lines in flight moves its prefetch
@@ -398,8 +402,9 @@ module axl_pf_train #(
       upd.last   = u_evt_q.off;
       upd.age    = '0;
       if (u_idle) begin
-        upd.next = u_evt_q.off + OffOne;
-        upd.done = (u_evt_q.off == OffTop);
+        upd.next    = u_evt_q.off + OffOne;
+        upd.crossed = 1'b0;
+        upd.done    = (u_evt_q.off == OffTop);
       end
     end
   end
@@ -408,9 +413,15 @@ module axl_pf_train #(
   // Table registers
   // =============================================================================================
   logic [NumStreams-1:0][DistW-1:0] after_issue;  // line after each entry's next line
+  logic [NumStreams-1:0]            issue_out;  // it leaves the page of the next line
+  logic [NumStreams-1:0]            issue_cross;  // it crosses into the page after
 
+  // From the table's flops, beside the issue unit's grant, which only selects the result.
   for (genvar s = 0; s < NumStreams; s++) begin : gen_after_issue
     assign after_issue[s] = step(tab_q[s].next, tab_q[s].stride);
+    assign issue_out[s] = (after_issue[s][DistW-1:PageOffW] != '0);
+    assign issue_cross[s] = issue_out[s] && tab_q[s].conf && !tab_q[s].stride[StrideW-1] &&
+        !tab_q[s].crossed;
   end
 
   always_comb begin : p_tab_d
@@ -426,9 +437,12 @@ module axl_pf_train #(
         if (u_valid_q && u_lrh_q[s]) begin
           tab_d[s].depth = lrh_depth_new;
         end
+        // A confirmed ascending stream's pointer goes on into the page after its page once;
+        // leaving that page too, or any other stream's page, ends its issue.
         if (issue_i[s]) begin
-          tab_d[s].next = after_issue[s][PageOffW-1:0];
-          tab_d[s].done = (after_issue[s][DistW-1:PageOffW] != '0);
+          tab_d[s].next    = after_issue[s][PageOffW-1:0];
+          tab_d[s].crossed = tab_q[s].crossed || issue_cross[s];
+          tab_d[s].done    = issue_out[s] && !issue_cross[s];
         end
       end
       // Cycles since the stream's first event, saturating; the update stage restarts it.
@@ -443,6 +457,7 @@ module axl_pf_train #(
       if (!rst_ni) begin
         valid_q[s]  <= 1'b0;
         conf_q[s]   <= 1'b0;
+        crossed_q[s] <= 1'b0;
         done_q[s]   <= 1'b0;
         last_q[s]   <= '0;
         next_q[s]   <= '0;
@@ -452,6 +467,7 @@ module axl_pf_train #(
       end else begin
         valid_q[s]  <= tab_d[s].valid;
         conf_q[s]   <= tab_d[s].conf;
+        crossed_q[s] <= tab_d[s].crossed;
         done_q[s]   <= tab_d[s].done;
         last_q[s]   <= tab_d[s].last;
         next_q[s]   <= tab_d[s].next;
@@ -473,6 +489,7 @@ module axl_pf_train #(
     always_comb begin : p_view
       tab_q[s].valid  = valid_q[s];
       tab_q[s].conf   = conf_q[s];
+      tab_q[s].crossed = crossed_q[s];
       tab_q[s].done   = done_q[s];
       tab_q[s].page   = page_q[s];
       tab_q[s].last   = last_q[s];
@@ -540,6 +557,8 @@ module axl_pf_train #(
   logic obs_conf_down;  // confirmed descending
   logic obs_conf_stride;  // confirmed with a stride other than +-1
   logic obs_cont;  // stream followed into the next page
+  logic obs_cont_crossed;  // followed, its prefetch pointer already in that page
+  logic obs_cross;  // a prefetch pointer crossed into the page after its stream's page
   logic obs_retrain;  // stream trained again behind its pointer
   logic obs_depth_up;  // depth raised by an in-flight hit
   logic obs_steal;  // depth taken from the least recently hit stream
@@ -553,10 +572,12 @@ module axl_pf_train #(
   assign obs_conf_down = obs_confirm && upd.stride[StrideW-1];
   assign obs_conf_stride = obs_confirm && (upd.stride != StrideOne) && (upd.stride != -StrideOne);
   assign obs_cont = u_valid_q && u_cont;
+  assign obs_cont_crossed = obs_cont && cur.crossed;
+  assign obs_cross = ((issue_i & issue_cross) != '0);
   assign obs_retrain = u_valid_q && !u_alloc && !u_cont && cur.conf && !upd.conf;
   assign obs_depth_up = u_valid_q && u_raise && (upd.depth > cur.depth);
   assign obs_steal = u_valid_q && take_steal;
-  assign obs_short = u_valid_q && (u_set ? !set_fits : (want_one && !take_free && !take_steal));
+  assign obs_short = u_valid_q && depth_short;
   assign obs_hold = en_i && evt_valid_i && m_hold;
 
   // =============================================================================================
@@ -585,10 +606,18 @@ module axl_pf_train #(
             (tab_q[s].depth <= max_depth_i) && (tab_q[s].stride != '0) &&
             (signed'(tab_q[s].stride) <= signed'(StrideMax)) &&
             (signed'(tab_q[s].stride) >= signed'(-StrideMax));
-        // A confirmed stream's prefetch pointer is ahead of its demand pointer.
+        // A confirmed stream's prefetch pointer is ahead of its demand pointer, across the page
+        // boundary when it crossed. Only a confirmed ascending stream crosses, and its pointer
+        // crosses before it ends.
         if (tab_q[s].conf && !tab_q[s].done) begin
           entries_ok = entries_ok && (tab_q[s].stride[StrideW-1] ? (tab_q[s].next < tab_q[s].last)
-              : (tab_q[s].next > tab_q[s].last));
+              : ({tab_q[s].crossed, tab_q[s].next} > {1'b0, tab_q[s].last}));
+        end
+        if (tab_q[s].crossed) begin
+          entries_ok = entries_ok && tab_q[s].conf && !tab_q[s].stride[StrideW-1];
+        end
+        if (tab_q[s].conf && !tab_q[s].stride[StrideW-1] && tab_q[s].done) begin
+          entries_ok = entries_ok && tab_q[s].crossed;
         end
       end
       if (tab_q[s].valid && !use_i[s] && en_i) entries_ok = 1'b0;
@@ -614,7 +643,6 @@ module axl_pf_train #(
   `AXL_ASSERT_ONEHOT0(a_u_lrh_onehot, u_valid_q ? u_lrh_q : '0)
   `AXL_ASSERT_NEVER(a_lrh_is_dest, u_valid_q && ((u_lrh_q & u_dest_q) != '0))
   `AXL_ASSERT(a_depth_in_range, u_valid_q && !u_alloc |-> (cur.depth <= max_depth_i))
-  `AXL_ASSERT_NEVER(a_steal_no_donor, u_valid_q && take_steal && !donor_ok)
   `AXL_ASSERT_ONEHOT0(a_issue_onehot, issue_i)
   `AXL_ASSERT_NEVER(a_issue_busy, (issue_i & busy_o) != '0)
   `AXL_ASSERT_NEVER(a_issue_held, (issue_i & hold_q) != '0)
@@ -641,6 +669,10 @@ module axl_pf_train #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_conf_stride);
   c_cont :
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_cont);
+  c_cont_crossed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) obs_cont_crossed);
+  c_cross :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) obs_cross);
   c_retrain :
   cover property (@(posedge clk_i) disable iff (!rst_ni) obs_retrain);
   c_depth_up :
