@@ -183,6 +183,12 @@ the coverage data file when the build has ``--coverage-user``; none of them is a
      - perf_prefetch
      - PERF line ``prefetch_hit``, target >= 90% (Gateway): resident share of the demand reads
        after each stream's first four lines, by the banks' S3 state (below)
+   * - Prefetch with streams that cross a 4 KiB page (Throughput arguments): eight ascending
+       streams of 64 lines, each starting at a random line of its page other than the first
+     - perf_prefetch_cross
+     - PERF line ``prefetch_hit_cross``, target >= 90% (Gateway): share of the demand reads
+       after each stream's first four lines whose first R beat comes within 12 cycles of the
+       AR, measured at the port (below)
    * - Prefetch over stream count, rate, length, placement, direction and stride
      - pf_table
      - printed table ``PFTABLE``, no target; fails only when a row cannot be measured
@@ -455,7 +461,9 @@ class, every unit but ``include`` drawn).
 
 - ``perf_prefetch``: DRAM models with a fixed 100-cycle latency; ``min(8, NumStreams)``
   ascending streams of 64 whole-line reads, one stream per ID, spread over the ports, 1 MiB
-  apart, each reading one line per 32 cycles, hint normal, register fields at reset. Every
+  apart, each starting at a line of its 4 KiB page drawn from the seed (0 to 63, so that most
+  streams run into the next page; the requirement names no start in the page), each reading
+  one line per 32 cycles, hint normal, register fields at reset. Every
   demand read is classified by the cache's own state at its S3 decision (the passive monitor
   ``dv/checkers/axl_pf_class_mon.sv``, bound to every bank, reads the tag compare and the MSHR
   lookup of the read's line when the read passes S3; a squashed or parked read is classified
@@ -469,11 +477,29 @@ class, every unit but ``include`` drawn).
   measured, never on the figure. The monitor also counts decisions whose action differs from
   the state it saw (a tag hit not answered as a read hit, an MSHR hit not merged, a miss not
   allocated) and the test prints that count when it is not zero.
+- ``perf_prefetch_cross``: the requirement's point with page crossings, as a reproduction:
+  register fields at reset (``CTRL.PF_ENABLE`` = 1, checked), DRAM models with a fixed
+  100-cycle read latency, in order; eight streams, stream ``s`` reading whole lines (INCR, hint
+  normal, ID ``s``, port ``s`` mod ``NumPorts``) at lines ``B_s + i``, ``i`` = 0 to 63, one every
+  32 cycles (read ``i`` submitted at cycle ``32 i + 4 s``); ``B_s`` a line of its own 4 KiB page
+  other than the first, drawn from the seed, the pages 1 MiB apart, so every stream crosses one
+  page boundary. A read counts as a hit when its first R beat comes within 12 cycles of its AR
+  handshake, both seen at the port by the driver: a classification independent of the cache's
+  state (the two streams of a port are 16 cycles apart, so a hit's beats never queue behind the
+  other stream's). Figure: hits among the 480 reads after each stream's first four lines; the
+  test fails below 90% on Gateway (the performance-target rule of ``axl_test_base``), when the
+  count of measured reads is not 480, or when a read was classified by no bank (the banks' S3
+  classes are printed for information). Seeds 1 to 3 in the Gateway list; not listed for
+  Controller and the smoke point, whose MSHR-bound rate is below the test's rate (below).
 - ``pf_table``: the measurement of ``perf_prefetch``, one row per case, in one run per configuration
   (rows in fresh address regions, the cache drained between rows). Rows: 1, 4, 8 and 16 ascending
   streams at one line per 32 cycles; periods 16 and 64 with 8 and 16 streams; lengths 32 and 128
   lines with 8 streams; 4 and 8 streams placed so that their lines of one index share a bank; 1 and
-  8 descending streams; strides 2, 4, 8 (``pf.rst``'s largest stride) and 9 (beyond it); and the
+  8 descending streams; strides 2, 4, 8 (``pf.rst``'s largest stride) and 9 (beyond it); these
+  rows start every stream at the first line of a 4 KiB page (placement ``page``). Then streams at
+  a line of their page drawn from the seed (placement ``line``): 8 streams of 64 lines, 1 and 8
+  streams of 256 lines (four pages, several crossings each) and 8 descending streams of 64
+  lines; 8 page-aligned streams of 256 lines (three crossings each); and last the
   configuration's MSHR-bound rate and half of it. Not the full cross product of streams, periods and
   lengths (about twice the rows and run time). The same rows run on every configuration. Columns:
   reads measured, resident, in flight on a prefetch MSHR, in flight on a demand MSHR, miss, the

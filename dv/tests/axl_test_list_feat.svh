@@ -8,6 +8,7 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_maint maint;
   axl_test_perf_atomic perf_atomic;
   axl_test_perf_prefetch perf_prefetch;
+  axl_test_perf_prefetch_cross perf_prefetch_cross;
   axl_test_pf_table pf_table;
   axl_test_id_order id_order;
   axl_test_spm_cross spm_cross;
@@ -71,6 +72,10 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "perf_prefetch": begin
       perf_prefetch = new(cfg);
       return perf_prefetch;
+    end
+    "perf_prefetch_cross": begin
+      perf_prefetch_cross = new(cfg);
+      return perf_prefetch_cross;
     end
     "pf_table": begin
       pf_table = new(cfg);

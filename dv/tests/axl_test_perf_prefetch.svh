@@ -3,9 +3,12 @@
 // least 90% of the demand reads hit after each stream's first four lines.
 //
 // Streams: min(8, NumStreams), spread over the ports, each its own ID and 1 MiB region, 64
-// lines each; every stream issues one read every 32 cycles, the demand rate of this test (eight
-// streams at that rate need a quarter of Gateway's two manager ports). The rate is in the PERF
-// line's unit. AxUSER hint normal, prefetcher on (CTRL.PF_ENABLE reset value, checked).
+// lines each, each starting at a random line of its 4 KiB page (drawn per stream from the
+// seed), so that a stream that does not start at the page's first line runs into the next page;
+// the requirement names neither a start in the page nor a length within one page. Every stream
+// issues one read every 32 cycles, the demand rate of this test (eight streams at that rate
+// need a quarter of Gateway's two manager ports). The rate is in the PERF line's unit. AxUSER
+// hint normal, prefetcher on (CTRL.PF_ENABLE reset value, checked).
 //
 // Measurement: the scoreboard checks data only, never hit or miss. Every demand read is
 // classified by the cache's own state at its S3 decision, as the passive bank monitor
@@ -21,19 +24,30 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
 
   localparam int MemLat = 100;
   localparam int SkipLines = 4;
-  localparam int HitCycles = 18;
   localparam real Target = 90.0;
   localparam bit [33:0] Base = 34'h0180_0000;  // byte address 0x60_0000_0000
   localparam bit [33:0] StreamSpan = 34'h4000;  // lines between streams (1 MiB)
 
+  // Placement of the streams' first lines: each at the first line of its 4 KiB page (spread
+  // over the banks by the hash); moved by whole pages so that their lines of one index share a
+  // bank; at a random line of its page; at a random line of its page other than the first (a
+  // stream of up to 64 lines then crosses exactly one page boundary).
+  typedef enum int {
+    PlacePage,
+    PlaceOneBank,
+    PlaceAnyLine,
+    PlaceNotFirst
+  } place_e;
+
   // One measurement: streams, demand period, lines per stream, line step of every stream,
-  // whether the streams are placed so that their lines of one index share a bank.
+  // placement, and the cycles between the starts of consecutive streams.
   typedef struct {
     int nstreams;
     int period;
     int nlines;
     int step;
-    bit one_bank;
+    place_e place;
+    int stagger;
   } row_t;
 
   typedef struct {
@@ -49,10 +63,12 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
 
   axl_axi_txn reads[$];
   bit [33:0] row_base;  // region of the current row; every row reads lines never read before
+  int hit_cycles;  // bus-latency bound of the latency count (AR handshake to first R beat)
 
   function new(axl_env_cfg cfg, string test_name = "perf_prefetch");
     super.new(test_name, cfg);
-    row_base = Base;
+    row_base   = Base;
+    hit_cycles = 18;
   endfunction
 
   virtual function void configure();
@@ -90,7 +106,8 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
     r.period = 32;
     r.nlines = 64;
     r.step = 1;
-    r.one_bank = 1'b0;
+    r.place = PlaceAnyLine;
+    r.stagger = 0;
     run_row(r, x);
     pct = share(x.resident, x.n);
     lat_pct = share(x.lat_hit, x.n);
@@ -101,7 +118,7 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
              x.pf_mshr);
     $display("%s:   %0d in flight on a demand MSHR, %0d misses", name, x.dm_mshr, x.miss);
     $display("%s: by bus latency (first beat within %0d cycles of AR): %0d hits, %0.3f%%", name,
-             HitCycles, x.lat_hit, lat_pct);
+             hit_cycles, x.lat_hit, lat_pct);
     $display("%s: specification target %0.1f%% resident hits; project goal 97%%", name, Target);
     perf_line("prefetch_hit", pct, $sformatf("percent_at_%0d_cycles_per_line", r.period), 1'b1,
               Target);
@@ -145,7 +162,7 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
         axl_pf_class_log::ClassMiss: x.miss++;
         default: x.none++;
       endcase
-      if (int'(reads[i].t_first - reads[i].t_addr) <= HitCycles) x.lat_hit++;
+      if (int'(reads[i].t_first - reads[i].t_addr) <= hit_cycles) x.lat_hit++;
     end
     if (x.n == 0) fail("no demand read measured");
     if (x.none != 0) fail($sformatf("%0d demand reads never classified by a bank", x.none));
@@ -161,17 +178,20 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
   endfunction
 
   // First line of every stream. Streams are StreamSpan apart (their lines of one index spread
-  // over the banks by the hash); one_bank moves each stream by whole pages until the first line
-  // of every stream is in the bank of stream 0's first line, so that (with page-aligned starts,
-  // the hash being linear in the line bits) their lines of one index share a bank. A descending
-  // stream starts at the top of its lines.
+  // over the banks by the hash); PlaceOneBank moves each stream by whole pages until the first
+  // line of every stream is in the bank of stream 0's first line, so that (with page-aligned
+  // starts, the hash being linear in the line bits) their lines of one index share a bank.
+  // PlaceAnyLine and PlaceNotFirst move each stream's start to a line of its page drawn from the
+  // seed (0 to 63, or 1 to 63). A descending stream starts at the top of its lines.
   function void place(row_t r, ref bit [33:0] first[]);
     bit [33:0] b;
     int unsigned bank0;
     bank0 = env.ref_mem.map.bank_of(row_base);
     for (int s = 0; s < r.nstreams; s++) begin
       b = row_base + 34'(s) * StreamSpan;
-      if (r.one_bank) begin
+      if (r.place == PlaceAnyLine) b += 34'($urandom_range(63, 0));
+      if (r.place == PlaceNotFirst) b += 34'($urandom_range(63, 1));
+      if (r.place == PlaceOneBank) begin
         for (int k = 0; k < 64; k++) begin
           if (env.ref_mem.map.bank_of(b) == bank0) break;
           b += 34'd64;
@@ -181,14 +201,23 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
       if (r.step < 0) b += 34'((r.nlines - 1) * iabs(r.step));
       first[s] = b;
     end
+    if (r.place == PlaceAnyLine || r.place == PlaceNotFirst) begin
+      string offs;
+      offs = "";
+      foreach (first[s]) offs = {offs, $sformatf(" %0d", int'(first[s][5:0]))};
+      $display("%s: line of each stream's start in its page:%s", name, offs);
+    end
   endfunction
 
+  // Stream `s`: its first read `s * stagger` cycles after the row starts, then one every period.
   task stream(int s, row_t r, bit [33:0] first);
     axl_axi_txn t;
     bit [33:0] l;
     l = first;
+    if (s * r.stagger > 0) ctrl.wait_cycles(s * r.stagger);
     for (int i = 0; i < r.nlines; i++) begin
       t = gen.line_read(s % int'(cfg.num_ports), l, 6'(s));
+      t.user = {2'(axl_pkg::AXL_PF_NORMAL), 3'd0};
       submit(t);
       if (i >= SkipLines) reads.push_back(t);
       l = l + 34'(r.step);

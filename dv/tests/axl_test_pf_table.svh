@@ -8,11 +8,18 @@
 //
 // Rows (one sweep per axis around the specification's point of eight ascending streams of 64
 // lines at one line per 32 cycles, spread over the banks; not the full cross product, which
-// would take several times the run time):
+// would take several times the run time). Streams start at the first line of a 4 KiB page
+// (placement "page") unless the row says otherwise:
 //   streams 1, 4, 8, 16 at period 32, 64 lines;
 //   periods 16 and 64 with 8 and with 16 streams, 64 lines;
 //   lengths 32 and 128 lines with 8 streams at period 32;
-//   4 and 8 streams whose lines of one index share a bank, period 32, 64 lines;
+//   4 and 8 streams whose lines of one index share a bank (placement "bank"), period 32, 64
+//   lines;
+//   streams that start at a random line of their page (placement "line", drawn per stream from
+//   the seed; the requirement names no start in the page): 8 streams of 64 lines (each that
+//   does not start at line 0 crosses one page boundary), 1 and 8 streams of 256 lines (four
+//   pages, three or four crossings each), 8 descending streams of 64 lines; and 8 page-aligned
+//   streams of 256 lines (three crossings each), period 32;
 //   descending streams (1 and 8), period 32, 64 lines;
 //   strides 2, 4 and 8 lines (the prefetcher's MaxStride) and 9 (beyond it: no stream is
 //   confirmed, the row shows the figure without prefetch), 8 streams, period 32, 64 reads;
@@ -47,14 +54,24 @@ class axl_test_pf_table extends axl_test_perf_prefetch;
     return (n * MshrHold + pf_mshr - 1) / pf_mshr;
   endfunction
 
-  function row_t mk(int n, int period, int nlines, int step, bit one_bank);
+  function row_t mk(int n, int period, int nlines, int step, place_e place = PlacePage);
     row_t r;
     r.nstreams = n;
     r.period = period;
     r.nlines = nlines;
     r.step = step;
-    r.one_bank = one_bank;
+    r.place = place;
+    r.stagger = 0;
     return r;
+  endfunction
+
+  static function string place_name(place_e p);
+    case (p)
+      PlaceOneBank: return "bank";
+      PlaceAnyLine: return "line";
+      PlaceNotFirst: return "inner";
+      default: return "page";
+    endcase
   endfunction
 
   virtual task body();
@@ -63,26 +80,31 @@ class axl_test_pf_table extends axl_test_perf_prefetch;
     int   n8;
     start();
     n8 = (cfg.num_streams < 8) ? int'(cfg.num_streams) : 8;
-    rows.push_back(mk(1, 32, 64, 1, 1'b0));
-    rows.push_back(mk(4, 32, 64, 1, 1'b0));
-    rows.push_back(mk(8, 32, 64, 1, 1'b0));
-    rows.push_back(mk(16, 32, 64, 1, 1'b0));
-    rows.push_back(mk(8, 16, 64, 1, 1'b0));
-    rows.push_back(mk(8, 64, 64, 1, 1'b0));
-    rows.push_back(mk(16, 16, 64, 1, 1'b0));
-    rows.push_back(mk(16, 64, 64, 1, 1'b0));
-    rows.push_back(mk(8, 32, 32, 1, 1'b0));
-    rows.push_back(mk(8, 32, 128, 1, 1'b0));
-    rows.push_back(mk(4, 32, 64, 1, 1'b1));
-    rows.push_back(mk(8, 32, 64, 1, 1'b1));
-    rows.push_back(mk(1, 32, 64, -1, 1'b0));
-    rows.push_back(mk(8, 32, 64, -1, 1'b0));
-    rows.push_back(mk(8, 32, 64, 2, 1'b0));
-    rows.push_back(mk(8, 32, 64, 4, 1'b0));
-    rows.push_back(mk(8, 32, 64, 8, 1'b0));
-    rows.push_back(mk(8, 32, 64, 9, 1'b0));
-    rows.push_back(mk(n8, mshr_period(n8), 64, 1, 1'b0));
-    rows.push_back(mk(n8, 2 * mshr_period(n8), 64, 1, 1'b0));
+    rows.push_back(mk(1, 32, 64, 1));
+    rows.push_back(mk(4, 32, 64, 1));
+    rows.push_back(mk(8, 32, 64, 1));
+    rows.push_back(mk(16, 32, 64, 1));
+    rows.push_back(mk(8, 16, 64, 1));
+    rows.push_back(mk(8, 64, 64, 1));
+    rows.push_back(mk(16, 16, 64, 1));
+    rows.push_back(mk(16, 64, 64, 1));
+    rows.push_back(mk(8, 32, 32, 1));
+    rows.push_back(mk(8, 32, 128, 1));
+    rows.push_back(mk(4, 32, 64, 1, PlaceOneBank));
+    rows.push_back(mk(8, 32, 64, 1, PlaceOneBank));
+    rows.push_back(mk(1, 32, 64, -1));
+    rows.push_back(mk(8, 32, 64, -1));
+    rows.push_back(mk(8, 32, 64, 2));
+    rows.push_back(mk(8, 32, 64, 4));
+    rows.push_back(mk(8, 32, 64, 8));
+    rows.push_back(mk(8, 32, 64, 9));
+    rows.push_back(mk(8, 32, 64, 1, PlaceAnyLine));
+    rows.push_back(mk(8, 32, 256, 1));
+    rows.push_back(mk(1, 32, 256, 1, PlaceAnyLine));
+    rows.push_back(mk(8, 32, 256, 1, PlaceAnyLine));
+    rows.push_back(mk(8, 32, 64, -1, PlaceAnyLine));
+    rows.push_back(mk(n8, mshr_period(n8), 64, 1));
+    rows.push_back(mk(n8, 2 * mshr_period(n8), 64, 1));
     $display("PFTABLE cfg=%s banks=%0d mshr=%0d pf_streams=%0d mshr_bound_period=%0d",
              cfg.cfg_name, cfg.num_banks, cfg.num_mshr, cfg.num_streams, mshr_period(n8));
     $display("PFTABLE %7s %6s %5s %4s %5s %5s %8s %8s %8s %8s %8s %7s", "streams", "period",
@@ -91,9 +113,9 @@ class axl_test_pf_table extends axl_test_perf_prefetch;
     foreach (rows[i]) begin
       run_row(rows[i], x);
       $display("PFTABLE %7d %6d %5d %4d %5s %5d %7.1f%% %7.1f%% %7.1f%% %7.1f%% %7.1f%% %7d",
-               rows[i].nstreams, rows[i].period, rows[i].nlines, rows[i].step,
-               rows[i].one_bank ? "bank" : "all", x.n, share(x.resident, x.n), share(x.pf_mshr, x.n
-               ), share(x.dm_mshr, x.n), share(x.miss, x.n), share(x.lat_hit, x.n), x.cycles);
+               rows[i].nstreams, rows[i].period, rows[i].nlines, rows[i].step, place_name(
+               rows[i].place), x.n, share(x.resident, x.n), share(x.pf_mshr, x.n), share(
+               x.dm_mshr, x.n), share(x.miss, x.n), share(x.lat_hit, x.n), x.cycles);
     end
   endtask
 

@@ -11,6 +11,7 @@
 `include "axl_test_perf_atomic.svh"
 `include "axl_pf_class_log.svh"
 `include "axl_test_perf_prefetch.svh"
+`include "axl_test_perf_prefetch_cross.svh"
 `include "axl_test_pf_table.svh"
 `include "axl_test_id_order.svh"
 `include "axl_test_excl_race_id.svh"
