@@ -514,19 +514,19 @@ Per module, with the macros of ``axl_assert.svh``:
 What was run
 ------------
 
-- ``make lint-units`` (``axl_pf``, Gateway) and ``make lint-top`` (Verilator and slang, three
-  configurations): no message on ``rtl/pf``; ``make elab-units`` for ``axl_pf``: clean. Verible
-  format and line-length checks on ``rtl/pf``: clean.
-- The smoke-point and Controller test lists (``dv/tests/tests_<cfg>.list``, each run with
-  ``dv/scripts/run_test.sh`` as ``make test`` does, C++ at ``-O0``), prefetcher assertions on:
-  every run passes except ``exclusives``, ``random_amo``, ``selftest``, ``excl_race_id``,
-  ``poison_spm``, and on Controller ``poison_evict`` and ``poison_flip``, which fail the same way
-  on the tree this prefetcher was merged into. Gateway: ``perf_prefetch``,
-  ``perf_hit_bw``, ``perf_miss_bw``, ``perf_atomic`` only; the rest of its list was not run.
-- The prefetcher unit tests (``unit/tb_axl_pf_*``) fail: they check issue rules other than
-  those of this document (listed in the known issues document).
+- ``make lint-units`` for ``axl_pf`` (Gateway), ``make lint-top`` on Gateway and Controller
+  (Verilator and slang) and ``make lint-format``: clean.
+- Unit tests ``unit/tb_axl_pf_gw``, ``tb_axl_pf_ctl``, ``tb_axl_pf_smoke``, seeds 1 and 2: each
+  run fails on one directed check only, "stream at the page end", which expects no line beyond
+  the stream's page; the lines it sees (offsets 59 to 63 of the page, then 0 and 1 of the page
+  after) are those of "Page and window rule" for a start depth of 6. No assertion fired.
+- Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 5, ``perf_prefetch``
+  1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on): every run passes
+  except ``perf_prefetch_cross`` 3, which misses its target ("Measured results"). Controller:
+  ``smoke`` 1 and ``perf_prefetch`` 1 pass (0 of 120 resident, no target there, as before).
 - Figures of the prefetcher described here are in "Measured results" below, each with the make
-  target that produced it. Nothing else in this document has been measured; timing has not been run.
+  target that produced it. Nothing else in this document has been measured; timing has not
+  been run on this RTL.
 
 Prefetch target analysis
 ------------------------
@@ -593,6 +593,55 @@ Lines in flight at the start
 Measured results
 ----------------
 
+Streams that cross a page, Gateway, Verilator 5.052, the suite's build of ``make test`` (C++ at
+``-O1``, coverage on), each run as ``make BUILD=<b> <b>/test/gateway/<test>.<seed>.res`` runs it
+(seeds 4 and 5 of ``perf_prefetch_cross`` with ``dv/scripts/run_test.sh`` on the same binary,
+as that rule does). "Without crossing" is the same test on a copy of the RTL in which a stream
+stops at its page end and continues only after the demand's first event in the page after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, seed
+     - Without crossing
+     - This RTL
+   * - ``perf_prefetch_cross`` 1 (hits: first R beat within 12 cycles of the AR, of 480)
+     - 399, 83.1% (S3: 411 resident, 61 in flight, 8 misses)
+     - 440, 91.7% (S3: 447 resident, 33 in flight, 0 misses)
+   * - ``perf_prefetch_cross`` 2
+     - 370, 77.1% (393, 79, 8)
+     - 432, 90.0% (444, 35, 1)
+   * - ``perf_prefetch_cross`` 3
+     - 357, 74.4% (398, 74, 8)
+     - 411, 85.6% (441, 39, 0): target missed
+   * - ``perf_prefetch_cross`` 4, 5
+     - not run
+     - 441, 91.9% (449, 31, 0); 433, 90.2% (444, 36, 0)
+   * - ``perf_prefetch`` 1 (random start in the page; resident at S3, of 480)
+     - 397, 82.7%
+     - 443, 92.3%
+   * - ``pf_table`` 1, 8 streams of 64 lines, random start (resident)
+     - 76.9%
+     - 89.0%
+   * - ``pf_table`` 1, 8 page-aligned streams of 256 lines (three crossings each)
+     - 86.4%
+     - 97.8%
+   * - ``pf_table`` 1, 8 streams of 256 lines, random start
+     - 83.9%
+     - 97.7%
+   * - ``pf_table`` 1, 8 page-aligned streams of 64 lines at strides 2, 4, 8
+     - 78.3%, 50.2%, 8.1%
+     - 91.0%, 90.0%, 91.0%
+   * - ``pf_table`` 1, 8 descending streams of 64 lines, random start (not followed across)
+     - 70.6%
+     - 68.5%
+
+A strided stream crosses a page every ``64 / stride`` lines, so it gains most. The prefetches
+beyond the streams' ends show in the memory traffic: 577 refills for 513 demand lines in
+``perf_prefetch_cross`` 3 (eight streams, up to ``depth`` lines each past their last line).
+
+The rows below were measured on earlier RTL (page-aligned streams of one page, no crossing):
+
 Top level, Verilator 5.052, ``perf_prefetch`` (eight streams of 64 lines on Gateway, four on the
 smoke point, two on Controller, one line per 32 cycles per stream, 100-cycle memory, hint
 normal, register fields at their reset values). A read counts as a hit when its first beat comes
@@ -603,9 +652,10 @@ within 18 cycles of its AR.
 
    * - Case
      - Hits after the first four lines
-   * - Gateway, the prefetcher described here (``pf_mshr_reserve`` reset 1): run
-       ``gateway/perf_prefetch.1`` of ``make test`` on a copy of the repository (the suite's Verilator
-       build, C++ compiled at ``-O0``, run by ``dv/scripts/run_test.sh`` as ``make test`` does)
+   * - Gateway, the prefetcher without the page crossing (``pf_mshr_reserve`` reset 1): run
+       ``gateway/perf_prefetch.1`` of ``make test`` on a copy of the repository (the suite's
+       Verilator build, C++ compiled at ``-O0``, run by ``dv/scripts/run_test.sh`` as ``make
+       test`` does)
      - 437 of 480, 91.0% (43 in flight by latency, 0 misses)
    * - Gateway, as above with ``pf_mshr_reserve`` = 2 (``NumMshr / 8``), on a copy
      - 423 of 480, 88.1% (57 in flight by latency, 0 misses)
@@ -652,7 +702,19 @@ corner, 2 ns clock, settings in ``synthesis.rst``), before and after the output 
 Known limitations
 -----------------
 
-- The specification's 90% (Gateway, eight streams) is met with 0.9 points of margin: 91.0%
+- Streams that cross a page (``perf_prefetch_cross``, first R beat within 12 cycles): 90.0% to
+  91.9% on seeds 1, 2, 4 and 5, 85.6% on seed 3, which misses the target. A trace of seed 3's
+  reads (a per-read print added to a copy of the test, outside the repository) put 40 of its
+  69 slow reads at lines 4 to 11 of the streams, the start, where three streams (starts 16, 3
+  and 17 in their pages) had up to eight lines in flight when demanded, and the other 29 after
+  line 11, resident hits answered in 13 to 22 cycles, about a third of them in one stretch of
+  a few hundred cycles on four streams at once. One stream's page crossing (start 45, line 19)
+  is among them: its depth had fallen to about 4 lines (lines issued about 117 cycles before
+  their demand, against about 120 from issue to resident), taken by streams that raised theirs
+  on in-flight hits at their start; its line 4 of the new page was still in flight. The
+  crossing itself issued every line of the new page once and in order.
+- Page-aligned streams of one page (the earlier measurements below): the specification's 90%
+  (Gateway, eight streams) is met with 0.9 points of margin: 91.0%
   (above), no read misses, 43 of the 480 counted reads answered 19 to 99 cycles after their AR.
   By the analysis above up to 16 of them are lines 4 and 5 of the eight streams, which no
   prefetch issued after the confirming event can make resident in time, and one line per bank
