@@ -1125,17 +1125,30 @@ Prefetcher (``tb_axl_pf_*``, ``dv/unit/pf/tb_axl_pf_body.sv``)
   use; a tag is reused only by the re-issue of its dropped line), no line twice in flight, the
   per-bank credits (outstanding at most ``NumMshr - pf_mshr_reserve``; nothing to a bank whose
   free count has been at or below the reserve for four cycles), no request into the scratchpad
-  window, ``pmu_pf_issued_o`` on every handshake and only then. Directed, exact sets of lines:
+  window, no request outside the pages of the events sent and the page after each (``pf.rst``,
+  "Page and window rule"), with the part and hint of that page's events,
+  ``pmu_pf_issued_o`` on every handshake and only then. Directed, exact sets of lines (as
+  positions from line 0 of the stream's first page, so that lines of the pages after count):
   the first miss issues its next line within 12 cycles and nothing more (nothing on the page's
-  last line); ascending streams confirmed at gaps 29, 45 and 100 cycles issue the start depth
+  last line: a stream that is not confirmed stays in its page); ascending streams confirmed at
+  gaps 29, 45 and 100 cycles issue the start depth
   ``min(MaxDepth, 1 + floor(160 / gap))`` of run-ahead; a descending and a stride-3 stream; the
-  page end; the window, ``pf_part_enable``, the hint NONE and ``pf_enable`` low issue nothing; a
+  page end (a stream confirmed at line 59 runs ahead to line 1 of the page after; one confirmed
+  at line 63, whose first miss stopped at its page end, goes on to line 5 of the page after;
+  one confirmed at line 59 whose page after is the scratchpad window's first stops at line 63);
+  a stream whose demand hits run from line 50 of its page to line 10 of the page two pages on
+  (before the demand leaves the first page the prefetches have reached 63 plus the start depth;
+  after it, every line up to the last demand line plus the depth is issued once, none skipped);
+  the window,
+  ``pf_part_enable``, the hint NONE and ``pf_enable`` low issue nothing; a
   budget of three slots with held answers issues three; the credits with held answers and the
   free-count rule; a dropped line is issued again under its tag, once; an in-flight hit ahead of
   the demand pointer raises the depth by one (two new lines), a second one on the same line
   raises nothing (run twice: early and after the budget, credit and drop checks).
-  Not covered by this bench: random traffic, intake drops, a reset under traffic, the page
-  continuation (CONT), retraining, the donor, the aggressive hint, stream replacement under
+  Not covered by this bench: random traffic, intake drops, a reset under traffic, a CONT whose
+  prefetch pointer had not crossed (held by a credit or a slot at the page end), a change of
+  ``spm_base`` while a stream runs ahead, retraining, the donor, the aggressive hint (and its
+  crossing from the page's last line), stream replacement under
   ``pf_streams`` and ``pf_max_depth`` below the configuration's maximum.
 
 List prefetcher (``tb_axl_lpf_*``, ``dv/unit/lpf/tb_axl_lpf_body.sv``)

@@ -11,12 +11,14 @@
 // in flight, except the re-issue of a dropped line under its tag; no line twice in flight;
 // busy slots never above the budget in use; per bank, prefetches outstanding never above
 // NumMshr - pf_mshr_reserve, and none issued to a bank whose free count has been at or below
-// the reserve for LowLat cycles; no request into the scratchpad window; pmu_pf_issued_o exactly
-// on the request handshakes. Directed checks (exact sets of lines): first-miss training, start
-// depth from the observed gap (three gaps), ascending, descending and strided streams, the page
-// end, the scratchpad window, pf_enable, pf_part_enable and the hint NONE, the slot budget with
-// held answers, the per-bank credits and the free-count rule, the re-issue of a dropped line,
-// and the depth raise of an in-flight hit (once per line).
+// the reserve for LowLat cycles; no request into the scratchpad window; no request outside the
+// pages of the events sent and the page after each; pmu_pf_issued_o exactly on the request
+// handshakes. Directed checks (exact sets of lines): first-miss training, start depth from the
+// observed gap (three gaps), ascending, descending and strided streams, the page end (a
+// confirmed ascending stream runs ahead into the page after), a stream whose demand runs
+// across two page boundaries, the scratchpad window, pf_enable, pf_part_enable and the hint
+// NONE, the slot budget with held answers, the per-bank credits and the free-count rule, the
+// re-issue of a dropped line, and the depth raise of an in-flight hit (once per line).
 module tb_axl_pf_body #(
     parameter axl_pkg::axl_cfg_t Cfg = axl_pkg::CfgGateway,  // configuration under test
     parameter string CfgName = "gateway"  // name printed in the log
@@ -108,7 +110,9 @@ module tb_axl_pf_body #(
   int unsigned issued_tag[$];
   longint n_req;
   longint n_pmu;
-  logic [2:0] exp_part[line_t];  // part and hint expected per stream page (directed checks)
+  // Part and hint of the events sent, per page (line address >> 6): a prefetch is in one of
+  // these pages or in the page after one, with that page's part and hint.
+  logic [2:0] exp_part[line_t];
   axl_pf_hint_e exp_hint[line_t];
 
   // Request stability
@@ -166,6 +170,7 @@ module tb_axl_pf_body #(
     axl_req_t e;
     int unsigned tag;
     line_t l;
+    line_t pg;
     l = req.addr[AddrW-1:OffW];
     tag = 32'(req.tag);
     e = '0;
@@ -187,17 +192,21 @@ module tb_axl_pf_body #(
            "tag %0d re-issued with line %h, its dropped line was %h", tag, l, drop_line[tag]));
     end
     foreach (fl[t]) if (fl[t].line == l) fail($sformatf("line %h requested twice in flight", l));
-    if (exp_part.exists(l >> 6)) begin
-      if (req.part != exp_part[l>>6] || req.pf_hint != exp_hint[l>>6]) begin
-        fail($sformatf(
-             "line %h: part %0d hint %s, the stream's are %0d %s",
-             l,
-             req.part,
-             req.pf_hint.name(),
-             exp_part[l>>6],
-             exp_hint[l>>6].name()
-             ));
-      end
+    // Page rule (pf.rst, "Page and window rule"): a stream prefetches in its own page and, a
+    // confirmed ascending one, in the page after; its page is that of an event it trained on.
+    if (exp_part.exists(l >> 6)) pg = l >> 6;
+    else pg = (l >> 6) - 1;
+    if (!exp_part.exists(pg)) begin
+      fail($sformatf("line %h: neither its page nor the page before had a training event", l));
+    end else if (req.part != exp_part[pg] || req.pf_hint != exp_hint[pg]) begin
+      fail($sformatf(
+           "line %h: part %0d hint %s, the stream's are %0d %s",
+           l,
+           req.part,
+           req.pf_hint.name(),
+           exp_part[pg],
+           exp_hint[pg].name()
+           ));
     end
   endfunction
 
@@ -356,25 +365,31 @@ module tb_axl_pf_body #(
     issued_tag.delete();
   endtask
 
-  // The lines issued since mark() are exactly page `p` offsets in `offs` (as a set, each once).
+  // Position of line `l` in lines from line 0 of page `p` (64 to 127: the page after).
+  function automatic longint pos_of(line_t l, line_t p);
+    return longint'(l) - longint'(p);
+  endfunction
+
+  // The lines issued since mark() are exactly the lines at positions `offs` from line 0 of page
+  // `p` (as a set, each once; 64 and above are lines of the pages after `p`).
   function automatic void expect_lines(string what, line_t p, int offs[$]);
-    bit seen[int];
+    bit seen[longint];
     string got;
     got = "";
-    foreach (issued[i]) got = {got, $sformatf(" %0d", int'(issued[i][5:0]))};
+    foreach (issued[i]) got = {got, $sformatf(" %0d", pos_of(issued[i], p))};
     if (unsigned'(issued.size()) != unsigned'(offs.size())) begin
       fail($sformatf(
            "%s: %0d lines issued (offsets%s), expected %0d", what, issued.size(), got, offs.size()
            ));
       return;
     end
-    foreach (offs[i]) seen[offs[i]] = 1'b1;
+    foreach (offs[i]) seen[longint'(offs[i])] = 1'b1;
     foreach (issued[i]) begin
-      if ((issued[i] >> 6) != (p >> 6) || !seen.exists(int'(issued[i][5:0]))) begin
+      if (!seen.exists(pos_of(issued[i], p))) begin
         fail($sformatf("%s: line %h issued (offsets%s)", what, issued[i], got));
         return;
       end
-      seen.delete(int'(issued[i][5:0]));
+      seen.delete(pos_of(issued[i], p));
     end
   endfunction
 
@@ -422,7 +437,7 @@ module tb_axl_pf_body #(
     wait_cycles(Settle);
     offs.push_back(11);
     expect_lines("first miss", p, offs);
-    // The page's last line: nothing to prefetch in the page.
+    // The page's last line: a stream that is not confirmed issues only in its own page.
     clear_table();
     p = new_page();
     mark();
@@ -451,18 +466,85 @@ module tb_axl_pf_body #(
     want = want_of(gap);
     last = off0 + d;
     // The first miss issued off0 + 1; the stream issues from last + d (or further) while
-    // (next - last) * sign(d) <= depth * |d|, inside the page.
+    // (next - last) * sign(d) <= depth * |d|: a descending stream inside its page, an
+    // ascending one (confirmed) also in the page after (pf.rst, "Page and window rule").
     offs.push_back(off0 + 1);
     nxt = last + d;
     if (d == 1) nxt = (off0 + 2 > nxt) ? off0 + 2 : nxt;
     while ((nxt - last) * ((d > 0) ? 1 : -1) <= int'(want) * ((d > 0) ? d : -d) &&
-           nxt >= 0 && nxt < int'(PageLines)) begin
+           nxt >= 0 && nxt < 2 * int'(PageLines)) begin
       if (nxt != off0 + 1) offs.push_back(nxt);
       nxt += d;
     end
     $display("%s: stride %0d, gap %0d, start depth %0d, %0d lines expected", what, d, gap, want,
              offs.size());
     expect_lines(what, p, offs);
+  endtask
+
+  // A stream whose demand runs across two page boundaries (pf.rst, "Page and window rule" and
+  // CONT): a first miss at line 50 of page p, confirmed at gap 29 by a hit on line 51 (start
+  // depth want_of(29)), then demand hits (PF_HIT, which leaves the depth as it is) on every
+  // line up to line 10 of page p + 2, one every EvtGap cycles. Before the demand leaves page p
+  // the stream has run ahead into page p + 1 (lines up to 63 + depth); after it, every line up
+  // to the last demand line plus the depth is issued once, none skipped, none twice.
+  task automatic d_cross();
+    localparam int unsigned EvtGap = 16;
+    line_t p;
+    int offs[$];
+    int unsigned want;
+    int last_pos;
+    clear_table();
+    p = new_page();
+    page_ctr += 3;  // the two pages after p are not drawn again by later cases
+    want = want_of(29);
+    mark();
+    event_of(p | 50, AXL_PFE_DEMAND_MISS);
+    wait_cycles(29);
+    for (int o = 51; o <= 63; o++) begin
+      event_of(p | line_t'(o), AXL_PFE_PF_HIT);
+      wait_cycles(EvtGap);
+    end
+    wait_cycles(Settle);
+    range_offs(51, 63 + int'(want), 1, offs);
+    $display("stream across pages: start depth %0d, demand at line 63, %0d lines expected", want,
+             offs.size());
+    expect_lines("stream across pages, demand at the last line of its first page", p, offs);
+    mark();
+    last_pos = 2 * int'(PageLines) + 10;
+    for (int o = int'(PageLines); o <= last_pos; o++) begin
+      event_of(p + line_t'(o), AXL_PFE_PF_HIT);
+      wait_cycles(EvtGap);
+    end
+    wait_cycles(Settle);
+    offs.delete();
+    range_offs(64 + int'(want), last_pos + int'(want), 1, offs);
+    expect_lines("stream across pages, demand through two page boundaries", p, offs);
+  endtask
+
+  // A confirmed ascending stream whose page after is the first page of the scratchpad window
+  // stops at its page end (pf.rst, "Page and window rule").
+  task automatic d_cross_window();
+    line_t w;
+    line_t p;
+    int offs[$];
+    clear_table();
+    // Window: a CacheBytes-aligned region; p is the last page below it.
+    w = (line_t'($urandom()) << (WinW - OffW)) | (line_t'(1) << (LineAddrW - 1));
+    w = w & ~((line_t'(1) << (WinW - OffW)) - 1);
+    p = w - line_t'(PageLines);
+    @(negedge clk);
+    csr.spm_base = {w, 6'd0};
+    wait_cycles(4);
+    mark();
+    event_of(p | 58, AXL_PFE_DEMAND_MISS);
+    wait_cycles(29);
+    event_of(p | 59, AXL_PFE_PF_HIT);
+    wait_cycles(Settle);
+    range_offs(59, 63, 1, offs);
+    expect_lines("stream below the scratchpad window, at its page end", p, offs);
+    @(negedge clk);
+    csr.spm_base = '1;
+    wait_cycles(4);
   endtask
 
   // Scratchpad window, pf_enable, pf_part_enable and the hint NONE: nothing is issued.
@@ -746,6 +828,9 @@ module tb_axl_pf_body #(
     d_stream("descending stream", 40, -1, 45);
     d_stream("strided stream", 8, 3, 45);
     d_stream("stream at the page end", 58, 1, 29);
+    d_stream("stream confirmed on its page's last line", 62, 1, 29);
+    d_cross();
+    d_cross_window();
     d_raise();
     d_silent();
     d_budget();
