@@ -1,15 +1,11 @@
 // perf_prefetch: concurrent ascending streams of whole-line demand reads against a DRAM model
 // with a fixed 100-cycle latency. The specification's target (Gateway, eight streams): at
 // least 90% of the demand reads hit after each stream's first four lines.
-//
 // Streams: min(8, NumStreams), spread over the ports, each its own ID and 1 MiB region, 64
-// lines each, each starting at a random line of its 4 KiB page (drawn per stream from the
-// seed), so that a stream that does not start at the page's first line runs into the next page;
-// the requirement names neither a start in the page nor a length within one page. Every stream
-// issues one read every 32 cycles, the demand rate of this test (eight streams at that rate
-// need a quarter of Gateway's two manager ports). The rate is in the PERF line's unit. AxUSER
-// hint normal, prefetcher on (CTRL.PF_ENABLE reset value, checked).
-//
+// lines from a random line of its 4 KiB page (per stream, from the seed; the requirement names
+// no start in the page, and a stream that does not start at line 0 runs into the next page),
+// one read every 32 cycles (eight streams at that rate need a quarter of Gateway's two manager
+// ports; the rate is in the PERF line's unit). Hint normal, CTRL.PF_ENABLE at reset (checked).
 // Measurement: the scoreboard checks data only, never hit or miss. Every demand read is
 // classified by the cache's own state at its S3 decision, as the passive bank monitor
 // axl_pf_class_mon sees it (axl_pf_class_log): resident (tag hit), in flight on an MSHR opened

@@ -1,23 +1,21 @@
 // perf_prefetch_cross: the specification's prefetch point (Gateway, eight concurrent ascending
 // streams, at least 90% of the demand reads hit after each stream's first four lines) with
-// streams that cross a 4 KiB page, which the requirement does not exclude.
-//
-// Register fields at their reset values (CTRL.PF_ENABLE = 1, checked), DRAM models with a fixed
-// 100-cycle read latency, in order. Stream s (s = 0 to 7) reads whole lines (INCR, one line of
-// port beats, AxUSER hint normal, partition 0, ID s, port s mod NumPorts) at lines B_s + i,
-// i = 0 to 63, the read of line i submitted at cycle 32 i + 4 s of the run; B_s is a line of its
-// own 4 KiB page other than the page's first, drawn from the seed, and the pages are 1 MiB
-// apart, so every stream crosses exactly one page boundary.
-//
-// Measurement, independent of the cache's state: a read is a hit when its first R beat comes
-// within 12 cycles of its AR handshake, both seen at the port by the driver (the specification's
-// 9-cycle hit latency and 3 cycles of margin; the two streams of a port are 16 cycles apart, so
-// a hit's four beats never wait for the other stream's). Counted: the 8 x 60 = 480 reads after
-// each stream's first four lines. The test prints the banks' S3 classification of the same
-// reads (axl_pf_class_mon) for information and fails when a read was classified by no bank.
-// PERF prefetch_hit_cross, target >= 90% on Gateway (axl_test_base::perf_verdict); the
-// scoreboard checks the data of every read. Listed for Gateway only: on Controller (two stream
-// entries, four MSHRs) and the smoke point the rate is beyond the MSHR bound (doc/pf.rst).
+// streams that cross a 4 KiB page, which the requirement does not exclude. Register fields at
+// reset (CTRL.PF_ENABLE = 1, checked), DRAM models with a fixed 100-cycle latency, in order.
+// Stream s (0 to 7) reads whole lines (INCR, four 128-bit beats on Gateway, AxUSER hint normal,
+// ID s, port s mod NumPorts) at lines B_s + i, i = 0 to 63, read i submitted at cycle
+// 32 i + 4 s; B_s is a line of its own 4 KiB page other than the first, drawn from the seed,
+// the pages 1 MiB apart, so every stream crosses one page boundary.
+// Measurement, independent of the cache's state: a read hits when its first R beat comes
+// within 12 cycles of its AR handshake, both seen at the port (the specification's 9-cycle hit
+// latency plus 3; a port's two streams are 16 cycles apart, so a hit's beats never queue behind
+// the other's). Counted: the 8 x 60 = 480 reads after each stream's first four lines (another
+// count fails). The banks' S3 classes (axl_pf_class_mon) are printed for information; a read no
+// bank classified fails. PERF prefetch_hit_cross, target >= 90% on Gateway (perf_verdict); the
+// scoreboard checks every read's data. Listed for Gateway only: Controller (two stream entries,
+// one bank of four MSHRs) and the smoke point (four entries, two banks of eight) have fewer
+// entries than streams and an MSHR-bound rate below one line per 32 cycles per stream
+// (doc/test_plan.rst, "MSHR-bound rate"); their figure (no target) says nothing of crossings.
 class axl_test_perf_prefetch_cross extends axl_test_perf_prefetch;
 
   localparam int NumCross = 8;
