@@ -52,8 +52,36 @@ class axl_test_perf_prefetch_cross extends axl_test_perf_prefetch;
     $display("%s: banks' S3 state (information): %0d resident, %0d in flight on a prefetch MSHR,",
              name, x.resident, x.pf_mshr);
     $display("%s:   %0d in flight on a demand MSHR, %0d misses", name, x.dm_mshr, x.miss);
+    late_reads(r);
     perf_line("prefetch_hit_cross", pct, $sformatf("percent_at_%0d_cycles_per_line", r.period),
               1'b1, Target);
   endtask
+
+  // Per stream, the counted reads that did not hit: read index i and AR-to-first-beat cycles,
+  // with the index of the stream's first read in the page after (64 less its start line).
+  function void late_reads(row_t r);
+    string late[];
+    int cnt[];
+    int start[];
+    int s;
+    late  = new[r.nstreams];
+    cnt   = new[r.nstreams];
+    start = new[r.nstreams];
+    foreach (reads[k]) begin
+      s = int'(reads[k].id);
+      if (cnt[s] == 0) start[s] = (int'(reads[k].addr[11:6]) - SkipLines) & 63;
+      if (int'(reads[k].t_first - reads[k].t_addr) > hit_cycles) begin
+        late[s] = {
+          late[s],
+          $sformatf(" %0d(%0d)", cnt[s] + SkipLines, int'(reads[k].t_first - reads[k].t_addr))
+        };
+      end
+      cnt[s]++;
+    end
+    for (int k = 0; k < r.nstreams; k++) begin
+      $display("%s: stream %0d, next page from read %0d, reads over %0d cycles:%s", name, k,
+               64 - start[k], hit_cycles, late[k]);
+    end
+  endfunction
 
 endclass
