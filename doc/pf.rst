@@ -516,10 +516,9 @@ What was run
 
 - ``make lint-units`` for ``axl_pf`` (Gateway), ``make lint-top`` on Gateway and Controller
   (Verilator and slang) and ``make lint-format``: clean.
-- Unit tests ``unit/tb_axl_pf_gw``, ``tb_axl_pf_ctl``, ``tb_axl_pf_smoke``, seeds 1 and 2: each
-  run fails on one directed check only, "stream at the page end", which expects no line beyond
-  the stream's page; the lines it sees (offsets 59 to 63 of the page, then 0 and 1 of the page
-  after) are those of "Page and window rule" for a start depth of 6. No assertion fired.
+- Unit tests ``unit/tb_axl_pf_gw``, ``tb_axl_pf_ctl``, ``tb_axl_pf_smoke``, seeds 1 and 2
+  (``make BUILD=<b> <b>/test/unit/<tb>.<seed>.res``): pass, with the bench's page-end checks
+  written for the run-ahead into the page after.
 - Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 5, ``perf_prefetch``
   1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on): every run passes
   except ``perf_prefetch_cross`` 3, which misses its target ("Measured results"). Controller:
