@@ -351,8 +351,10 @@ Performance events and error injection
 - Each bank drives ``pmu_evt_o`` (``axl_pmu_evt_t``) every cycle; the prefetcher drives
   ``pmu_pf_issued_o``. The register block counts them in its core-domain performance counters.
 - The register block drives ``inj_o`` (``axl_inj_t``) to every bank; the addressed bank flips the
-  named codeword bits on its next data (or tag) array write, or on the next write of the named set
-  and way, and pulses ``inj_done_o``.
+  named codeword bits on its next data (or tag) array write that a later read or scrub finds (a
+  tag write that leaves the way valid; a data install or merge-buffer drain that no newer write
+  of the line replaces first), or on the next such write of the named set and way, and pulses
+  ``inj_done_o``.
 
 Error responses
 ---------------

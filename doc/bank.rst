@@ -158,11 +158,14 @@ Data array
   macro column); the write data is encoded at S4. Word ``w`` of
   the line (bytes ``8w`` to ``8w+7``) is in bits ``[64w+63:64w]``, its eight check bits in
   ``[512+8w+7:512+8w]``. Every access moves one whole line: a read for a read hit, a write hit
-  (old line for the merge), a dirty victim, a target of a fill, a clean, a scratchpad access; a
-  write for a fill install or a merge-buffer drain. There is no partial write: merges happen in
+  other than a full-line write (old line for the merge), a dirty victim, a target of a fill, a
+  clean, a scratchpad access other than a full-line SPM_WRITE; a write for a fill install or a
+  merge-buffer drain. A full-line write (``req.full_line``) replaces its line and does not read
+  it; its S4 cycle leaves the port to a drain. There is no partial write: merges happen in
   the write merge buffer. A poisoned word is stored with its data as merged and its check bits
   XOR ``PoisonEcc`` = ``0x49`` (check bits 0, 3 and 6 inverted), the poison mark of "Errors".
-  Every write other than the reset sweep may carry an armed error injection (see "Errors").
+  A fill install or a merge-buffer drain may carry an armed error injection ("Errors" says
+  which).
 
 Replacement state
   ``axl_repl`` holds ``Ways - 1`` tree bits per set in ``axl_ram_2p`` arrays (read at S1,
@@ -271,8 +274,9 @@ matches; a way with an uncorrectable tag error is neither a hit nor valid):
      - RD_HIT: S4 read, S5 respond with the line (``rsp.poison``: its uncorrectable words); PF_HIT
        event and ``prefetched`` cleared on the first demand hit of a prefetched line
    * - WRITE, hit
-     - WR_HIT (needs a merge-buffer entry): S4 read, S5 merge into the merge buffer and
-       acknowledge; ``dirty`` set at S4 if it was clear
+     - WR_HIT (needs a merge-buffer entry): S4 read (none for a full-line write, which replaces
+       the line), S5 merge into the merge buffer and acknowledge; ``dirty`` set at S4 if it was
+       clear
    * - READ, MSHR of the line
      - MERGE_RD if the entry has a free target (4 secondary targets), else squash and wait
    * - WRITE, MSHR of the line
@@ -878,8 +882,9 @@ Size argument. The S3 check reserves an entry for each line write in S4 and S5; 
 atomic writes at S5 is already counted when its word is written at S6. Three entries let one
 atomic per two cycles pass S3 to one line (the previous result, held until a drain, is the entry
 of the same line) and a write hit pass while an older result waits for its drain. Entries drain
-only in cycles whose S4 does not use the array, and every write hit reads the array at S4, so a
-stream of write hits is bounded by the array at one per two cycles whatever the depth; the
+only in cycles whose S4 does not use the array, and every write hit other than a full-line
+write reads the array at S4, so a stream of partial write hits is bounded by the array at one
+per two cycles whatever the depth (a full-line write hit leaves its S4 cycle to a drain); the
 buffer only absorbs bursts. A fourth entry covers a burst of write hits from more than two ports
 arriving in consecutive cycles (``NumPorts > 2``); with two ports (Controller) three entries
 cover the writes of both. Controller thereby stores 528 flops fewer.
@@ -1261,7 +1266,11 @@ Errors
   whose operand word is poisoned answers SLVERR and writes nothing; an atomic whose operand word
   is clean is performed, answers OKAY with ``rsp.poison`` of the old line, and its result keeps
   the poison of the other words. Every access that reads an uncorrectable word reports
-  ``AXL_ERR_DATA_UNCORR`` (``word``: the first uncorrectable word, with its syndrome).
+  ``AXL_ERR_DATA_UNCORR`` (``word``: the first uncorrectable word, with its syndrome). A
+  full-line write (write hit, exclusive write that passes, SPM_WRITE) does not read the line it
+  replaces, so it reports no error of the old line, corrected or uncorrectable (no record, no
+  ``ecc_corr`` or ``ecc_uncorr`` event); the FILL of an MSHR into which a full-line write merged
+  installs no poison of the refill and reports no ``AXL_ERR_MEM_READ``.
 - Poison mark. A poisoned word is stored with its data and the check bits of that data XOR
   ``PoisonEcc`` = ``0x49`` (check bits 0, 3 and 6, the Hamming check bits at positions 1, 8 and
   64). Its syndrome is Hamming syndrome 73 with odd overall parity. Why this pattern:
@@ -1351,9 +1360,23 @@ Errors
   ``inj_i.valid`` and ``inj_i.bank == BankIdx``): the command arms the data array (``tag = 0``)
   or the tag arrays (``tag = 1``); a new command replaces an armed one. The armed injection
   flips codeword bit ``bitpos`` (and ``bitpos + 1``, wrapping to bit 0 past the last bit, when
-  ``dbl``) of the next write of that array other than the reset sweep, or with ``at_setway``
-  of the next write of ``(set, way)`` (the low set and way bits of the bank; the data address is
-  ``{set, way}``, a tag write names its set and way). Data codeword bits are 0 to 63 for the
+  ``dbl``) of the next write of that array that leaves a codeword which a later read or scrub
+  takes from the array, or with ``at_setway`` of the next such write of ``(set, way)`` (the low
+  set and way bits of the bank; the data address is ``{set, way}``, a tag write names its set
+  and way). A write that another write replaces before any read leaves the injection armed:
+
+  - Tag array: a tag write that leaves the way valid fires it: a FILL's install, an update of a
+    valid entry (``dirty`` set, ``prefetched`` cleared, a CLEAN's ``dirty`` cleared) or the
+    in-place correction of a valid entry. Every later change of that entry is made by a request
+    or scrub step that decodes the set at S3 first and reports the error. A write that makes the
+    way invalid does not fire it: an allocation's invalidation of its victim way (the FILL's
+    install writes the way again without a lookup), an INVAL or CLEAN_INVAL, the correction of
+    an invalid entry, and the reset sweep.
+  - Data array: a FILL's install fires it, and so does a merge-buffer drain unless, in the drain
+    cycle, the entry is written again (a write merge or an atomic's line at S5, an atomic's word
+    at S6: reads take the entry, and its next drain replaces the word) or dropped (S5), or the
+    S4 operation makes the way invalid. A full-line write replaces the line without reading it:
+    flipped bits of that line that no read has found are replaced with it. Data codeword bits are 0 to 63 for the
   data bits of word ``word`` and 64 to 71 for its check bits; tag codeword bits are 0 to
   ``EntW - 1`` for the entry (layout of "Tag entry") and the check bits above. A ``bitpos``
   beyond the codeword flips nothing. ``inj_done_o`` pulses for one cycle in the cycle after the
@@ -1425,7 +1448,8 @@ bits therefore drives about 17 flops instead of one. In ``axl_bank_data`` the S3
 read flag (``nx_rd_i``, the last to settle) enters the request, write enable and address select
 at their last gate (the sweep never meets an operation, so the address is the operation's for a
 read or FILL and otherwise the sweep's or the drain's, selected from early signals). The data
-injection is decided in the write's own cycle from registers (the owner flags, ``addr_q``, the
+injection is decided in the write's own cycle from registers (the owner flags, ``addr_q``,
+the ``{set, way}`` of the operations in S4, S5 and S6 with their decision flags, the
 armed command) and flips the write data after the encoder, so no path from the S3 decision
 reaches it. The write data pins are not registered in the wrapper: the FILL's line (with the
 bytes merged into its MSHR by a write in S4 in the same cycle) and the draining entry are
@@ -1616,8 +1640,13 @@ a FILL's record line is its MSHR's line
 and write enable presented to the wrapper a cycle earlier that agree with the owner, and the
 access address copy that agrees with the presented address (``a_port_req``, ``a_port_we``,
 ``a_port_addr``); an injection
-fires only on a write other than the sweep (``a_inj_write``); the merge buffer's planned drain
-entry is still held, at the planned address, in its drain cycle
+fires only on a write other than the sweep (``a_inj_write``), and a drain that fires it leaves
+the merge buffer, neither kept by a write nor dropped in its cycle (``a_inj_drain_leaves``);
+a tag injection fires only on a write of a valid entry (``a_inj_valid_entry`` in
+``axl_bank_tag``); a full-line write hit does not read the array and raises no data error
+record, and a FILL after a merged full-line write installs no poison (``a_full_line_no_read``,
+``a_full_line_no_err``, ``a_full_fill_no_poison`` in ``axl_bank``); the merge buffer's
+planned drain entry is still held, at the planned address, in its drain cycle
 (``a_drain_held``).
 
 Performance events

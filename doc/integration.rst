@@ -555,8 +555,9 @@ Errors and injection
   drains the record queue (``ERR_STATUS`` while ``V`` = 1: read ``ERR_ADDR_LO/HI`` and
   ``ERR_MISC``, release the record), then checks ``ERR_LOST`` and the per-bank corrected-error
   counters; in this order no interrupt is lost (register document, "Error handling"). Error
-  injection arms one flip of codeword bits in a named bank, made at its next array write (or at
-  the next write of a given set and way) and reported by ``INJ_STATUS.DONE``; the flipped bits
+  injection arms one flip of codeword bits in a named bank, made at its next array write that a
+  later read or scrub finds (or at the next such write of a given set and way; the register
+  document says which writes) and reported by ``INJ_STATUS.DONE``; the flipped bits
   are found by the next read or scrub step and reported as an error record like any other
   (register document, "Error injection"). Injection changes stored data and is meant for
   bring-up and diagnostics.

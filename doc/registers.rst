@@ -275,9 +275,14 @@ Interrupts
 Error injection
   A successful write of ``INJ_CTRL`` with ``ARM`` = 1 drives one cycle of ``inj_o.valid`` with
   the fields as written and ``INJ_SETWAY``, and sets ``INJ_STATUS.PENDING``. The named bank flips
-  the codeword bits on its next write of the data (tag) array, or with ``AT_SETWAY`` on the next
-  write of that set and way, and answers ``inj_done``: ``PENDING`` clears, ``DONE`` and
-  ``IRQ_STATUS.INJ_DONE`` are set. An injection whose write never comes stays pending until
+  the codeword bits on its next write of the data (tag) array that a later read or scrub finds,
+  or with ``AT_SETWAY`` on the next such write of that set and way, and answers ``inj_done``:
+  ``PENDING`` clears, ``DONE`` and ``IRQ_STATUS.INJ_DONE`` are set. For the tag array that is a
+  write that leaves the way holding a valid line (a line's install after a miss, the dirty bit
+  set by a write hit, a clean); an invalidation, and the invalidation of a victim way by a miss,
+  do not fire it. For the data array it is a line's install or the write of a line's merged
+  data into the array, not one that a newer write of the same line replaces before any read
+  (the bank document, "Errors", lists them). An injection whose write never comes stays pending until
   reset (a new ``ARM`` fails meanwhile). The flipped bits are found by the next read or scrub of
   that codeword and reported as an error record like any other.
 
@@ -418,7 +423,7 @@ Error handling
    this write raises its bit again, so no event is lost between the clear and the reads below.
 2. Read ``ERR_STATUS``. While ``V`` = 1: read ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_MISC``
    (stable while ``V`` = 1), handle the record (``UE`` = 1: the line is poisoned until
-   invalidated), write ``ERR_STATUS`` = 0x1 to release it, and read ``ERR_STATUS`` again.
+   invalidated or replaced by a full-line write), write ``ERR_STATUS`` = 0x1 to release it, and read ``ERR_STATUS`` again.
 3. ``OF`` = 1 or ``IRQ_STATUS.ERR_OVF``: records were lost; read and clear ``ERR_LOST``.
 4. ``CE_THRESH``: read the ``ERR_CE_COUNTk``; write the one that reached the threshold to clear it
    and re-arm.

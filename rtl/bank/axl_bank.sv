@@ -927,6 +927,11 @@ module axl_bank #(
       .sweep_en_i    (sweep_en),
       .sweep_addr_i  (sweep_addr),
       .drain_o       (d_drain),
+      .s4_inval_i    (s4_valid_q && s4_dec_q.tag_we && !s4_dec_q.tag_wr.valid),
+      .s4_addr_i     ({s4_set, s4_dec_q.way[WaySelW-1:0]}),
+      .s5_wmb_upd_i  (s5_req && (s5_wmb_wr || (s5_dec_q.act == AXL_ACT_AMO) || s5_dec_q.wmb_drop)),
+      .s6_wmb_wr_i   (s6_amo),
+      .s6_addr_i     ({s6_set_q, s6_way}),
       .inj_i         (inj_bank),
       .inj_done_o    (inj_done_data),
       .s5_addr_i     ({s5_set, s5_dec_q.way[WaySelW-1:0]}),
@@ -1268,7 +1273,7 @@ module axl_bank #(
   assign obs_amo_fwd = obs_amo && (hz_amo[1] || hz_amo[2]);
   assign obs_amo_miss = s4_amo_alloc;
   assign obs_amo_cmp_eq = s6_amo && s6_cmp_eq;
-  assign obs_spm = s5_req && s5_dec_q.data_rd &&
+  assign obs_spm = s5_req && (s5_dec_q.act != AXL_ACT_ERR_RSP) &&
                    ((s5_op_q.req.op == AXL_OP_SPM_READ) || (s5_op_q.req.op == AXL_OP_SPM_WRITE));
   assign obs_spm_decerr = s5_req && (s5_dec_q.rsp_resp == AXL_RESP_DECERR);
   assign obs_maint = s5_req && (s5_dec_q.act == AXL_ACT_MAINT);
@@ -1476,6 +1481,20 @@ module axl_bank #(
   `AXL_ASSERT_NEVER(
       a_wb_poison, wb_push && s5_dec_q.data_rd && !d_fwd && ((d_uncorr_w & ~wb_push_poison) != '0))
   `AXL_ASSERT(a_amo_poison_no_write, s5_amo && s5_amo_poison |=> !s6_amo)
+  // A full-line write replaces its line without reading it: a write hit or scratchpad write
+  // leaves the data port to others and raises no data error record, and an install after a
+  // merged full-line write carries no poison of the refill (so no AXL_ERR_MEM_READ either).
+`ifndef AXL_ASSERT_OFF
+  logic chk_full_s4;  // S4 holds a full-line write hit (cache or scratchpad)
+  logic chk_full_s5;  // S5 holds one
+  logic chk_fill_full;  // the FILL in S4 installs an MSHR into which a full-line write merged
+  assign chk_full_s4   = s4_req && (s4_dec_q.act == AXL_ACT_WR_HIT) && s4_op_q.req.full_line;
+  assign chk_full_s5   = s5_req && (s5_dec_q.act == AXL_ACT_WR_HIT) && s5_op_q.req.full_line;
+  assign chk_fill_full = s4_fill && u_mshr.full_q[s4_op_q.mshr[idx_w(NumMshr)-1:0]];
+`endif
+  `AXL_ASSERT_NEVER(a_full_line_no_read, chk_full_s4 && u_data.rd_q)
+  `AXL_ASSERT_NEVER(a_full_line_no_err, chk_full_s5 && (s5_rd_err || u_evt.err_new[0]))
+  `AXL_ASSERT_NEVER(a_full_fill_no_poison, chk_fill_full && (s4_out_poison != '0))
   // The merge buffer has one write port: S3 never lets a merge or an atomic at S5 meet an atomic
   // at S6.
   `AXL_ASSERT_NEVER(a_wmb_one_writer, s6_amo && (s5_wmb_wr || s5_amo))

@@ -260,14 +260,14 @@ module axl_bank_ctl #(
     return r;
   endfunction
 
-  // Demand reads and writes, and prefetches.
+  // Demand reads, writes and prefetches. A full-line write hit does not read the line it replaces.
   always_comb begin : p_dec_demand
     dd      = '0;
     dd_wait = 1'b0;
     dd_wake = '0;
     if (hit_any) begin
       dd.way               = rec_way(hit_way_i);
-      dd.data_rd           = 1'b1;
+      dd.data_rd           = !((req.op == AXL_OP_WRITE) && full_line);
       dd.plru_upd          = 1'b1;
       dd.rsp               = 1'b1;
       dd.pf_hit            = hit_ent.prefetched && demand;
@@ -399,7 +399,7 @@ module axl_bank_ctl #(
       ds.rsp_resp = AXL_RESP_DECERR;
     end else begin
       ds.way     = req.way;
-      ds.data_rd = 1'b1;
+      ds.data_rd = !((req.op == AXL_OP_SPM_WRITE) && full_line);  // it replaces the line
       if (req.op == AXL_OP_SPM_WRITE) begin
         ds.act    = AXL_ACT_WR_HIT;
         ds.wmb_wr = 1'b1;

@@ -10,8 +10,10 @@
 // stored with its check bits XOR PoisonEcc, whose syndrome is odd with a position beyond the
 // code (doc/bank.rst, "Errors"): it decodes as uncorrectable, and so does any upset of one bit.
 // Injection: an armed injection flips codeword bits of one word in the next array write (or the
-// next write of its {set, way}) other than the sweep, decided in the write's cycle from
-// registered values; inj_done_o pulses the cycle after.
+// next write of its {set, way}) whose line a later access reads from the array: a FILL's install,
+// or a drain whose entry is neither written again nor dropped in that cycle and whose way the S4
+// operation does not invalidate; decided in the write's cycle from registered values; inj_done_o
+// pulses the cycle after.
 // S5: the read data is decoded and corrected; a merge-buffer entry of the same {set, way}
 // replaces it (forwarding). base_o is the current line for the operation in S5, base_poison_o
 // its uncorrectable or poisoned words. Merge buffer: lookup and drop at the S5 address, one write
@@ -40,6 +42,11 @@ module axl_bank_data #(
     input logic sweep_en_i,  // reset sweep: write a zero line (in the next cycle)
     input logic [AddrW-1:0] sweep_addr_i,  // {set, way} being swept
     output logic drain_o,  // merge-buffer drain in this cycle
+    input logic s4_inval_i,  // the S4 operation writes its way's tag invalid
+    input logic [AddrW-1:0] s4_addr_i,  // {set, way} of the S4 operation
+    input logic s5_wmb_upd_i,  // the S5 operation may write a line into or drop s5_addr_i's entry
+    input logic s6_wmb_wr_i,  // the S6 atomic writes its word into the entry of s6_addr_i
+    input logic [AddrW-1:0] s6_addr_i,  // {set, way} of the S6 atomic
     // Error injection (inj_i.valid: a command for this bank)
     // Only the data fields and the low set and way bits of inj_i are used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -119,6 +126,7 @@ module axl_bank_data #(
   logic [         CwW-1:0] inj_mask_d;
   logic                    inj_new;
   logic                    inj_fire;  // the write of this cycle carries the injection
+  logic                    drain_stays;  // the drained line is read from the array next
   logic                    inj_done_q;
 
   assign inj_new = inj_i.valid;
@@ -132,11 +140,19 @@ module axl_bank_data #(
     end
   end
 
-  // Decided in the write's own cycle from registers (owner flags, access address, the armed
+  // Decided in the write's own cycle from registers (owner flags, access addresses, the armed
   // command), so that no path from the S3 decision reaches it: the next write other than the
-  // sweep, or the next write of its {set, way}. A command arriving in this cycle is armed for
-  // later writes; this write takes the command armed before it.
-  assign inj_fire = inj_arm_q && (fill_q || drain_valid) &&
+  // sweep, or the next write of its {set, way}, that a later read or scrub of the line finds in
+  // the array. A drain does not fire it when its entry stays in the merge buffer (a line or word
+  // written into it in the drain cycle: reads take the entry, and its next drain replaces the
+  // word) or its line leaves the cache (the entry dropped in the drain cycle, or the way made
+  // invalid by the S4 operation): the injection stays armed for a later write. A fix write at
+  // S5 never meets the draining entry, which forwarding finds. A command arriving in this cycle
+  // is armed for later writes; this write takes the command armed before it.
+  assign drain_stays = drain_valid && !(s4_inval_i && (s4_addr_i == addr_q)) &&
+                       !(s5_wmb_upd_i && (s5_addr_i == addr_q)) &&
+                       !(s6_wmb_wr_i && (s6_addr_i == addr_q));
+  assign inj_fire = inj_arm_q && (fill_q || drain_stays) &&
                     (!inj_setway_q || (addr_q == inj_addr_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_inj_ctrl
@@ -334,6 +350,12 @@ module axl_bank_data #(
   `AXL_ASSERT(a_port_we, ##1 ($past(we_d) == (fill_q || sweep_q || drain_valid)))
   `AXL_ASSERT(a_port_addr, ##1 ($past(addr_d) == addr_q))
   `AXL_ASSERT(a_inj_write, inj_fire |-> $past(we_d) && !sweep_q)
+  // A drain that carries the injection leaves the merge buffer: no line or word write keeps its
+  // entry and no drop removes it in that cycle (the merge buffer's own write and drop selects,
+  // which include the late fix write, against the registered conditions of drain_stays).
+  `AXL_ASSERT_NEVER(
+      a_inj_drain_leaves,
+      inj_fire && drain_valid && ((u_wmb.drain_oh & (u_wmb.wr_oh | u_wmb.drop_oh)) != '0))
   `AXL_ASSERT_KNOWN(a_known_inj, {inj_arm_q, inj_done_o})
   /* verilator lint_on SYNCASYNCNET */
 

@@ -14,8 +14,8 @@
 // The S3 view includes every write of S4 up to the cycle before; the write of the operation in
 // S4 in the same cycle is the bank's set hazard.
 // Injection: an armed tag injection flips codeword bits of the written way's entry in the next
-// tag write (or the next write of its set and way) other than the sweep; inj_done_o pulses the
-// cycle after.
+// tag write (or the next write of its set and way) that leaves the way valid; inj_done_o pulses
+// the cycle after.
 `include "axl_assert.svh"
 
 module axl_bank_tag #(
@@ -104,7 +104,12 @@ module axl_bank_tag #(
     end
   end
 
-  assign inj_fire = inj_arm_q && wr_en_i && !sweep_en_i &&
+  // Only a write that leaves a valid entry (an install, an update of a valid line, a clean, an
+  // in-place correction of a valid entry) fires it: that entry stays until an operation that
+  // looks the set up at S3 (and reports the error) changes it. A write that makes the way invalid
+  // (an allocation's victim, whose install writes the way again without a lookup; an
+  // invalidation) and the sweep leave the injection armed.
+  assign inj_fire = inj_arm_q && wr_en_i && !sweep_en_i && wr_entry_i.valid &&
                     (!inj_setway_q || ((wr_set_i == inj_set_q) && (wr_way_i == inj_way_q)));
   assign inj_flip = inj_fire ? inj_mask_q : '0;
 
@@ -363,6 +368,8 @@ module axl_bank_tag #(
   `AXL_ELAB_CHECK(gen_chk_cfg, axl_pkg::cfg_legal(Cfg), "illegal configuration")
   `AXL_ELAB_CHECK(gen_chk_ecc, EccW <= 8, "tag syndrome must fit the error record")
   `AXL_ASSERT_NEVER(a_sweep_and_write, sweep_en_i && wr_en_i)
+  // The injected codeword is a valid entry, written by S4 and never by the sweep.
+  `AXL_ASSERT(a_inj_valid_entry, inj_fire |-> wr_en_i && wr_entry_i.valid && !sweep_en_i)
   `AXL_ASSERT_KNOWN(a_known_inj, {inj_arm_q, inj_done_o})
   // A tag write is built from the word of the S4 operation's own read, of the set it writes.
   `AXL_ASSERT(a_wr_own_read, wr_en_i |-> s4_rd_done_q && (wr_set_i == s4_set_q))
