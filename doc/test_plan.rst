@@ -748,6 +748,21 @@ point that builds that branch of ``axl_repl``) runs ``smoke``, ``random``, ``rep
        RUSER, 400-cycle memory; both B within half the latency, else the case counts as not
        reached and the test fails when none is): afterwards a whole-line read answers SLVERR on
        that word's beat only (data of the other beats by the scoreboard).
+   * - ``poison_repair``
+     - A full-line write ends the poison of a line and queues no error record (``architecture.rst``,
+       "Poison and error containment"; registers document, "Error handling"): a poisoned word
+       (register-armed double-bit injection, or poison on RUSER from the DRAM model) repaired by
+       a full-line write hit, a passing exclusive full-line write, a full-line write merged into
+       the line's MSHR before its refill, a full-line write miss, and in the scratchpad by a
+       plain and an exclusive full-line write; each write answered OKAY (EXOKAY), the queue
+       holding exactly the records of the reads of the poisoned word, later reads OKAY with the
+       written data and no record.
+   * - ``inj_tag_miss``
+     - Register-armed tag injections (``TAG``, bit below 20, ``AT_SETWAY`` 0 and 1) carried by a
+       line allocation (full-line write miss or read miss, way forced by a one-way
+       ``PART_WAYS0``): ``INJ_DONE``, then a read or a scrub pass must queue one corrected tag
+       record (kind 0, the line's bank and way); a double-bit one, one or two tag-lost records
+       (kind 7); data by the scoreboard (dirty data of a lost tag may read memory's).
    * - ``maint_clean_wb``
      - A maintenance command completes only after the write-backs it covers reached memory
        (``architecture.rst``, "Maintenance barrier and way-mask commands"): DRAM model with W

@@ -43,6 +43,8 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
   axl_test_amo_err amo_err;
   axl_test_reg_fields reg_fields;
   axl_test_pf_age pf_age;
+  axl_test_poison_repair poison_repair;
+  axl_test_inj_tag_miss inj_tag_miss;
   case (name)
     "races": begin
       races = new(cfg);
@@ -211,6 +213,14 @@ function automatic axl_test_base axl_test_create_feat(string name, axl_env_cfg c
     "pf_age": begin
       pf_age = new(cfg);
       return pf_age;
+    end
+    "poison_repair": begin
+      poison_repair = new(cfg);
+      return poison_repair;
+    end
+    "inj_tag_miss": begin
+      inj_tag_miss = new(cfg);
+      return inj_tag_miss;
     end
     default: return null;
   endcase

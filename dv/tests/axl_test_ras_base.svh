@@ -19,10 +19,12 @@ class axl_test_ras_base extends axl_test_feat_base;
   localparam int unsigned InjDone = 1;
 
   typedef struct {
-    bit [2:0]  kind;  // axl_pkg::axl_err_kind_e
-    bit [2:0]  src;   // axl_pkg::axl_err_src_e
+    bit [2:0]  kind;      // axl_pkg::axl_err_kind_e
+    bit [2:0]  src;       // axl_pkg::axl_err_src_e
     bit [33:0] line;
     bit [2:0]  word;
+    bit [3:0]  way;
+    bit [7:0]  syndrome;
     bit [1:0]  bank;
     bit        ue;
     bit        of;
@@ -45,15 +47,16 @@ class axl_test_ras_base extends axl_test_feat_base;
     return {2'(axl_pkg::AXL_PF_NONE), 3'd0};
   endfunction
 
-  // Arms one injection in `bank`: data word `word`, codeword bit `bitpos` (and bitpos + 1 with
-  // `dbl`), on the bank's next data-array write, or on the next write of (set, way).
+  // Arms one injection in `bank`: data word `word` (or, with `tag`, the tag entry), codeword bit
+  // `bitpos` (and bitpos + 1 with `dbl`), on the bank's next write of that array, or on the
+  // next write of (set, way).
   task inj_arm(int unsigned bank, int unsigned word, int unsigned bitpos, bit dbl,
-               bit at_setway = 1'b0, int unsigned set = 0, int unsigned way = 0);
+               bit at_setway = 1'b0, int unsigned set = 0, int unsigned way = 0, bit tag = 1'b0);
     poll_bit(RegInjStatus, InjPending, 1'b0, "INJ_STATUS.PENDING");
     if (at_setway) reg_wr(RegInjSetway, (32'(set) << 8) | 32'(way));
     reg_wr(RegInjCtrl,
            (32'd1 << 31) | (32'(bitpos) << 16) | (32'(word) << 8) | (32'(bank) << 4) |
-                           (32'(at_setway) << 2) | (32'(dbl) << 1));
+                           (32'(at_setway) << 2) | (32'(dbl) << 1) | 32'(tag));
   endtask
 
   // Waits until the armed injection was performed and clears DONE.
@@ -77,20 +80,23 @@ class axl_test_ras_base extends axl_test_feat_base;
       reg_rd(RegErrAddrLo, lo);
       reg_rd(RegErrAddrHi, hi);
       reg_rd(RegErrMisc, misc);
-      r.ue   = st[2];
-      r.of   = st[1];
+      r.ue = st[2];
+      r.of = st[1];
       r.kind = st[6:4];
-      r.src  = st[10:8];
+      r.src = st[10:8];
       r.line = {hi[7:0], lo[31:6]};
       r.word = misc[10:8];
+      r.way = misc[15:12];
+      r.syndrome = misc[7:0];
       r.bank = misc[17:16];
       recs.push_back(r);
       note($sformatf(
-           "error record: kind %0d src %0d line %h word %0d bank %0d ue %0d",
+           "error record: kind %0d src %0d line %h word %0d way %0d bank %0d ue %0d",
            r.kind,
            r.src,
            r.line,
            r.word,
+           r.way,
            r.bank,
            r.ue
            ));
@@ -108,6 +114,77 @@ class axl_test_ras_base extends axl_test_feat_base;
     end
     return 1'b0;
   endfunction
+
+  // Waits for the records of the accesses just completed (a record leaves its bank a few
+  // cycles after the response), then reads and releases every record of the queue and checks
+  // them: between `min_n` and `max_n` records of `kind`, of a source in the mask `src_ok`
+  // (bit k: source k), of bank `bank`, of line `l` (a tag record may carry the set index `set`
+  // instead: registers document, "Error record queue"), of word `w` (unless w < 0) and of way
+  // `way` (unless way < 0), with UE set for every kind but 0 and 2; any other record fails.
+  task expect_recs(string what, bit [2:0] kind, bit [7:0] src_ok, int unsigned bank, bit [33:0] l,
+                   int unsigned set, int w, int way, int min_n, int max_n);
+    ctrl.wait_cycles(64);
+    recs.delete();
+    err_drain();
+    check_recs(what, kind, src_ok, bank, l, set, w, way, min_n, max_n);
+  endtask
+
+  // The check of expect_recs on the records already read into `recs`.
+  function void check_recs(string what, bit [2:0] kind, bit [7:0] src_ok, int unsigned bank,
+                           bit [33:0] l, int unsigned set, int w, int way, int min_n, int max_n);
+    int n;
+    bit tag_kind;
+    bit line_ok;
+    tag_kind = kind == 3'(axl_pkg::AXL_ERR_TAG_CORR) || kind == 3'(axl_pkg::AXL_ERR_TAG_UNCORR) ||
+        kind == 3'(axl_pkg::AXL_ERR_TAG_LOST);
+    n = 0;
+    foreach (recs[i]) begin
+      line_ok = recs[i].line == l || (tag_kind && recs[i].line == 34'(set));
+      if (recs[i].kind == kind && src_ok[recs[i].src] && int'(recs[i].bank) == int'(bank) &&
+          line_ok && (w < 0 || int'(recs[i].word) == w) && (way < 0 || int'(recs[i].way) == way) &&
+          recs[i].ue == !(kind == 3'd0 || kind == 3'd2)) begin
+        n++;
+      end else begin
+        fail($sformatf(
+             {
+               "%s: unexpected error record kind %0d src %0d line %h word %0d way %0d bank %0d",
+               " ue %0d"
+             },
+             what,
+             recs[i].kind,
+             recs[i].src,
+             recs[i].line,
+             recs[i].word,
+             recs[i].way,
+             recs[i].bank,
+             recs[i].ue
+             ));
+      end
+    end
+    if (n < min_n || n > max_n) begin
+      fail($sformatf(
+           {
+             "%s: %0d records of kind %0d (sources %b) for bank %0d line %h word %0d way %0d,",
+             " expected %0d to %0d"
+           },
+           what,
+           n,
+           kind,
+           src_ok,
+           bank,
+           l,
+           w,
+           way,
+           min_n,
+           max_n
+           ));
+    end
+  endfunction
+
+  // Same as expect_recs, when no record at all is expected.
+  task expect_no_recs(string what);
+    expect_recs(what, 3'd0, 8'h00, 0, '0, 0, -1, -1, 0, 0);
+  endtask
 
   // The model holds word `w` of line `l` poisoned from now on.
   function void model_poison(bit [33:0] l, int unsigned w);
@@ -129,16 +206,24 @@ class axl_test_ras_base extends axl_test_feat_base;
     return m;
   endfunction
 
-  // Reads line `l` and checks that exactly the beats holding the words of `poisoned` answer
-  // SLVERR (the scoreboard checks the data of the others).
-  task read_expect(int p, bit [33:0] l, bit [7:0] poisoned, string what);
-    axl_axi_txn t;
+  // The words of a line whose whole-line read beats answer SLVERR when the words of `poisoned`
+  // are poisoned (a beat of a 128-bit port carries two words): the form of slverr_words.
+  function bit [7:0] slverr_expect(bit [7:0] poisoned);
     bit [7:0] exp;
     int unsigned wpb;
     wpb = cfg.port_bytes() / 8;
     exp = '0;
     for (int unsigned w = 0; w < 8; w++)
-      if (poisoned[w]) exp |= 8'(((1 << wpb) - 1) << (w / wpb * wpb));
+    if (poisoned[w]) exp |= 8'(((1 << wpb) - 1) << (w / wpb * wpb));
+    return exp;
+  endfunction
+
+  // Reads line `l` and checks that exactly the beats holding the words of `poisoned` answer
+  // SLVERR (the scoreboard checks the data of the others).
+  task read_expect(int p, bit [33:0] l, bit [7:0] poisoned, string what);
+    axl_axi_txn t;
+    bit [7:0] exp;
+    exp = slverr_expect(poisoned);
     t = gen.line_read(p, l, 6'd3);
     t.user = axuser;
     do_txn(t);

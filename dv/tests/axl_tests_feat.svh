@@ -48,3 +48,5 @@
 `include "axl_test_amo_err.svh"
 `include "axl_test_reg_fields.svh"
 `include "axl_test_pf_age.svh"
+`include "axl_test_poison_repair.svh"
+`include "axl_test_inj_tag_miss.svh"

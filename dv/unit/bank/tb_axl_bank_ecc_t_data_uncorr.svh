@@ -96,11 +96,12 @@ task automatic t_data_uncorr();
   // Every access may report the word again; nothing else.
   expect_recs("accesses to the poisoned word", AXL_ERR_DATA_UNCORR, l, w, 1'b0, '0, 0, 5);
   expect_no_recs("accesses to the poisoned word");
-  // A full-line write replaces every word: the poison is gone.
+  // A full-line write replaces every word: the poison is gone, and neither the write (it
+  // replaces the line, it does not read it) nor the read after it reports a record.
   one(wr_strb(l, '1));
+  expect_no_recs("full-line write over a poisoned word");
   one(rd(l, '0));
-  expect_recs("after a full-line write", AXL_ERR_DATA_UNCORR, l, w, 1'b0, '0, 0, 1);
-  expect_no_recs("after a full-line write");
+  expect_no_recs("read after a full-line write");
   check_data_stored(set_of(l), w, ref_mem.read(l), "full-line write over a poisoned word");
   // Poison again, then an invalidate drops the line with its poison.
   pick_bits(2, WordBits, bits);

@@ -130,9 +130,10 @@ task automatic t_fill_poison();
   errq.delete();
   read_poison(l, p, "after two writes that together cover the line");
   check_all_marked(l, w, p, "after two writes that together cover the line");
-  // A full-line write hit clears the poison of every word.
+  // A full-line write hit clears the poison of every word; it replaces the line and reports
+  // nothing.
   one(wr(l, '1, '0));
-  errq.delete();
+  expect_no_recs("full-line write hit over poisoned words");
   read_poison(l, '0, "after a full-line write");
   expect_no_recs("read after a full-line write");
   check_data_stored(set_of(l), w, ref_mem.read(l), "full-line write over poisoned words");
@@ -185,7 +186,7 @@ task automatic t_fill_poison();
   one(id);
   lines.push_back(l);
   expect_mem_read_rec("refill under a full-line write", l, 1'b0, 0);
-  errq.delete();
+  expect_no_recs("partial write and full-line write of a line poisoned in memory");
   read_poison(l, '0, "partial write and full-line write of a line poisoned in memory");
   expect_no_recs("read after a full-line write merged before the refill");
   find_way(l, w);

@@ -70,10 +70,12 @@ task automatic t_inj();
   expect_recs("injected double data bits", AXL_ERR_DATA_UNCORR, l, w, 1'b1, data_code.syndrome(bits
               ), 1, 1);
   expect_no_recs("injected double data bits");
+  // A full-line write replaces the poisoned line: no record from it or from the read after it.
   one(wr(l, '1, '0));
   if (poisoned.exists(l)) fail("testbench: a full-line write left the model's poison");
+  expect_no_recs("full-line write over the injected double data bits");
   one(rd(l, '0));
-  errq.delete();
+  expect_no_recs("read after the full-line write over the injected double data bits");
   // Single tag bit of the way: the next tag write of (set, way) is the dirty bit of a write hit
   // on the clean line after a clean.
   one(maint(AXL_OP_CLEAN, l));
