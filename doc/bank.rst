@@ -1376,7 +1376,9 @@ Errors
     cycle, the entry is written again (a write merge or an atomic's line at S5, an atomic's word
     at S6: reads take the entry, and its next drain replaces the word) or dropped (S5), or the
     S4 operation makes the way invalid. A full-line write replaces the line without reading it:
-    flipped bits of that line that no read has found are replaced with it. Data codeword bits are 0 to 63 for the
+    flipped bits of that line that no read has found are replaced with it.
+
+  Data codeword bits are 0 to 63 for the
   data bits of word ``word`` and 64 to 71 for its check bits; tag codeword bits are 0 to
   ``EntW - 1`` for the entry (layout of "Tag entry") and the check bits above. A ``bitpos``
   beyond the codeword flips nothing. ``inj_done_o`` pulses for one cycle in the cycle after the
