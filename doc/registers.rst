@@ -283,8 +283,8 @@ Error injection
   do not fire it. For the data array it is a line's install or the write of a line's merged
   data into the array, not one that a newer write of the same line replaces before any read
   (the bank document, "Errors", lists them). An injection whose write never comes stays pending
-  until reset (a new ``ARM`` fails meanwhile). The flipped bits are found by the next read or scrub of
-  that codeword and reported as an error record like any other.
+  until reset (a new ``ARM`` fails meanwhile). The flipped bits are found by the next read or
+  scrub of that codeword and reported as an error record like any other.
 
 Performance counters
   Eight counters of 48 bits. While ``PMU_CTRL.ENABLE`` = 1, counter n adds each cycle the number
