@@ -275,11 +275,16 @@ Interrupts
 Error injection
   A successful write of ``INJ_CTRL`` with ``ARM`` = 1 drives one cycle of ``inj_o.valid`` with
   the fields as written and ``INJ_SETWAY``, and sets ``INJ_STATUS.PENDING``. The named bank flips
-  the codeword bits on its next write of the data (tag) array, or with ``AT_SETWAY`` on the next
-  write of that set and way, and answers ``inj_done``: ``PENDING`` clears, ``DONE`` and
-  ``IRQ_STATUS.INJ_DONE`` are set. An injection whose write never comes stays pending until
-  reset (a new ``ARM`` fails meanwhile). The flipped bits are found by the next read or scrub of
-  that codeword and reported as an error record like any other.
+  the codeword bits on its next write of the data (tag) array that a later read or scrub finds,
+  or with ``AT_SETWAY`` on the next such write of that set and way, and answers ``inj_done``:
+  ``PENDING`` clears, ``DONE`` and ``IRQ_STATUS.INJ_DONE`` are set. For the tag array that is a
+  write that leaves the way holding a valid line (a line's install after a miss, the dirty bit
+  set by a write hit, a clean); an invalidation, and the invalidation of a victim way by a miss,
+  do not fire it. For the data array it is a line's install or the write of a line's merged
+  data into the array, not one that a newer write of the same line replaces before any read
+  (the bank document, "Errors", lists them). An injection whose write never comes stays pending
+  until reset (a new ``ARM`` fails meanwhile). The flipped bits are found by the next read or
+  scrub of that codeword and reported as an error record like any other.
 
 Performance counters
   Eight counters of 48 bits. While ``PMU_CTRL.ENABLE`` = 1, counter n adds each cycle the number
