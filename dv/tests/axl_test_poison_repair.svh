@@ -21,9 +21,8 @@
 // 4. MSHR merge: the same poison in memory and a slow memory; an 8-byte write of L allocates
 //    its MSHR and a full-line write merges into it before the refill (both B within half the
 //    memory latency, else the case was not reached; the test fails when no case is); the
-//    install clears the refill's poison. Records: at most one of kind 6 for the refill
-//    (whether a fill reports the poison that a merged full-line write replaced is not
-//    specified), nothing else.
+//    install clears the refill's poison and reports no record (bank document, "Errors": the
+//    FILL of an MSHR into which a full-line write merged reports no AXL_ERR_MEM_READ).
 // 5. Full-line write miss of a line poisoned in memory: allocated without a refill, no record.
 // 6. Scratchpad (one way, last): a scratchpad line poisoned by an injection carried by a
 //    full-line write, repaired by a full-line write and, poisoned again, by an exclusive one.
@@ -207,6 +206,7 @@ class axl_test_poison_repair extends axl_test_ras_base;
     int p;
     axl_axi_txn a;
     axl_axi_txn b;
+    bit merged;
     l = fresh_line(bank);
     w = $urandom_range(7, 0);
     v = $urandom_range(7, 0);
@@ -225,7 +225,8 @@ class axl_test_poison_repair extends axl_test_ras_base;
     while (!a.done || !b.done) ctrl.wait_cycles(1);
     n_mshr++;
     // Both B long before the refill that the first write's allocation asked for.
-    if (a.t_done < a.t_addr + HalfLat && b.t_done < a.t_addr + HalfLat) n_merged++;
+    merged = a.t_done < a.t_addr + HalfLat && b.t_done < a.t_addr + HalfLat;
+    if (merged) n_merged++;
     else
       note($sformatf(
            "line %h: a write was acknowledged late (B %0d, %0d; AW %0d)",
@@ -240,8 +241,13 @@ class axl_test_poison_repair extends axl_test_ras_base;
       fail($sformatf("MSHR merge: %s answered %0d", a.sprint(), a.bresp));
     if (b.bresp != axl_pkg::AXL_RESP_OKAY)
       fail($sformatf("MSHR merge: %s answered %0d", b.sprint(), b.bresp));
-    expect_recs($sformatf("MSHR merge: line %h: the refill under a merged full-line write", l),
-                KindMemRead, SrcFill, bank, l, 0, int'(w), -1, 0, 1);
+    // Merged: the FILL installs no poison and reports none (bank document, "Errors"). Not
+    // merged, the full-line write came after a poisoned install: one record of the refill.
+    if (merged)
+      expect_no_recs($sformatf("MSHR merge: line %h: the refill under a merged write", l));
+    else
+      expect_recs($sformatf("MSHR merge: line %h: a refill before the full-line write", l),
+                  KindMemRead, SrcFill, bank, l, 0, int'(w), -1, 1, 1);
     read_expect(p, l, 8'h00, $sformatf("MSHR merge: line %h after the install", l));
     expect_no_recs($sformatf("MSHR merge: line %h: read after the install", l));
   endtask
