@@ -130,6 +130,9 @@ task automatic t_fill_poison();
   errq.delete();
   read_poison(l, p, "after two writes that together cover the line");
   check_all_marked(l, w, p, "after two writes that together cover the line");
+  expect_recs("read after two writes that together cover the line", AXL_ERR_DATA_UNCORR, l, w, 1'b0,
+              '0, 1, 1);
+  expect_no_recs("read after two writes that together cover the line");
   // A full-line write hit clears the poison of every word; it replaces the line and reports
   // nothing.
   one(wr(l, '1, '0));
