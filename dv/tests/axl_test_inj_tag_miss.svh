@@ -21,8 +21,12 @@
 //   scrub on a scrub pass) and IRQ_STATUS.ERR_CORR; L reads OKAY with its data (scoreboard); a
 //   second read queues nothing (the entry was corrected in place).
 // - Double-bit, carrier a read miss (L is clean, so its data is memory's either way): one or two
-//   records of kind 7 with bank B and way K and IRQ_STATUS.ERR_UNCORR; L reads OKAY; a second
-//   read queues nothing (the way was written again by the allocation).
+//   records of kind 7 with bank B and way K and IRQ_STATUS.ERR_UNCORR; L reads OKAY (refilled).
+//   The refill takes the lowest invalid way of the set (bank document, "Replacement": a way
+//   with an uncorrectable tag error counts as invalid), way 0 of the set that holds nothing
+//   else: with K = 0 the way is written again and a second read queues nothing; otherwise the
+//   second read (a hit in way 0) is a lookup of the set and queues one more kind 7 record of
+//   way K.
 // - Double-bit, carrier a full-line write: L was dirty in the way in error, so its data may be
 //   lost: the model lets each byte read the written value or memory's; records as above.
 class axl_test_inj_tag_miss extends axl_test_ras_base;
@@ -183,7 +187,12 @@ class axl_test_inj_tag_miss extends axl_test_ras_base;
       check_irq(IrqErrCorr, {what, ": IRQ_STATUS.ERR_CORR"});
     end
     read_expect(p, l, 8'h00, {what, ": second read"});
-    expect_no_recs({what, ": second read"});
+    if (c.dbl && way != 0) begin
+      expect_recs({what, ": second read, way still in error"}, KindTagLost, SrcAccessFill, bank, l,
+                  set, -1, int'(way), 1, 1);
+    end else begin
+      expect_no_recs({what, ": second read"});
+    end
   endtask
 
   virtual task body();
