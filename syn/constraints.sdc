@@ -4,12 +4,48 @@
 # Clocks: clk_i, the cache clock, at 500 MHz; pclk_i, the APB clock, at 100 MHz, where the
 # design has that port (the top level and the register block).
 #
-# Ports: every input and output has a delay. A port of the APB interface is timed against
-# pclk_i, every other port against clk_i. The delay gives the logic outside the port a fixed
-# share of the period (IO_SHARE): the launching unit's clock-to-output and output logic for an
-# input, the receiving unit's input logic and setup for an output. A path from an input straight
-# to an output thus keeps 1 - 2 * IO_SHARE of the period for the unit's own logic.
-# Inputs are driven by a BUFx2 cell; outputs carry OUT_LOAD_FF, about four gate inputs.
+# Ports: every input and output has a maximum (setup) and a minimum (hold) delay. A port of the
+# APB interface is timed against pclk_i, every other port against clk_i. The maximum delay gives
+# the logic outside the port a share of the period: the launching side's clock-to-output and
+# output logic for an input, the receiving side's input logic and setup for an output. There are
+# two kinds of port:
+# - the top level's own interfaces (AXI subordinate and manager channels, APB, interrupts), whose
+#   other side is the SoC: SOC_SHARE (20%) outside each port, the budget that the block is
+#   signed off with and that syn/integration.sdc gives the SoC;
+# - the ports of a unit synthesized on its own that face another unit of the block: UNIT_SHARE
+#   (50%) outside each port, so that the launching unit's output delay and the receiving unit's
+#   input delay add up to the period and a path between two units, each laid out on its own,
+#   fits one cycle when both units meet their constraints. A path from such an input straight
+#   to such an output has no time left inside the unit and fails: the budgets allow no
+#   combinational path through a unit between two other units.
+# Where a unit has a combinational path from such an input to such an output (a ready that
+# depends on the valid or the payload of the same or another channel), the ports of that path
+# and the ports of the units on their other side take other shares that still add up to the
+# period across each boundary: AXL_PORT_SHARES of the flow configuration lists "pattern=share"
+# entries for unit-to-unit ports (each pattern must match a port, a port may match one entry
+# only, and no entry may name a top-level interface port). The crossbar and the memory-side
+# manager have such paths (30% outside each of their ports; 40% of the period inside); their
+# neighbours take 70% on the other side (the launching unit's logic before its output, the
+# receiving unit's logic after its input, 30% each), so that the whole path through three
+# units fits one period.
+# AXL_SOC_PORTS (from the flow configuration, syn/units/<unit>.mk or syn/top/*.mk) names the
+# top-level interface ports of the design: "all" (the whole top level, every port), "none" (a
+# unit with no such port), or a list of glob patterns of port names, each of which must match
+# at least one port (the file stops with an error otherwise, and when the variable is not set).
+# The APB ports are always top-level ports. A path from an input straight to an output keeps
+# 1 - (input share + output share) of the period for the design's own logic.
+# Minimum delays, for the hold checks at the fast corner (ASAP7 RVT FF Liberty):
+# - inputs: IN_MIN_DELAY, the least clock-to-output of a flop (DFFHQNx1_ASAP7_75t_R, CLK to QN,
+#   32.2 ps falling at the smallest slew and load; DFFASRHQNx1_ASAP7_75t_R, the asynchronously
+#   reset flop, 36.5 ps). Every input is launched by a flop of the SoC or of a neighbouring unit
+#   on the same clock edge, so it changes no earlier than that flop's output; wire and logic
+#   after the flop are not counted. The launching side's clock-tree latency is not counted
+#   either, while the capturing flop's latency inside the block is, which leaves that latency as
+#   margin for skew between the two sides.
+# - outputs: OUT_MIN_DELAY, minus the hold time of a receiving flop (DFFASRHQNx1_ASAP7_75t_R, D
+#   to CLK, 34.6 ps, the largest entry of its hold table; DFFHQNx1_ASAP7_75t_R 31.7 ps): an
+#   output must not change before that long after the clock edge, with no credit for wire or
+#   logic on the receiving side.
 #
 # Exceptions: the two clocks are asynchronous (no phase relation). Every signal between the
 # domains passes the cells of rtl/common: the register block's two axl_cdc_handshake crossings
@@ -43,7 +79,10 @@
 
 set CORE_PERIOD 2000.0
 set APB_PERIOD 10000.0
-set IO_SHARE 0.2
+set SOC_SHARE 0.2
+set UNIT_SHARE 0.5
+set IN_MIN_DELAY 32.0
+set OUT_MIN_DELAY -35.0
 set OUT_LOAD_FF 4.0
 set DRIVE_CELL BUFx2_ASAP7_75t_R
 set CDC_MAX_DELAY $CORE_PERIOD
@@ -72,12 +111,114 @@ if {$has_apb} {
   set_false_path -hold -from [get_clocks apb_clk] -to [get_clocks core_clk]
   set core_in [delete_from_list $core_in $apb_in]
   set core_out [delete_from_list $core_out $apb_out]
-  set_input_delay -clock apb_clk [expr {$IO_SHARE * $APB_PERIOD}] $apb_in
-  set_output_delay -clock apb_clk [expr {$IO_SHARE * $APB_PERIOD}] $apb_out
+  set_input_delay -clock apb_clk -max [expr {$SOC_SHARE * $APB_PERIOD}] $apb_in
+  set_input_delay -clock apb_clk -min $IN_MIN_DELAY $apb_in
+  set_output_delay -clock apb_clk -max [expr {$SOC_SHARE * $APB_PERIOD}] $apb_out
+  set_output_delay -clock apb_clk -min $OUT_MIN_DELAY $apb_out
 }
 
-set_input_delay -clock core_clk [expr {$IO_SHARE * $CORE_PERIOD}] $core_in
-set_output_delay -clock core_clk [expr {$IO_SHARE * $CORE_PERIOD}] $core_out
+# Split the core-clock ports into top-level interface ports and unit-to-unit ports by name.
+if {![info exists ::env(AXL_SOC_PORTS)] || [string trim $::env(AXL_SOC_PORTS)] eq ""} {
+  error "constraints.sdc: AXL_SOC_PORTS is not set (all, none or a list of port patterns)"
+}
+set soc_spec [string trim $::env(AXL_SOC_PORTS)]
+set soc_in {}
+set soc_out {}
+set unit_in {}
+set unit_out {}
+if {$soc_spec eq "all"} {
+  set soc_in $core_in
+  set soc_out $core_out
+} else {
+  set patterns {}
+  if {$soc_spec ne "none"} {
+    set patterns $soc_spec
+  }
+  set matched [dict create]
+  foreach pattern $patterns {
+    dict set matched $pattern 0
+  }
+  foreach {ports soc_var unit_var} [list $core_in soc_in unit_in $core_out soc_out unit_out] {
+    foreach port $ports {
+      set name [get_full_name $port]
+      set is_soc 0
+      foreach pattern $patterns {
+        if {[string match $pattern $name]} {
+          dict incr matched $pattern
+          set is_soc 1
+        }
+      }
+      if {$is_soc} {
+        lappend $soc_var $port
+      } else {
+        lappend $unit_var $port
+      }
+    }
+  }
+  dict for {pattern count} $matched {
+    if {$count == 0} {
+      error "constraints.sdc: AXL_SOC_PORTS pattern '$pattern' matches no input or output"
+    }
+  }
+}
+
+# Shares of the unit-to-unit ports: UNIT_SHARE unless an entry of AXL_PORT_SHARES names the port.
+set share_spec {}
+if {[info exists ::env(AXL_PORT_SHARES)]} {
+  set share_spec [string trim $::env(AXL_PORT_SHARES)]
+}
+set share_of [dict create]
+set share_hits [dict create]
+foreach entry $share_spec {
+  if {![regexp {^([^=]+)=(0\.[0-9]+)$} $entry -> pattern share]} {
+    error "constraints.sdc: AXL_PORT_SHARES entry '$entry' is not pattern=share"
+  }
+  dict set share_of $pattern $share
+  dict set share_hits $pattern 0
+}
+foreach port [concat $soc_in $soc_out] {
+  set name [get_full_name $port]
+  dict for {pattern share} $share_of {
+    if {[string match $pattern $name]} {
+      error "constraints.sdc: AXL_PORT_SHARES '$pattern' names top-level port $name"
+    }
+  }
+}
+foreach {ports dir} [list $unit_in input $unit_out output] {
+  set by_share [dict create]
+  foreach port $ports {
+    set name [get_full_name $port]
+    set share $UNIT_SHARE
+    set hit ""
+    dict for {pattern s} $share_of {
+      if {[string match $pattern $name]} {
+        if {$hit ne ""} {
+          error "constraints.sdc: port $name matches AXL_PORT_SHARES '$hit' and '$pattern'"
+        }
+        set hit $pattern
+        set share $s
+        dict incr share_hits $pattern
+      }
+    }
+    dict lappend by_share $share $port
+  }
+  dict for {share group} $by_share {
+    set_${dir}_delay -clock core_clk -max [expr {$share * $CORE_PERIOD}] $group
+  }
+}
+dict for {pattern count} $share_hits {
+  if {$count == 0} {
+    error "constraints.sdc: AXL_PORT_SHARES pattern '$pattern' matches no input or output"
+  }
+}
+if {[llength $soc_in] > 0} {
+  set_input_delay -clock core_clk -max [expr {$SOC_SHARE * $CORE_PERIOD}] $soc_in
+}
+if {[llength $soc_out] > 0} {
+  set_output_delay -clock core_clk -max [expr {$SOC_SHARE * $CORE_PERIOD}] $soc_out
+}
+set_input_delay -clock core_clk -min $IN_MIN_DELAY $core_in
+set_output_delay -clock core_clk -min $OUT_MIN_DELAY $core_out
 
 # Scan test mode: these constraints time the functional mode only. test_mode_i is static
 # (doc/integration.rst, "Test and DFT"); held at 0 it selects the clock gates' functional enables

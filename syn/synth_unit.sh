@@ -201,8 +201,10 @@ run_unit() {
     echo "status=no netlist or statistics after synthesis" > "$sum"
     return 1
   fi
-  local corner mode libs paths units_file="" rc=0
+  local corner mode libs paths soc_ports port_shares units_file="" rc=0
   paths=$(flow_var "$unit" "$work" AXL_STA_PATHS)
+  soc_ports=$(flow_var "$unit" "$work" AXL_SOC_PORTS)
+  port_shares=$(flow_var "$unit" "$work" AXL_PORT_SHARES)
   for corner in WC BC; do
     mode=setup
     [ $corner = BC ] && mode=hold
@@ -211,6 +213,7 @@ run_unit() {
     AXL_STA_LIBS="$libs" AXL_STA_NETLIST="$netlist" AXL_STA_TOP="$top" \
       AXL_STA_SDC="$root/syn/constraints.sdc" AXL_STA_MODE=$mode \
       AXL_STA_SUMMARY="$dir/sta_$mode.txt" AXL_STA_PATHS="$paths" AXL_STA_UNITS="$units_file" \
+      AXL_SOC_PORTS="$soc_ports" AXL_PORT_SHARES="$port_shares" \
       timeout "$sta_timeout_s" sta -no_init -exit "$root/syn/sta.tcl" > "$dir/sta_$mode.rpt" 2>&1 \
       || rc=1
     grep -q '^wns=' "$dir/sta_$mode.txt" 2> /dev/null || rc=1

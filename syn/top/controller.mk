@@ -10,4 +10,6 @@ export SYNTH_HIERARCHICAL = 1
 # Macro paths reported on their own by syn/sta.tcl (label:from:to): from the macros' read data,
 # and from any register into the macros' inputs.
 export AXL_STA_PATHS = macro_rd:macros:- macro_wr:regs:macros
+# Every port of the top level is a top-level interface port (syn/constraints.sdc, "Ports").
+export AXL_SOC_PORTS = all
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk

@@ -9,4 +9,10 @@ AXL_UNIT_PARAMS = BankIdx=0
 export AXL_STA_PATHS = s3_tag:u_bank.u_tag.s3_word_q*/CLK:- s3_dec:regs:u_bank.s4_dec_q*/D \
     s6_amo:u_bank.u_amo.s6_*/CLK:- s4_tag_wr:regs:u_bank.u_tag.wr_word_q*/D \
     tag_wd:regs:u_bank.u_tag.u_ram*u_macro/wd_in*
+# Every port faces another unit of the block (syn/constraints.sdc, "Ports").
+export AXL_SOC_PORTS = none
+# The other side of the combinational paths through the crossbar and the memory-side manager
+# (xbar.mk, mem_mgr.mk): 70% outside these ports.
+export AXL_PORT_SHARES = rsp_valid_o=0.7 rsp_o*=0.7 rsp_ready_i=0.7 wb_valid_o=0.7 wb_ready_i=0.7 \
+    refill_valid_o=0.7 refill_ready_i=0.7
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
