@@ -361,19 +361,41 @@ Constraints
 
 ``syn/integration.sdc`` is the template for the SoC's constraints of this block: the two
 clocks, input and output delays per interface as budgets the SoC sets (``L2C_AXI_IN_SHARE`` and
-``L2C_AXI_OUT_SHARE`` of the ``clk_i`` period spent outside the block on the AXI ports, the
-same for APB), and the crossing exceptions bound to the crossing cells of this instance (not to
-the clock pair, so that other crossings between the same clocks in the SoC keep their own
-constraints): a data-path maximum delay of one ``clk_i`` period from each handshake's held
-payload register to the destination's capture register and from each request and acknowledge
-register to its synchronizer's first flop, and no hold check on those paths. Both files set
-``test_mode_i`` to 0 by case analysis: they time the functional mode ("Test and DFT"). The
-template stops with an error when a collection it binds is empty. The block's own sign-off
-constraints are
-``syn/constraints.sdc`` (20% of each period outside each port, exceptions per clock pair); they
-are not meant for reuse in an SoC. The template was run in OpenSTA on a small hand-written
-netlist with the block's crossing cell names, not on a synthesized netlist of this release, and
-not since the ``test_mode_i`` case analysis was added (``doc/known_issues.rst``).
+``L2C_AXI_OUT_SHARE`` of the ``clk_i`` period spent outside the block on the AXI ports and the
+interrupts, ``L2C_APB_IN_SHARE`` and ``L2C_APB_OUT_SHARE`` of the ``pclk_i`` period on the APB
+port), minimum delays for the hold checks, and the crossing exceptions bound to the crossing
+cells of this instance (not to the clock pair, so that other crossings between the same clocks
+in the SoC keep their own constraints): a data-path maximum delay of one ``clk_i`` period from
+each handshake's held payload register to the destination's capture register and from each
+request and acknowledge register to its synchronizer's first flop, and no hold check on those
+paths. Both files set ``test_mode_i`` to 0 by case analysis: they time the functional mode
+("Test and DFT"). The template stops with an error when a collection it binds is empty.
+
+The defaults are the budgets the block is signed off with: 20% of the period outside every
+AXI, APB and interrupt port (the block needs the other 80%), a minimum input delay of 32 ps
+(the least clock-to-output of the ASAP7 flop ``DFFHQNx1_ASAP7_75t_R`` at the fast corner) and a
+minimum output delay of -35 ps (minus the largest hold time of ``DFFASRHQNx1_ASAP7_75t_R`` at
+the fast corner); the minimum delays are written in picoseconds and scaled by ``L2C_PS`` to the
+SoC's time unit, and an SoC sets its own flops' figures. The block's port paths, as the
+template's header lists them: on the AXI subordinate ports, B is registered and AWREADY, WREADY
+and ARREADY come from registers only, but R is driven through the R output FIFO, which falls
+through when empty (from the line storage through the beat select, or for a bypassed read
+response from the crossbar's response register through the bypass's candidate match, in one
+cycle), and the AR inputs of an idle port pass the AXI checks, the split contexts' selection
+and the reorder slot allocation into the line request and bypass candidate registers in the
+cycle they arrive; on the manager ports every output is a register and the inputs pass a few
+gates into registers; the APB outputs are a few gates of response select after registers; the
+interrupts are registers. An SoC that spends more than 20% outside a port leaves less than the
+sign-off assumed for these paths and must time them again.
+
+The block's own sign-off constraints are ``syn/constraints.sdc`` (20% of each period outside
+each top-level port, the same minimum delays, exceptions per clock pair); they are not meant for
+reuse in an SoC. The template was run in OpenSTA on a small hand-written netlist with the
+block's crossing cell names, not on a synthesized netlist of this release
+(``doc/known_issues.rst``). On that netlist the delays set on the instance's hierarchical pins
+did not start or end any timing path in OpenSTA 3.1.0 (no warning either): in a flat timing
+run of the SoC the paths through the block's ports are timed from flop to flop across the
+boundary, and the budgets serve to split the period between the SoC's logic and the block's.
 
 SRAM macros
 -----------

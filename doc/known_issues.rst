@@ -178,7 +178,12 @@ Features not built
        the one-period data-path bound and no hold check, and a wrong instance path stopped it
        with an error. It has not been run on a synthesized netlist of this release, so whether
        its patterns match the names a given synthesis flow produces is not checked; a netlist
-       flattened by the flow needs the instance pins replaced by the SoC's nets.
+       flattened by the flow needs the instance pins replaced by the SoC's nets. Run again with
+       the 20% defaults and the minimum delays on another hand-written netlist (not
+       committed): it read without error, and the input and output delays set on the
+       instance's hierarchical pins started or ended no path in OpenSTA 3.1.0, which gave no
+       warning; the I/O budgets of the template therefore constrain nothing in a flat SoC
+       timing run, where those paths are timed flop to flop.
    * - IP-XACT component
      - ``rtl/top/axl_l2c.xml`` is checked for being well formed and up to date with its sources
        (``make lint-regs``); it is not validated against the IEEE 1685-2014 schema (no schema on
@@ -589,10 +594,18 @@ Weaknesses found by review, probes or measurement
        header line they do not understand; they do not elaborate the top level, so the widths
        are compared as written, not as evaluated per configuration.
    * - Layout by unit
-     - ``make pnr`` lays out each unit alone through its wrapper, with every port under the
-       SDC's input and output delays (20% of the period each side); the paths between units
-       of the Controller top level are timed by those budgets only, and no layout of the top
-       level (units placed together, with the bank and front ends) exists.
+     - ``make pnr`` lays out each unit alone through its wrapper. A path between two units is
+       bounded by complementary budgets: the launching unit's output delay and the receiving
+       unit's input delay add up to the period (50% each; 30% at the ports of the crossbar's
+       and the memory-side manager's combinational input-to-output paths and 70% on the other
+       side of those nets), so the path meets one cycle when both units meet their own
+       constraints (``synthesis.rst``, "Constraints"). No layout of the top level (units
+       placed together, with the bank and front ends) exists: the wire between two units and
+       the skew between their clock trees are not timed, the bank and the front ends are not
+       laid out, and the bank, front end and prefetcher have not been timed with these
+       budgets: a combinational path from a unit input to a unit output there fails that
+       unit's own timing (its two shares add up to the period or more) until its ports get
+       shares as the crossbar's have.
    * - Gate-level testbench top
      - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
        of the RTL, kept in step by hand; a change of the RTL testbench top that is not carried

@@ -7,7 +7,12 @@ of Controller and Gateway with the hierarchy kept (section "Whole top level"), `
 synth-units`` each unit of Gateway on its own (sections "Units and configuration" to "Risks for
 layout"). Each figure names the RTL it was measured on; the per-unit figures predate the
 current RTL of every unit. The clocks are those of the specification: the cache clock ``clk_i``
-at 500 MHz (2 ns) and the APB clock ``pclk_i`` at 100 MHz (10 ns).
+at 500 MHz (2 ns) and the APB clock ``pclk_i`` at 100 MHz (10 ns). The port constraints are
+those of section "Constraints" (complementary budgets between units, minimum delays for hold);
+the figures of ``make synth`` and ``make synth-units`` below were measured with the earlier
+constraints, one delay of 20% of the period at every port for both setup and hold, and have not
+been run again with the present ones; the layout figures of this release (section "Results of
+the layout") were.
 
 .. contents::
    :local:
@@ -757,13 +762,58 @@ Constraints
 
 - ``core_clk`` on ``clk_i``, period 2,000; ``apb_clk`` on ``pclk_i``, period 10,000, where the
   design has that port (``axl_regs`` and the top level).
-- Every input and output port has a delay: the APB ports (``presetn_i``, ``psel_i``,
-  ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``,
-  ``prdata_o``, ``pready_o``, ``pslverr_o``) against ``apb_clk``, every other port against
-  ``core_clk``. The delay is ``IO_SHARE`` = 0.2 of the period (400 ps at 500 MHz): the
-  neighbouring unit's clock-to-output and logic for an input, its logic and setup for an output.
-  A path from an input straight to an output keeps 1,200 ps for the unit's own logic; the
-  resets are inputs like the others.
+- Every input and output port has a maximum delay (setup) and a minimum delay (hold): the APB
+  ports (``presetn_i``, ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+  ``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o``, ``pslverr_o``) against ``apb_clk``,
+  every other port against ``core_clk``; the resets are inputs like the others.
+- Maximum delays, as shares of the period outside the port (the launching side's
+  clock-to-output and logic for an input, the receiving side's logic and setup for an output).
+  The paths between units are bounded by complementary budgets: each unit is laid out and timed
+  on its own, and at every boundary between two units the launching unit's output delay plus
+  the receiving unit's input delay equal the period, so that a path between two units meets one
+  cycle when both units meet their own constraints. No assembled top level of units placed
+  together is timed. Two kinds of port:
+
+  - top-level interface ports (the AXI subordinate and manager channels, APB, the
+    interrupts): ``SOC_SHARE`` = 0.2 (400 ps at 500 MHz, 2,000 ps at 100 MHz), the budget the
+    block is signed off with and that ``syn/integration.sdc`` gives the SoC. Each flow
+    configuration names them in ``AXL_SOC_PORTS``: ``all`` for the whole top level
+    (``syn/top/*.mk``), the AXI channel patterns ``aw_* w_* b_* ar_* r_*`` for the port front
+    end and the memory-side manager, ``irq_*`` for the register block (whose APB ports are
+    top-level ports by name in the SDC), ``none`` for the bank, crossbar, prefetcher and
+    maintenance engine;
+  - ports between two units: ``UNIT_SHARE`` = 0.5 (1,000 ps) each side, except where a unit has
+    a combinational path from such an input to such an output: the crossbar (``req_ready_o``
+    from ``req_valid_i`` and ``req_i`` through the bank hash and the per-bank queues' room,
+    -495.4 ps beyond a 0.5/0.5 budget before layout; ``bank_rsp_ready_o`` from
+    ``bank_rsp_valid_i``, ``bank_rsp_i`` and ``rsp_ready_i``) and the memory-side manager
+    (``wb_ready_o`` from ``wb_valid_i``, ``refill_ready_o`` from ``refill_valid_i``). Those
+    ports take 0.3, leaving 40% of the period for the logic between them, and the ports on the
+    other side of the same nets take 0.7 (``req_valid_o``, ``req_o``, ``req_ready_i``,
+    ``rsp_ready_o`` of the front end, prefetcher and maintenance engine; ``rsp_valid_o``,
+    ``rsp_o``, ``rsp_ready_i``, ``wb_valid_o``, ``wb_ready_i``, ``refill_valid_o``,
+    ``refill_ready_i`` of the bank), so that the whole path through three units fits one
+    period; ``AXL_PORT_SHARES`` of the unit's configuration lists them (``pattern=share``).
+    The list of such paths was taken with OpenSTA on the synthesized netlists of the crossbar,
+    the memory-side manager, the register block and the maintenance engine (Controller, the
+    settings of ``make pnr``); the bank, the port front end and the prefetcher were not
+    checked for such paths. An unlisted one cannot pass unseen: its input and output shares add
+    up to the period or more, so it fails the unit's own timing.
+
+  A pattern of ``AXL_SOC_PORTS`` or ``AXL_PORT_SHARES`` that matches no port, a port named by
+  two share entries or by both lists, and an unset ``AXL_SOC_PORTS`` stop the SDC with an
+  error: a configuration cannot constrain nothing by a misspelt name.
+- Minimum delays, for the hold checks at the fast corner (RVT FF Liberty): 32 ps at every input
+  (``IN_MIN_DELAY``), the least clock-to-output of a flop (``DFFHQNx1_ASAP7_75t_R``, ``CLK`` to
+  ``QN``, 32.2 ps falling at the smallest slew and load; the reset flop
+  ``DFFASRHQNx1_ASAP7_75t_R`` 36.5 ps): every input is launched by a flop of the SoC or of a
+  neighbouring unit on the same clock edge, and no wire or logic after that flop is counted;
+  -35 ps at every output (``OUT_MIN_DELAY``), minus the hold time of a receiving flop
+  (``DFFASRHQNx1_ASAP7_75t_R``, ``D`` to ``CLK``, 34.6 ps, the largest entry of its hold table;
+  ``DFFHQNx1_ASAP7_75t_R`` 31.7 ps), with no credit for the receiving side's wire or logic. In
+  layout the capturing flop's clock-tree latency counts against an input path and the launching
+  side's does not, which is margin for skew between the two sides. A macro input that is
+  reached from a port needs the macro's own 50 ps hold.
 - Inputs are driven by a ``BUFx2_ASAP7_75t_R``; each output carries 4 fF.
 - Two exceptions, each per pair of clocks and both ways, on the paths between ``core_clk`` and
   ``apb_clk`` (where the design has both). Every signal between the domains passes the cells of
