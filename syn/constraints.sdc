@@ -39,13 +39,19 @@
 #   32.2 ps falling at the smallest slew and load; DFFASRHQNx1_ASAP7_75t_R, the asynchronously
 #   reset flop, 36.5 ps). Every input is launched by a flop of the SoC or of a neighbouring unit
 #   on the same clock edge, so it changes no earlier than that flop's output; wire and logic
-#   after the flop are not counted. The launching side's clock-tree latency is not counted
-#   either, while the capturing flop's latency inside the block is, which leaves that latency as
-#   margin for skew between the two sides.
+#   after the flop are not counted.
 # - outputs: OUT_MIN_DELAY, minus the hold time of a receiving flop (DFFASRHQNx1_ASAP7_75t_R, D
 #   to CLK, 34.6 ps, the largest entry of its hold table; DFFHQNx1_ASAP7_75t_R 31.7 ps): an
 #   output must not change before that long after the clock edge, with no credit for wire or
 #   logic on the receiving side.
+# Clock latency: every port delay is given with -reference_pin, the clock pin of one flip-flop
+# of the port's clock inside the design (axl_ref_pin below), so that the delay counts from that
+# clock's arrival at a leaf of the design's clock tree rather than from the ideal edge at the
+# clock port. The flop on the other side of a port, in the SoC or in the neighbouring unit,
+# hangs on a clock tree balanced with this one; after clock-tree synthesis its edge comes about
+# as late as this leaf's, and the port's setup and hold checks see the same latency on both
+# sides (skew between the two trees is not modelled). Before clock-tree synthesis the clocks
+# are ideal and the reference adds nothing.
 #
 # Exceptions: the two clocks are asynchronous (no phase relation). Every signal between the
 # domains passes the cells of rtl/common: the register block's two axl_cdc_handshake crossings
@@ -89,6 +95,22 @@ set CDC_MAX_DELAY $CORE_PERIOD
 
 create_clock -name core_clk -period $CORE_PERIOD [get_ports clk_i]
 
+# Reference pin of a clock's port delays ("Clock latency" above): the clock pin of the first
+# flip-flop of that clock by name. The flow writes the pin into the SDC of every later stage.
+proc axl_ref_pin {clk} {
+  set pins {}
+  foreach pin [all_registers -edge_triggered -clock [get_clocks $clk] -clock_pins] {
+    if {[string match -nocase "DFF*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend pins [get_full_name $pin]
+    }
+  }
+  if {[llength $pins] == 0} {
+    error "constraints.sdc: no flip-flop of clock $clk for the port delays' reference pin"
+  }
+  return [get_pins [lindex [lsort $pins] 0]]
+}
+set core_ref [axl_ref_pin core_clk]
+
 set apb_in_names {presetn_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}
 set apb_out_names {prdata_o* pready_o pslverr_o}
 set apb_in [get_ports -quiet $apb_in_names]
@@ -99,6 +121,7 @@ set core_in [all_inputs -no_clocks]
 set core_out [all_outputs]
 if {$has_apb} {
   create_clock -name apb_clk -period $APB_PERIOD [get_ports pclk_i]
+  set apb_ref [axl_ref_pin apb_clk]
   # Setup of every crossing path: at most one core period of data path (reason above).
   set_max_delay -ignore_clock_latency $CDC_MAX_DELAY -from [get_clocks core_clk] \
       -to [get_clocks apb_clk]
@@ -111,10 +134,12 @@ if {$has_apb} {
   set_false_path -hold -from [get_clocks apb_clk] -to [get_clocks core_clk]
   set core_in [delete_from_list $core_in $apb_in]
   set core_out [delete_from_list $core_out $apb_out]
-  set_input_delay -clock apb_clk -max [expr {$SOC_SHARE * $APB_PERIOD}] $apb_in
-  set_input_delay -clock apb_clk -min $IN_MIN_DELAY $apb_in
-  set_output_delay -clock apb_clk -max [expr {$SOC_SHARE * $APB_PERIOD}] $apb_out
-  set_output_delay -clock apb_clk -min $OUT_MIN_DELAY $apb_out
+  set_input_delay -clock apb_clk -reference_pin $apb_ref -max \
+      [expr {$SOC_SHARE * $APB_PERIOD}] $apb_in
+  set_input_delay -clock apb_clk -reference_pin $apb_ref -min $IN_MIN_DELAY $apb_in
+  set_output_delay -clock apb_clk -reference_pin $apb_ref -max \
+      [expr {$SOC_SHARE * $APB_PERIOD}] $apb_out
+  set_output_delay -clock apb_clk -reference_pin $apb_ref -min $OUT_MIN_DELAY $apb_out
 }
 
 # Split the core-clock ports into top-level interface ports and unit-to-unit ports by name.
@@ -203,7 +228,8 @@ foreach {ports dir} [list $unit_in input $unit_out output] {
     dict lappend by_share $share $port
   }
   dict for {share group} $by_share {
-    set_${dir}_delay -clock core_clk -max [expr {$share * $CORE_PERIOD}] $group
+    set_${dir}_delay -clock core_clk -reference_pin $core_ref -max \
+        [expr {$share * $CORE_PERIOD}] $group
   }
 }
 dict for {pattern count} $share_hits {
@@ -212,13 +238,15 @@ dict for {pattern count} $share_hits {
   }
 }
 if {[llength $soc_in] > 0} {
-  set_input_delay -clock core_clk -max [expr {$SOC_SHARE * $CORE_PERIOD}] $soc_in
+  set_input_delay -clock core_clk -reference_pin $core_ref -max \
+      [expr {$SOC_SHARE * $CORE_PERIOD}] $soc_in
 }
 if {[llength $soc_out] > 0} {
-  set_output_delay -clock core_clk -max [expr {$SOC_SHARE * $CORE_PERIOD}] $soc_out
+  set_output_delay -clock core_clk -reference_pin $core_ref -max \
+      [expr {$SOC_SHARE * $CORE_PERIOD}] $soc_out
 }
-set_input_delay -clock core_clk -min $IN_MIN_DELAY $core_in
-set_output_delay -clock core_clk -min $OUT_MIN_DELAY $core_out
+set_input_delay -clock core_clk -reference_pin $core_ref -min $IN_MIN_DELAY $core_in
+set_output_delay -clock core_clk -reference_pin $core_ref -min $OUT_MIN_DELAY $core_out
 
 # Scan test mode: these constraints time the functional mode only. test_mode_i is static
 # (doc/integration.rst, "Test and DFT"); held at 0 it selects the clock gates' functional enables
