@@ -810,10 +810,20 @@ Constraints
   neighbouring unit on the same clock edge, and no wire or logic after that flop is counted;
   -35 ps at every output (``OUT_MIN_DELAY``), minus the hold time of a receiving flop
   (``DFFASRHQNx1_ASAP7_75t_R``, ``D`` to ``CLK``, 34.6 ps, the largest entry of its hold table;
-  ``DFFHQNx1_ASAP7_75t_R`` 31.7 ps), with no credit for the receiving side's wire or logic. In
-  layout the capturing flop's clock-tree latency counts against an input path and the launching
-  side's does not, which is margin for skew between the two sides. A macro input that is
-  reached from a port needs the macro's own 50 ps hold.
+  ``DFFHQNx1_ASAP7_75t_R`` 31.7 ps), with no credit for the receiving side's wire or logic. A
+  macro input that is reached from a port needs the macro's own 50 ps hold.
+- Every port delay names the clock pin of one flip-flop of its clock as reference pin
+  (``-reference_pin``), so that after clock-tree synthesis it counts from the clock's arrival
+  at a leaf of the design's own tree, as the flop on the other side of the port hangs on a tree
+  balanced with it; skew between the two trees is not modelled. Counted from the ideal edge at
+  the clock port instead, every input's hold check carries the whole insertion delay of the
+  capturing tree: after clock-tree synthesis without repair (the flow's ``4_1_cts`` with
+  ``SKIP_CTS_REPAIR_TIMING=1``, Controller), the memory-side manager's tree was 187 to 258 ps
+  at ``BC`` and 290 to 428 ps at ``WC``, the crossbar's 254 to 367 ps and 415 to 541 ps, and
+  the worst hold slack at an input path -230.1 and -354.4 ps (manager, ``BC`` and ``WC``) and
+  -309.3 and -466.1 ps (crossbar), while the register-to-register paths held (+16.8 ps and more);
+  with the reference pin the same blocks had -16.4 and -11.0 ps (manager) and -46.9 and
+  -42.5 ps (crossbar), within reach of the flow's hold repair.
 - Inputs are driven by a ``BUFx2_ASAP7_75t_R``; each output carries 4 fF.
 - Two exceptions, each per pair of clocks and both ways, on the paths between ``core_clk`` and
   ``apb_clk`` (where the design has both). Every signal between the domains passes the cells of
