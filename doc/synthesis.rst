@@ -821,7 +821,7 @@ Constraints
   ``SKIP_CTS_REPAIR_TIMING=1``, Controller), the memory-side manager's tree was 187 to 258 ps
   at ``BC`` and 290 to 428 ps at ``WC``, the crossbar's 254 to 367 ps and 415 to 541 ps, and
   the worst hold slack at an input path -230.1 and -354.4 ps (manager, ``BC`` and ``WC``) and
-  -309.3 and -466.1 ps (crossbar), while the register-to-register paths held (+16.8 ps and more);
+  -309.3 and -466.1 ps (crossbar), while the register-to-register paths held (+3.0 ps and more);
   with the reference pin the same blocks had -16.4 and -11.0 ps (manager) and -46.9 and
   -42.5 ps (crossbar), within reach of the flow's hold repair.
 - Inputs are driven by a ``BUFx2_ASAP7_75t_R``; each output carries 4 fF.
