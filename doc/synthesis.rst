@@ -1304,6 +1304,23 @@ the SDC's input and output delays).
 Results of the layout
 ~~~~~~~~~~~~~~~~~~~~~
 
+No unit has been laid out to the end with the present constraints (section "Constraints").
+With those of commit ``06e56f0`` (complementary budgets and minimum delays counted from the
+ideal clock edge; RTL identical to that of commit ``a1f6452``), ``make BUILD=build/flow pnr
+PNR_UNITS=<unit> NUM_CORES=2`` for ``maint``, ``mem_mgr``, ``regs`` and ``xbar``, four runs at
+once on the shared machine (load average 15 to 22): ``mem_mgr`` and ``xbar`` stopped in
+clock-tree synthesis, where the flow's hold repair reached its buffer limit (``[ERROR
+RSZ-0060] Max buffer count reached``; ``mem_mgr`` 1,518 failing hold endpoints, worst -354.4
+ps at a write-back line buffer macro's ``wdata_in``, 1,717 buffers inserted, -307.3 ps left,
+1,103 s of flow; ``xbar`` 2,911 endpoints, worst -466.1 ps at a response stage register fed
+from ``bank_rsp_i``, 2,936 buffers, -425.9 ps left, 2,121 s): the input paths' hold carried the
+whole clock-tree insertion delay, which the reference pin now removes. ``maint`` (flow's own
+worst slack after clock-tree synthesis +92.1 ps setup, +20.2 ps hold with 678 hold buffers; the
+worst setup path the reset ``rst_ni`` into the recovery check, behind the hold buffers that its
+removal check needed) and ``regs`` (+270.4 ps and +20.1 ps after clock-tree synthesis, 998 hold
+buffers) were in detailed routing when their work folders were removed by a restart of the
+runs, and have no result. The figures below are of the earlier RTL and constraints.
+
 Runs of 2026-12-20, on the RTL of commit ``036b452``, one layout at a time with
 ``NUM_CORES=2`` on the 8-core machine shared with other jobs (load average 25 to 33):
 
