@@ -139,9 +139,11 @@ Stream table entry (``axl_pf_stream_t``)
   one; the stream issues nothing until the demand moves it); ``stride``
   (signed line distance between consecutive lines of the stream, -8 to -1 or 1 to 8; +1 while
   not confirmed); ``depth`` (budget lines of the stream: steps of ``stride`` that the prefetch
-  pointer may run ahead of ``last``); ``age`` (cycles since the stream's first event, saturating
+  pointer may run ahead of ``last``); ``need`` (the depth the stream's own rate needs: its
+  start depth, set on ALLOC and at confirmation, ``MinDepth`` after retraining; the floor below
+  which the stream gives no line to another while it has lines in flight); ``age`` (cycles since the stream's first event, saturating
   at 255); ``part`` and ``hint`` of the first access. ``valid``, ``conf``, ``last``, ``next``,
-  ``crossed``, ``done``, ``stride``, ``depth`` and ``age`` are reset; ``page``, ``part`` and
+  ``crossed``, ``done``, ``stride``, ``depth``, ``need`` and ``age`` are reset; ``page``, ``part`` and
   ``hint`` are written only when the update stage writes the entry.
 
 Budget in use ``B``
@@ -188,8 +190,9 @@ Pipeline
        U writes in this cycle is forwarded (its table value is stale). Action: SAME, else CONT,
        else ALLOC for a demand miss (victim: lowest invalid entry below ``pf_streams``, else the
        least recently updated entry below ``pf_streams``), else nothing (a hit event without a
-       stream). The donor (least recently in-flight-hit valid entry with more than one line of
-       depth, not the destination) is chosen here. Destination, donor and event are registered.
+       stream). The donor (least recently in-flight-hit valid entry, not the destination, with
+       a line of depth above its floor: ``need``, or ``MinDepth`` when it has no line in flight)
+       is chosen here. Destination, donor and event are registered.
    * - U
      - reads the destination and the donor as they are now, applies the training rules and the
        budget rules below, and writes the entry (and the donor's depth) at the clock edge.
@@ -338,7 +341,8 @@ Depth and budget rules (U)
 
 - A new stream takes one line of budget (``MaxDepth`` with the aggressive hint) from the free
   budget, to which the replaced stream's depth has just returned; if less is there it takes
-  what is there; if nothing is there it takes one line from the donor.
+  what is there; if nothing is there it takes one line from the donor. Its ``need`` is that
+  target (1, or ``MaxDepth``).
 - Start depth, at confirmation: ``want = min(MaxDepth, 1 + floor(PfLat / gap))``, where ``gap``
   is the entry's ``age`` (cycles from its first event to the confirming one, at least 1) and
   ``PfLat = 160`` cycles: the specification's 100-cycle memory plus about 60 cycles of request,
@@ -348,16 +352,29 @@ Depth and budget rules (U)
   ``j = 1 .. MaxDepth - 1``, at or above ``gap`` (a thermometer of 8-bit compares). The stream
   moves to ``want`` with lines from the free budget, as far as they go (and returns lines above
   ``want`` to it); with nothing free and less than ``want`` it takes one line from the donor.
+  ``need`` becomes ``want``, whatever the stream got.
 - In-flight hit: a demand access merged into a prefetch's MSHR on a line ahead of ``last`` (or on
   a page crossing) raises the stream's depth by one, up to ``MaxDepth``, whether the stream is
   held by its depth, by a missing credit or by a missing slot. Later accesses to the same line
   raise nothing, so a stream gains at most one line per line of demand.
 - The line comes from the free budget, else from the donor. The donor is the least recently
-  in-flight-hit stream with more than ``MinDepth`` (one) line; after it gives a line it counts
-  as just hit, so that successive lines come from successive streams instead of draining one.
-  A new stream also counts as just hit. One line moves from a donor per event.
-- A stream with a depth of zero (allocated while neither budget nor donor had a line) asks for a
-  line at its next event.
+  in-flight-hit stream with a line above its floor: its ``need`` while it has lines in flight,
+  ``MinDepth`` (one) once it has none (a stream that ended, or that is held). A stream that
+  raised its depth on in-flight hits gives back only what it gained, so streams that are late
+  at their start (the memory congested by every stream's start at once) cannot take depth that
+  a stream running in time needs for its own rate. After a donor gives a line it counts as just
+  hit, so that successive lines come from successive streams instead of draining one. A new
+  stream also counts as just hit. One line moves from a donor per event.
+- A stream with less depth than its ``need`` (allocated or confirmed while neither budget nor
+  donor had enough) asks for one line at each of its events, from the free budget, else from
+  the donor.
+- Retraining (a far event, or a demand miss far behind) sets ``need`` to ``MinDepth``; the depth
+  stays and is given up to donors as for any stream.
+- The floors fit the budget on Gateway: eight streams at ``T = 32`` need 6 lines each, 48 of
+  the 64; the rest serves in-flight-hit raises. Where the floors of the valid streams exceed
+  ``B`` (more streams, or shorter gaps), a new or confirmed stream gets what is free, one line
+  from a donor above its floor, or nothing, and asks again at its next events; streams that
+  have ended (no line in flight) give down to one line.
 - ``pf_enable`` low, or a change of ``pf_budget``, ``pf_max_depth`` or ``pf_streams``, returns
   the whole budget to ``free_q`` (as the new ``B``) and clears the table.
 
@@ -431,8 +448,9 @@ Hazards
   entry will hold is sent to that entry (forwarding of the destination); an event that could
   continue the stream U is changing is held in M for one cycle; a victim is never the entry U
   writes. U reads the destination and the donor after the previous U write has landed.
-- Donor: M's donor choice may be stale by one U write; U checks the donor's depth again and moves
-  a line only if it still has more than one.
+- Donor: M's donor choice may be stale by one U write; U checks the donor's depth, ``need`` and
+  lines in flight again and moves a line only if it still has one above its floor (assertion
+  ``a_steal_floor``).
 - Issue and update: I1's eligibility is one cycle old. Entries that U writes now or wrote last
   cycle, and the entry issued last cycle, are not candidates (assertion ``a_issue_busy``); other
   changes to an entry (a response freeing a slot) only make it more eligible. A hold set by U is
@@ -487,8 +505,8 @@ Per module, with the macros of ``axl_assert.svh``:
 - ``axl_pf_evt``: arbiter grant one-hot, output stability, drop only with a full FIFO, known
   outputs.
 - ``axl_pf_train``: budget kept (``free_q`` + depths = ``B``), no two entries of one page,
-  pointer, stride and depth bounds of every entry (depth at most ``MaxDepth`` in use; a
-  confirmed pointer ahead of ``last``, across the page for ``crossed``; ``crossed`` only on a
+  pointer, stride and depth bounds of every entry (depth and ``need`` at most ``MaxDepth`` in
+  use, ``need`` at least 1; a confirmed pointer ahead of ``last``, across the page for ``crossed``; ``crossed`` only on a
   confirmed ascending entry, and a ``done`` confirmed ascending entry has ``crossed``), no entry
   at or above ``pf_streams`` allocated, one-hot match, destination, donor and issue vectors,
   donor never the destination, no issue from a busy, held, invalid or ``done`` entry; cover
@@ -496,8 +514,10 @@ Per module, with the macros of ``axl_assert.svh``:
   descending and a strided stream, page crossing (CONT, a CONT whose prefetch pointer had
   already crossed, and a prefetch pointer crossing into the page after), retraining, depth
   raise, donation, a shortfall and an M hold.
-- ``axl_pf_depth``: no line moved from a donor without one, the lines of free budget,
-  destination and donor kept by every update, no depth above ``MaxDepth`` in use.
+- ``axl_pf_depth``: no line moved from a donor without one, no donor left below its floor
+  (``a_steal_floor``), ``need`` of a new or confirmed stream from ``MinDepth`` to ``MaxDepth``
+  in use (``a_need_range``), the lines of free budget, destination and donor kept by every
+  update, no depth above ``MaxDepth`` in use.
 - ``axl_pf_issue``: busy slots never above ``B`` and equal to the lines in flight of the entries,
   credits (``out_q[k]`` at most ``NumMshr``; an issue to bank ``k`` only under the credit rule;
   the sum of ``out_q`` equals the busy slots not waiting for a re-issue), response tag in range

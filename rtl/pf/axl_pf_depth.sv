@@ -4,9 +4,11 @@
 // A new stream takes one line (the largest depth with the aggressive hint), a confirmed one its
 // start depth, 1 + floor(PfLat / gap) from the gap between its first two events: from the free
 // budget, to which the entry's own depth has returned, or what is there; with nothing there it
-// takes one line from the donor. An existing stream gains one line on an in-flight hit (or when
-// it holds less than MinDepth): from the free budget, else from the donor. The outputs are the
-// entry's new depth, the new free budget and the donor's new depth, which U writes at its edge.
+// takes one line from the donor. The target is kept as the entry's need. An existing stream
+// gains one line on an in-flight hit (or when it holds less than its need): from the free
+// budget, else from the donor. A donor gives only a line above its own need, or above MinDepth
+// once it has no line in flight. The outputs are the entry's new depth and need, the new free
+// budget and the donor's new depth, which U writes at its edge.
 // Latency: combinational, from U's registers and the table. No handshake; clk_i and rst_ni
 // clock the assertions only.
 `include "axl_assert.svh"
@@ -25,11 +27,15 @@ module axl_pf_depth (
     // Destination and donor as they are now
     input logic dest_valid_i,  // the destination holds a stream (its depth returns on ALLOC)
     input logic [axl_pf_pkg::DepthW-1:0] dest_depth_i,  // its depth
+    input logic [axl_pf_pkg::DepthW-1:0] dest_need_i,  // its need
     input logic [axl_pf_pkg::AgeW-1:0] dest_age_i,  // cycles since its first event
     input logic donor_any_i,  // M chose a donor
     input logic [axl_pf_pkg::DepthW-1:0] donor_depth_i,  // its depth (zero without one)
+    input logic [axl_pf_pkg::DepthW-1:0] donor_need_i,  // its need
+    input logic donor_idle_i,  // it has no line in flight
     // New values
     output logic [axl_pf_pkg::DepthW-1:0] depth_o,  // destination's depth
+    output logic [axl_pf_pkg::DepthW-1:0] need_o,  // destination's need
     output logic [axl_pf_pkg::DepthW-1:0] free_o,  // free budget
     output logic [axl_pf_pkg::DepthW-1:0] donor_depth_o,  // donor's depth
     output logic steal_o,  // one line moves from the donor
@@ -58,21 +64,24 @@ module axl_pf_depth (
   logic [DepthW-1:0] start_depth;  // start depth from the observed gap
   logic [DepthW-1:0] avail;  // free budget plus the entry's own depth
   logic              set_fits;  // avail covers set_need
-  logic              donor_ok;  // the donor has a line above MinDepth
+  logic              donor_ok;  // the donor has a line above its floor
+  logic [DepthW-1:0] donor_floor;  // its need, or MinDepth once it has no line in flight
   logic              want_one;  // an existing stream asks for one more line
   logic              take_free;  // that line comes from the free budget
 
   assign start_depth = (gap_depth(dest_age_i) < max_depth_i) ? gap_depth(dest_age_i) : max_depth_i;
 
   always_comb begin : p_budget
-    set       = alloc_i || confirm_i;
-    set_need  = alloc_i ? (aggr_i ? max_depth_i : DepthOne) : start_depth;
-    avail     = free_i + (dest_valid_i ? dest_depth_i : '0);
-    set_fits  = (avail >= set_need);
-    donor_ok  = donor_any_i && (donor_depth_i > MinDepthV);
-    want_one  = (raise_i && (dest_depth_i < max_depth_i)) || (dest_depth_i < MinDepthV);
-    take_free = !set && want_one && (free_i != '0);
-    steal_o   = donor_ok && (set ? (avail == '0) : (want_one && (free_i == '0)));
+    set         = alloc_i || confirm_i;
+    set_need    = alloc_i ? (aggr_i ? max_depth_i : DepthOne) : start_depth;
+    avail       = free_i + (dest_valid_i ? dest_depth_i : '0);
+    set_fits    = (avail >= set_need);
+    donor_floor = donor_idle_i ? MinDepthV : donor_need_i;
+    donor_ok    = donor_any_i && (donor_depth_i > donor_floor);
+    want_one    = (raise_i && (dest_depth_i < max_depth_i)) || (dest_depth_i < dest_need_i);
+    take_free   = !set && want_one && (free_i != '0);
+    steal_o     = donor_ok && (set ? (avail == '0) : (want_one && (free_i == '0)));
+    need_o      = set ? set_need : dest_need_i;
     if (set) begin
       depth_o = set_fits ? set_need : (avail | DepthW'(steal_o));
       free_o  = set_fits ? (avail - set_need) : '0;
@@ -98,6 +107,10 @@ module axl_pf_depth (
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ASSERT_NEVER(a_steal_no_donor, valid_i && steal_o && !donor_ok)
+  `AXL_ASSERT_NEVER(
+      a_steal_floor,
+      valid_i && steal_o && (donor_depth_o < (donor_idle_i ? MinDepthV : donor_need_i)))
+  `AXL_ASSERT(a_need_range, valid_i && set |-> (need_o >= MinDepthV) && (need_o <= max_depth_i))
   `AXL_ASSERT(a_lines_kept, valid_i |-> (lines_after == lines_before))
   `AXL_ASSERT(a_depth_max,
               valid_i && (set || (dest_depth_i <= max_depth_i)) |-> (depth_o <= max_depth_i))

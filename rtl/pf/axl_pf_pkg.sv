@@ -41,6 +41,7 @@ package axl_pf_pkg;
     logic [StrideW-1:0]  stride;   // two's complement line distance of consecutive lines;
                                    // +1 while not confirmed
     logic [DepthW-1:0]   depth;    // steps the stream may run ahead of its demand pointer
+    logic [DepthW-1:0]   need;     // depth its own rate needs (set on ALLOC and confirmation)
     logic [AgeW-1:0]     age;      // cycles since the first event, saturating
     logic [PartW-1:0]    part;     // partition of the training access
     axl_pf_hint_e        hint;     // AXL_PF_NORMAL or AXL_PF_AGGRESSIVE

@@ -65,6 +65,7 @@ module axl_pf_train #(
   logic           [NumStreams-1:0][PageOffW-1:0] next_q;
   logic           [NumStreams-1:0][ StrideW-1:0] stride_q;
   logic           [NumStreams-1:0][  DepthW-1:0] depth_q;
+  logic           [NumStreams-1:0][  DepthW-1:0] need_q;
   logic           [NumStreams-1:0][    AgeW-1:0] age_q;
   logic           [NumStreams-1:0][   PageW-1:0] page_q;
   logic           [NumStreams-1:0][   PartW-1:0] part_q;
@@ -173,10 +174,13 @@ module axl_pf_train #(
     end
   end
 
-  // Donor of depth: least recently hit valid entry above the minimum depth, other than the
-  // destination. U checks its depth again, since U may be taking depth from it now.
+  // Donor of depth: least recently hit valid entry, other than the destination, with a line
+  // above its own need (above MinDepth once it has no line in flight), so that a stream that
+  // raised its depth on late lines takes nothing that a stream running in time needs. U checks
+  // the donor again, since U may be taking depth from it now.
   for (genvar s = 0; s < NumStreams; s++) begin : gen_lrh_cand
-    assign lrh_cand[s] = tab_q[s].valid && (tab_q[s].depth > MinDepthV) && !m_dest[s];
+    assign lrh_cand[s] = tab_q[s].valid && !m_dest[s] &&
+        (tab_q[s].depth > (idle_i[s] ? MinDepthV : tab_q[s].need));
   end
 
   assign m_hold = (hold_cont && (same_eff == '0)) ||
@@ -250,6 +254,8 @@ module axl_pf_train #(
 
   axl_pf_stream_t              cur;  // destination entry as it is now
   logic           [DepthW-1:0] lrh_depth;  // donor depth as it is now
+  logic           [DepthW-1:0] lrh_need;  // donor need as it is now
+  logic                        lrh_idle;  // donor has no line in flight
   logic                        lrh_any;
   logic                        u_alloc;
   logic                        u_cont;
@@ -267,12 +273,15 @@ module axl_pf_train #(
   logic                        u_raise;  // first demand hit on a line still in flight
   logic                        depth_short;  // depth wanted that neither budget nor donor had
   logic           [DepthW-1:0] new_depth;
+  logic           [DepthW-1:0] new_need;
   logic           [DepthW-1:0] free_d;
   logic           [DepthW-1:0] lrh_depth_new;
   axl_pf_stream_t              upd;  // destination entry after the update
 
   assign cur = pick(tab_q, u_dest_q);
   assign lrh_depth = pick(tab_q, u_lrh_q).depth;
+  assign lrh_need = pick(tab_q, u_lrh_q).need;
+  assign lrh_idle = ((idle_i & u_lrh_q) != '0);
   assign lrh_any = (u_lrh_q != '0);
   assign u_alloc = (u_act_q == AXL_PFA_ALLOC);
   assign u_cont = (u_act_q == AXL_PFA_CONT);
@@ -313,10 +322,14 @@ module axl_pf_train #(
       .aggr_i       (u_aggr),
       .dest_valid_i (cur.valid),
       .dest_depth_i (cur.depth),
+      .dest_need_i  (cur.need),
       .dest_age_i   (cur.age),
       .donor_any_i  (lrh_any),
       .donor_depth_i(lrh_depth),
+      .donor_need_i (lrh_need),
+      .donor_idle_i (lrh_idle),
       .depth_o      (new_depth),
+      .need_o       (new_need),
       .free_o       (free_d),
       .donor_depth_o(lrh_depth_new),
       .steal_o      (take_steal),
@@ -356,6 +369,7 @@ module axl_pf_train #(
         (signed'(next_s) <= signed'(target))));
     upd = cur;
     upd.depth = new_depth;
+    upd.need = new_need;
     if (u_alloc) begin
       // The first miss issues the next line at once; the aggressive hint confirms the stream
       // ascending at once: software declared the access streaming. Only a confirmed stream
@@ -401,6 +415,7 @@ module axl_pf_train #(
       upd.stride = StrideOne;
       upd.last   = u_evt_q.off;
       upd.age    = '0;
+      upd.need   = MinDepthV;
       if (u_idle) begin
         upd.next    = u_evt_q.off + OffOne;
         upd.crossed = 1'b0;
@@ -430,6 +445,7 @@ module axl_pf_train #(
       if (!en_i) begin
         tab_d[s].valid = 1'b0;
         tab_d[s].depth = '0;
+        tab_d[s].need  = '0;
       end else begin
         if (u_valid_q && u_dest_q[s]) begin
           tab_d[s] = upd;
@@ -463,6 +479,7 @@ module axl_pf_train #(
         next_q[s]   <= '0;
         stride_q[s] <= StrideOne;
         depth_q[s]  <= '0;
+        need_q[s]   <= '0;
         age_q[s]    <= '0;
       end else begin
         valid_q[s]  <= tab_d[s].valid;
@@ -473,6 +490,7 @@ module axl_pf_train #(
         next_q[s]   <= tab_d[s].next;
         stride_q[s] <= tab_d[s].stride;
         depth_q[s]  <= tab_d[s].depth;
+        need_q[s]   <= tab_d[s].need;
         age_q[s]    <= tab_d[s].age;
       end
     end
@@ -496,6 +514,7 @@ module axl_pf_train #(
       tab_q[s].next   = next_q[s];
       tab_q[s].stride = stride_q[s];
       tab_q[s].depth  = depth_q[s];
+      tab_q[s].need   = need_q[s];
       tab_q[s].age    = age_q[s];
       tab_q[s].part   = part_q[s];
       tab_q[s].hint   = hint_q[s];
@@ -603,6 +622,7 @@ module axl_pf_train #(
       if (tab_q[s].valid) begin
         depth_total = depth_total + 32'(tab_q[s].depth);
         entries_ok = entries_ok && (32'(tab_q[s].depth) <= MaxDepth) &&
+            (tab_q[s].need >= MinDepthV) && (tab_q[s].need <= max_depth_i) &&
             (tab_q[s].depth <= max_depth_i) && (tab_q[s].stride != '0) &&
             (signed'(tab_q[s].stride) <= signed'(StrideMax)) &&
             (signed'(tab_q[s].stride) >= signed'(-StrideMax));
