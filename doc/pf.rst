@@ -539,10 +539,13 @@ What was run
 - Unit tests ``unit/tb_axl_pf_gw``, ``tb_axl_pf_ctl``, ``tb_axl_pf_smoke``, seeds 1 and 2
   (``make BUILD=<b> <b>/test/unit/<tb>.<seed>.res``): pass, with the bench's page-end checks
   written for the run-ahead into the page after.
-- Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 5, ``perf_prefetch``
-  1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on): every run passes
-  except ``perf_prefetch_cross`` 3, which misses its target ("Measured results"). Controller:
-  ``smoke`` 1 and ``perf_prefetch`` 1 pass (0 of 120 resident, no target there, as before).
+- Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 8, ``perf_prefetch``
+  1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on, no assertion
+  failed): every run passes except ``perf_prefetch_cross`` 3, which misses its target
+  ("Measured results"). Controller and the smoke point were not run at the top level on the
+  donor floor (``need``); on the RTL before it, Controller ``smoke`` 1 and ``perf_prefetch`` 1
+  passed (0 of 120 resident, no target there).
+- Mutant row ``m24`` (``dv/scripts/mutants.sh dv/mutants/mutants.tsv <b>/mutants m24``): killed.
 - Figures of the prefetcher described here are in "Measured results" below, each with the make
   target that produced it. Nothing else in this document has been measured; timing has not
   been run on this RTL.
@@ -617,43 +620,66 @@ Streams that cross a page, Gateway, Verilator 5.052, the suite's build of ``make
 (seeds 4 and 5 of ``perf_prefetch_cross`` with ``dv/scripts/run_test.sh`` on the same binary,
 as that rule does). "Without crossing" is the same test on a copy of the RTL in which a stream
 stops at its page end and continues only after the demand's first event in the page after.
+"Donor to one line" is the crossing RTL before the donor floor ("Depth and budget rules": a
+donor gave lines down to ``MinDepth`` whatever its need); "This RTL" has the floor. Seeds 6 to
+8 and the two ``perf_prefetch_cross`` columns of this RTL ran with ``dv/scripts/run_test.sh``
+on one binary of ``<b>/test/gateway/obj``.
 
 .. list-table::
    :header-rows: 1
 
    * - Test, seed
      - Without crossing
+     - Donor to one line
      - This RTL
    * - ``perf_prefetch_cross`` 1 (hits: first R beat within 12 cycles of the AR, of 480)
      - 399, 83.1% (S3: 411 resident, 61 in flight, 8 misses)
      - 440, 91.7% (S3: 447 resident, 33 in flight, 0 misses)
+     - 435, 90.6% (S3: 449, 31, 0)
    * - ``perf_prefetch_cross`` 2
      - 370, 77.1% (393, 79, 8)
      - 432, 90.0% (444, 35, 1)
+     - 436, 90.8% (448, 31, 1)
    * - ``perf_prefetch_cross`` 3
      - 357, 74.4% (398, 74, 8)
      - 411, 85.6% (441, 39, 0): target missed
-   * - ``perf_prefetch_cross`` 4, 5
+     - 427, 89.0% (448, 32, 0): target missed
+   * - ``perf_prefetch_cross`` 4
      - not run
-     - 441, 91.9% (449, 31, 0); 433, 90.2% (444, 36, 0)
+     - 441, 91.9% (449, 31, 0)
+     - 441, 91.9% (450, 30, 0)
+   * - ``perf_prefetch_cross`` 5
+     - not run
+     - 433, 90.2% (444, 36, 0)
+     - 444, 92.5% (448, 32, 0)
+   * - ``perf_prefetch_cross`` 6, 7, 8
+     - not run
+     - not run
+     - 448, 93.3%; 436, 90.8%; 436, 90.8%
    * - ``perf_prefetch`` 1 (random start in the page; resident at S3, of 480)
      - 397, 82.7%
      - 443, 92.3%
+     - 444, 92.5% (by latency, first beat within 18 cycles: 433, 90.2%)
    * - ``pf_table`` 1, 8 streams of 64 lines, random start (resident)
      - 76.9%
      - 89.0%
+     - 92.1%
    * - ``pf_table`` 1, 8 page-aligned streams of 256 lines (three crossings each)
      - 86.4%
+     - 97.8%
      - 97.8%
    * - ``pf_table`` 1, 8 streams of 256 lines, random start
      - 83.9%
      - 97.7%
+     - 98.2%
    * - ``pf_table`` 1, 8 page-aligned streams of 64 lines at strides 2, 4, 8
      - 78.3%, 50.2%, 8.1%
      - 91.0%, 90.0%, 91.0%
+     - 90.8%, 89.4%, 89.8%
    * - ``pf_table`` 1, 8 descending streams of 64 lines, random start (not followed across)
      - 70.6%
      - 68.5%
+     - 80.2%
 
 A strided stream crosses a page every ``64 / stride`` lines, so it gains most. The prefetches
 beyond the streams' ends show in the memory traffic: 577 refills for 513 demand lines in
@@ -721,17 +747,16 @@ corner, 2 ns clock, settings in ``synthesis.rst``), before and after the output 
 Known limitations
 -----------------
 
-- Streams that cross a page (``perf_prefetch_cross``, first R beat within 12 cycles): 90.0% to
-  91.9% on seeds 1, 2, 4 and 5, 85.6% on seed 3, which misses the target. A trace of seed 3's
-  reads (a per-read print added to a copy of the test, outside the repository) put 40 of its
-  69 slow reads at lines 4 to 11 of the streams, the start, where three streams (starts 16, 3
-  and 17 in their pages) had up to eight lines in flight when demanded, and the other 29 after
-  line 11, resident hits answered in 13 to 22 cycles, about a third of them in one stretch of
-  a few hundred cycles on four streams at once. One stream's page crossing (start 45, line 19)
-  is among them: its depth had fallen to about 4 lines (lines issued about 117 cycles before
-  their demand, against about 120 from issue to resident), taken by streams that raised theirs
-  on in-flight hits at their start; its line 4 of the new page was still in flight. The
-  crossing itself issued every line of the new page once and in order.
+- Streams that cross a page (``perf_prefetch_cross``, first R beat within 12 cycles): 90.6% to
+  93.3% on seeds 1, 2 and 4 to 8, 89.0% on seed 3 (427 of 480, five reads short), which misses
+  the target. The test's list of late reads for seed 3: 36 of the 53 are lines 4 to 10 of the
+  streams, the start, and they grow with the stream's start time (stream 0, first at the
+  memory, loses lines 4 to 7 with 15 to 50 cycles; stream 7, 28 cycles later, lines 4 to 10
+  with 28 to 106 cycles): every stream confirms within about 30 cycles of the others and their
+  start lines queue for the banks' credits and the two manager ports. The other 17 are reads
+  answered in 13 to 15 cycles, spread over the run, not grouped at the page crossings. Lines 4 and 5 of every stream are
+  late on every seed (no prefetch issued after the confirming event can make them resident in
+  time).
 - Page-aligned streams of one page (the earlier measurements below): the specification's 90%
   (Gateway, eight streams) is met with 0.9 points of margin: 91.0%
   (above), no read misses, 43 of the 480 counted reads answered 19 to 99 cycles after their AR.
