@@ -139,9 +139,11 @@ Stream table entry (``axl_pf_stream_t``)
   one; the stream issues nothing until the demand moves it); ``stride``
   (signed line distance between consecutive lines of the stream, -8 to -1 or 1 to 8; +1 while
   not confirmed); ``depth`` (budget lines of the stream: steps of ``stride`` that the prefetch
-  pointer may run ahead of ``last``); ``age`` (cycles since the stream's first event, saturating
+  pointer may run ahead of ``last``); ``need`` (the depth the stream's own rate needs: its
+  start depth, set on ALLOC and at confirmation, ``MinDepth`` after retraining; the floor below
+  which the stream gives no line to another while it has lines in flight); ``age`` (cycles since the stream's first event, saturating
   at 255); ``part`` and ``hint`` of the first access. ``valid``, ``conf``, ``last``, ``next``,
-  ``crossed``, ``done``, ``stride``, ``depth`` and ``age`` are reset; ``page``, ``part`` and
+  ``crossed``, ``done``, ``stride``, ``depth``, ``need`` and ``age`` are reset; ``page``, ``part`` and
   ``hint`` are written only when the update stage writes the entry.
 
 Budget in use ``B``
@@ -188,8 +190,9 @@ Pipeline
        U writes in this cycle is forwarded (its table value is stale). Action: SAME, else CONT,
        else ALLOC for a demand miss (victim: lowest invalid entry below ``pf_streams``, else the
        least recently updated entry below ``pf_streams``), else nothing (a hit event without a
-       stream). The donor (least recently in-flight-hit valid entry with more than one line of
-       depth, not the destination) is chosen here. Destination, donor and event are registered.
+       stream). The donor (least recently in-flight-hit valid entry, not the destination, with
+       a line of depth above its floor: ``need``, or ``MinDepth`` when it has no line in flight)
+       is chosen here. Destination, donor and event are registered.
    * - U
      - reads the destination and the donor as they are now, applies the training rules and the
        budget rules below, and writes the entry (and the donor's depth) at the clock edge.
@@ -338,7 +341,8 @@ Depth and budget rules (U)
 
 - A new stream takes one line of budget (``MaxDepth`` with the aggressive hint) from the free
   budget, to which the replaced stream's depth has just returned; if less is there it takes
-  what is there; if nothing is there it takes one line from the donor.
+  what is there; if nothing is there it takes one line from the donor. Its ``need`` is that
+  target (1, or ``MaxDepth``).
 - Start depth, at confirmation: ``want = min(MaxDepth, 1 + floor(PfLat / gap))``, where ``gap``
   is the entry's ``age`` (cycles from its first event to the confirming one, at least 1) and
   ``PfLat = 160`` cycles: the specification's 100-cycle memory plus about 60 cycles of request,
@@ -348,16 +352,29 @@ Depth and budget rules (U)
   ``j = 1 .. MaxDepth - 1``, at or above ``gap`` (a thermometer of 8-bit compares). The stream
   moves to ``want`` with lines from the free budget, as far as they go (and returns lines above
   ``want`` to it); with nothing free and less than ``want`` it takes one line from the donor.
+  ``need`` becomes ``want``, whatever the stream got.
 - In-flight hit: a demand access merged into a prefetch's MSHR on a line ahead of ``last`` (or on
   a page crossing) raises the stream's depth by one, up to ``MaxDepth``, whether the stream is
   held by its depth, by a missing credit or by a missing slot. Later accesses to the same line
   raise nothing, so a stream gains at most one line per line of demand.
 - The line comes from the free budget, else from the donor. The donor is the least recently
-  in-flight-hit stream with more than ``MinDepth`` (one) line; after it gives a line it counts
-  as just hit, so that successive lines come from successive streams instead of draining one.
-  A new stream also counts as just hit. One line moves from a donor per event.
-- A stream with a depth of zero (allocated while neither budget nor donor had a line) asks for a
-  line at its next event.
+  in-flight-hit stream with a line above its floor: its ``need`` while it has lines in flight,
+  ``MinDepth`` (one) once it has none (a stream that ended, or that is held). A stream that
+  raised its depth on in-flight hits gives back only what it gained, so streams that are late
+  at their start (the memory congested by every stream's start at once) cannot take depth that
+  a stream running in time needs for its own rate. After a donor gives a line it counts as just
+  hit, so that successive lines come from successive streams instead of draining one. A new
+  stream also counts as just hit. One line moves from a donor per event.
+- A stream with less depth than its ``need`` (allocated or confirmed while neither budget nor
+  donor had enough) asks for one line at each of its events, from the free budget, else from
+  the donor.
+- Retraining (a far event, or a demand miss far behind) sets ``need`` to ``MinDepth``; the depth
+  stays and is given up to donors as for any stream.
+- The floors fit the budget on Gateway: eight streams at ``T = 32`` need 6 lines each, 48 of
+  the 64; the rest serves in-flight-hit raises. Where the floors of the valid streams exceed
+  ``B`` (more streams, or shorter gaps), a new or confirmed stream gets what is free, one line
+  from a donor above its floor, or nothing, and asks again at its next events; streams that
+  have ended (no line in flight) give down to one line.
 - ``pf_enable`` low, or a change of ``pf_budget``, ``pf_max_depth`` or ``pf_streams``, returns
   the whole budget to ``free_q`` (as the new ``B``) and clears the table.
 
@@ -431,8 +448,9 @@ Hazards
   entry will hold is sent to that entry (forwarding of the destination); an event that could
   continue the stream U is changing is held in M for one cycle; a victim is never the entry U
   writes. U reads the destination and the donor after the previous U write has landed.
-- Donor: M's donor choice may be stale by one U write; U checks the donor's depth again and moves
-  a line only if it still has more than one.
+- Donor: M's donor choice may be stale by one U write; U checks the donor's depth, ``need`` and
+  lines in flight again and moves a line only if it still has one above its floor (assertion
+  ``a_steal_floor``).
 - Issue and update: I1's eligibility is one cycle old. Entries that U writes now or wrote last
   cycle, and the entry issued last cycle, are not candidates (assertion ``a_issue_busy``); other
   changes to an entry (a response freeing a slot) only make it more eligible. A hold set by U is
@@ -487,8 +505,8 @@ Per module, with the macros of ``axl_assert.svh``:
 - ``axl_pf_evt``: arbiter grant one-hot, output stability, drop only with a full FIFO, known
   outputs.
 - ``axl_pf_train``: budget kept (``free_q`` + depths = ``B``), no two entries of one page,
-  pointer, stride and depth bounds of every entry (depth at most ``MaxDepth`` in use; a
-  confirmed pointer ahead of ``last``, across the page for ``crossed``; ``crossed`` only on a
+  pointer, stride and depth bounds of every entry (depth and ``need`` at most ``MaxDepth`` in
+  use, ``need`` at least 1; a confirmed pointer ahead of ``last``, across the page for ``crossed``; ``crossed`` only on a
   confirmed ascending entry, and a ``done`` confirmed ascending entry has ``crossed``), no entry
   at or above ``pf_streams`` allocated, one-hot match, destination, donor and issue vectors,
   donor never the destination, no issue from a busy, held, invalid or ``done`` entry; cover
@@ -496,8 +514,10 @@ Per module, with the macros of ``axl_assert.svh``:
   descending and a strided stream, page crossing (CONT, a CONT whose prefetch pointer had
   already crossed, and a prefetch pointer crossing into the page after), retraining, depth
   raise, donation, a shortfall and an M hold.
-- ``axl_pf_depth``: no line moved from a donor without one, the lines of free budget,
-  destination and donor kept by every update, no depth above ``MaxDepth`` in use.
+- ``axl_pf_depth``: no line moved from a donor without one, no donor left below its floor
+  (``a_steal_floor``), ``need`` of a new or confirmed stream from ``MinDepth`` to ``MaxDepth``
+  in use (``a_need_range``), the lines of free budget, destination and donor kept by every
+  update, no depth above ``MaxDepth`` in use.
 - ``axl_pf_issue``: busy slots never above ``B`` and equal to the lines in flight of the entries,
   credits (``out_q[k]`` at most ``NumMshr``; an issue to bank ``k`` only under the credit rule;
   the sum of ``out_q`` equals the busy slots not waiting for a re-issue), response tag in range
@@ -519,10 +539,13 @@ What was run
 - Unit tests ``unit/tb_axl_pf_gw``, ``tb_axl_pf_ctl``, ``tb_axl_pf_smoke``, seeds 1 and 2
   (``make BUILD=<b> <b>/test/unit/<tb>.<seed>.res``): pass, with the bench's page-end checks
   written for the run-ahead into the page after.
-- Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 5, ``perf_prefetch``
-  1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on): every run passes
-  except ``perf_prefetch_cross`` 3, which misses its target ("Measured results"). Controller:
-  ``smoke`` 1 and ``perf_prefetch`` 1 pass (0 of 120 resident, no target there, as before).
+- Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 8, ``perf_prefetch``
+  1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on, no assertion
+  failed): every run passes except ``perf_prefetch_cross`` 3, which misses its target
+  ("Measured results"). Controller and the smoke point were not run at the top level on the
+  donor floor (``need``); on the RTL before it, Controller ``smoke`` 1 and ``perf_prefetch`` 1
+  passed (0 of 120 resident, no target there).
+- Mutant row ``m24`` (``dv/scripts/mutants.sh dv/mutants/mutants.tsv <b>/mutants m24``): killed.
 - Figures of the prefetcher described here are in "Measured results" below, each with the make
   target that produced it. Nothing else in this document has been measured; timing has not
   been run on this RTL.
@@ -597,43 +620,66 @@ Streams that cross a page, Gateway, Verilator 5.052, the suite's build of ``make
 (seeds 4 and 5 of ``perf_prefetch_cross`` with ``dv/scripts/run_test.sh`` on the same binary,
 as that rule does). "Without crossing" is the same test on a copy of the RTL in which a stream
 stops at its page end and continues only after the demand's first event in the page after.
+"Donor to one line" is the crossing RTL before the donor floor ("Depth and budget rules": a
+donor gave lines down to ``MinDepth`` whatever its need); "This RTL" has the floor. Seeds 6 to
+8 and the two ``perf_prefetch_cross`` columns of this RTL ran with ``dv/scripts/run_test.sh``
+on one binary of ``<b>/test/gateway/obj``.
 
 .. list-table::
    :header-rows: 1
 
    * - Test, seed
      - Without crossing
+     - Donor to one line
      - This RTL
    * - ``perf_prefetch_cross`` 1 (hits: first R beat within 12 cycles of the AR, of 480)
      - 399, 83.1% (S3: 411 resident, 61 in flight, 8 misses)
      - 440, 91.7% (S3: 447 resident, 33 in flight, 0 misses)
+     - 435, 90.6% (S3: 449, 31, 0)
    * - ``perf_prefetch_cross`` 2
      - 370, 77.1% (393, 79, 8)
      - 432, 90.0% (444, 35, 1)
+     - 436, 90.8% (448, 31, 1)
    * - ``perf_prefetch_cross`` 3
      - 357, 74.4% (398, 74, 8)
      - 411, 85.6% (441, 39, 0): target missed
-   * - ``perf_prefetch_cross`` 4, 5
+     - 427, 89.0% (448, 32, 0): target missed
+   * - ``perf_prefetch_cross`` 4
      - not run
-     - 441, 91.9% (449, 31, 0); 433, 90.2% (444, 36, 0)
+     - 441, 91.9% (449, 31, 0)
+     - 441, 91.9% (450, 30, 0)
+   * - ``perf_prefetch_cross`` 5
+     - not run
+     - 433, 90.2% (444, 36, 0)
+     - 444, 92.5% (448, 32, 0)
+   * - ``perf_prefetch_cross`` 6, 7, 8
+     - not run
+     - not run
+     - 448, 93.3%; 436, 90.8%; 436, 90.8%
    * - ``perf_prefetch`` 1 (random start in the page; resident at S3, of 480)
      - 397, 82.7%
      - 443, 92.3%
+     - 444, 92.5% (by latency, first beat within 18 cycles: 433, 90.2%)
    * - ``pf_table`` 1, 8 streams of 64 lines, random start (resident)
      - 76.9%
      - 89.0%
+     - 92.1%
    * - ``pf_table`` 1, 8 page-aligned streams of 256 lines (three crossings each)
      - 86.4%
+     - 97.8%
      - 97.8%
    * - ``pf_table`` 1, 8 streams of 256 lines, random start
      - 83.9%
      - 97.7%
+     - 98.2%
    * - ``pf_table`` 1, 8 page-aligned streams of 64 lines at strides 2, 4, 8
      - 78.3%, 50.2%, 8.1%
      - 91.0%, 90.0%, 91.0%
+     - 90.8%, 89.4%, 89.8%
    * - ``pf_table`` 1, 8 descending streams of 64 lines, random start (not followed across)
      - 70.6%
      - 68.5%
+     - 80.2%
 
 A strided stream crosses a page every ``64 / stride`` lines, so it gains most. The prefetches
 beyond the streams' ends show in the memory traffic: 577 refills for 513 demand lines in
@@ -701,17 +747,16 @@ corner, 2 ns clock, settings in ``synthesis.rst``), before and after the output 
 Known limitations
 -----------------
 
-- Streams that cross a page (``perf_prefetch_cross``, first R beat within 12 cycles): 90.0% to
-  91.9% on seeds 1, 2, 4 and 5, 85.6% on seed 3, which misses the target. A trace of seed 3's
-  reads (a per-read print added to a copy of the test, outside the repository) put 40 of its
-  69 slow reads at lines 4 to 11 of the streams, the start, where three streams (starts 16, 3
-  and 17 in their pages) had up to eight lines in flight when demanded, and the other 29 after
-  line 11, resident hits answered in 13 to 22 cycles, about a third of them in one stretch of
-  a few hundred cycles on four streams at once. One stream's page crossing (start 45, line 19)
-  is among them: its depth had fallen to about 4 lines (lines issued about 117 cycles before
-  their demand, against about 120 from issue to resident), taken by streams that raised theirs
-  on in-flight hits at their start; its line 4 of the new page was still in flight. The
-  crossing itself issued every line of the new page once and in order.
+- Streams that cross a page (``perf_prefetch_cross``, first R beat within 12 cycles): 90.6% to
+  93.3% on seeds 1, 2 and 4 to 8, 89.0% on seed 3 (427 of 480, five reads short), which misses
+  the target. The test's list of late reads for seed 3: 36 of the 53 are lines 4 to 10 of the
+  streams, the start, and they grow with the stream's start time (stream 0, first at the
+  memory, loses lines 4 to 7 with 15 to 50 cycles; stream 7, 28 cycles later, lines 4 to 10
+  with 28 to 106 cycles): every stream confirms within about 30 cycles of the others and their
+  start lines queue for the banks' credits and the two manager ports. The other 17 are reads
+  answered in 13 to 15 cycles, spread over the run, not grouped at the page crossings. Lines 4 and 5 of every stream are
+  late on every seed (no prefetch issued after the confirming event can make them resident in
+  time).
 - Page-aligned streams of one page (the earlier measurements below): the specification's 90%
   (Gateway, eight streams) is met with 0.9 points of margin: 91.0%
   (above), no read misses, 43 of the 480 counted reads answered 19 to 99 cycles after their AR.
