@@ -269,7 +269,10 @@ test fails on a missed target unless a row below names it, ``<cfg>/<PERF name>``
 first column (``axl_test_base::perf_verdict`` reads this section; a row whose figure meets the
 target fails the test too, so that the row is removed). A figure that met its target in the
 last release (``dv/tests/perf_release.tsv``: every Gateway figure of the release before 1.0)
-fails its test whether a row names it or not. No figure is listed: none misses.
+fails its test whether a row names it or not. No figure is listed here. One run misses:
+``gateway/perf_prefetch_cross`` seed 3 (``prefetch_hit_cross`` 89.0% against 90%; seeds 1, 2
+and 4 to 8 meet it). A row here would fail the seeds that meet the target, so the test is listed
+in ``dv/tests/known_failures.list`` and under "Failing tests" instead.
 
 Failing tests
 -------------
