@@ -278,8 +278,23 @@ Failing tests
 -------------
 
 Tests listed in ``dv/tests/known_failures.list`` run in ``make test``; their failure is
-reported and not counted, and the summary says when a listed test passes again. The runs that
-failed in the full ``make test`` (``.res`` files of every list and every unit test read) before
+reported and not counted, and the summary says when a listed test passes again.
+
+- ``gateway/perf_prefetch_cross`` (listed by name, so the summary reports seeds 1 and 2, which
+  pass, as listed tests that pass): seed 3 gives ``prefetch_hit_cross`` 89.0% (427 of 480 reads
+  within 12 cycles of their AR) against the 90% target. Seeds 1 to 8 give 90.6, 90.8, 89.0,
+  91.9, 92.5, 93.3, 90.8 and 90.8% (seeds 4 to 8 run by hand with ``dv/scripts/run_test.sh`` on
+  the Gateway build). No page crossing loses a read: 36 of the 53 late reads are lines 4 to 10
+  of streams that all confirm within about 30 cycles and queue for bank credits and the two
+  manager ports (the later a stream starts, the later its lines), 17 are resident hits answered
+  in 13 to 15 cycles under bank contention; lines 4 and 5 of every stream are late on every
+  seed, since no prefetch issued after the confirming event reaches them in time. Two designs
+  were tried: the run-ahead into the next page (85.6% at seed 3) and, with it, the donor floor
+  (89.0%); an issue order by urgency gave 89.8% at seed 3 and lowered ``perf_prefetch`` and
+  ``pf_table``, and was not kept.
+
+The runs that failed in the full ``make test`` (``.res`` files of every list and every unit
+test read) before
 the one poison rule: none. The rule (``architecture.rst``, "Poison and error containment": a
 write leaves every poisoned word poisoned, a write of a whole word included; only a full-line
 write clears) changed what ``poison_partial``, ``poison_spm``, ``poison_evict`` and the
@@ -648,18 +663,29 @@ Weaknesses found by review, probes or measurement
        repeat a transfer); after ``presetn_i`` the read of ``ID`` can then be lost and ``PREADY``
        stays low until the next ``presetn_i``. Not probed: the unit test holds each reset for
        three cycles of its clock.
-   * - Bank
-     - A whole-line write hit that replaces a poisoned word reports ``AXL_ERR_DATA_UNCORR``
-       (source access) for the word it replaces (``scrub``, controller seed 1; smoke seed 1 shows
-       the same record after the write and its read-back): the error queue receives an
-       uncorrectable record for a line whose data is intact from then on; on controller the
-       read after the write reports nothing and answers OKAY.
+   * - Bank, error injection
+     - No test makes a merge-buffer drain meet, in its own cycle, a new merge into its entry, a
+       drop of it or an invalidation of its way at S4, the drains that no longer fire an armed
+       data injection (``bank.rst``, "Errors"); the rule is checked by the assertion
+       ``a_inj_drain_leaves`` only. An injection armed at a set and way that is only ever
+       invalidated stays armed until reset. S3 reports only the lowest way in error of a set,
+       so an injected error in a higher way of a set that already holds an error can be
+       rewritten unreported.
    * - Scoreboard
      - An AtomicStore's results carry no source write: when an AtomicLoad P and an AtomicStore
        S overlap on a byte, P returns the value before both and a later read returns S applied
        to that same value, P's update was lost (S cannot precede P, whose old value would then be
        S's result), yet the read is accepted. Atomics that return data are checked strictly
        (two that return one old value fail).
+   * - Test helper ``evict``
+     - ``axl_test_ras_base::evict`` sends twice as many reads of a set as it has ways to push a
+       line out; tree pseudo-LRU under concurrent misses does not guarantee that the line goes,
+       so a test that relies on it may pass without the eviction it means to make.
+       ``maint_clean_wb`` had that fault on Gateway (16 ways) and now evicts under a one-way
+       ``PART_WAYS0``; the other users of ``evict`` were not checked.
+   * - Error-handling example
+     - The platform hooks of ``sw/axl_l2c_err_example.c`` are plain functions in the example
+       file, so a platform supplies its own only by editing it.
    * - Prefetcher
      - The credit rule reads the bank's free MSHR count one cycle old; prefetches on their way
        (about eight cycles) are not in it, so a bank may receive more than it can take. The bank
@@ -671,9 +697,17 @@ Weaknesses found by review, probes or measurement
        the MSHRs and prefetches find none free.
    * - Prefetcher
      - A bank event that finds its two-entry intake queue full is lost. A descending stream
-       trains again in each page (two demand lines), an ascending one follows into the next page
-       only through the page-crossing rule. Timing of the start-depth thermometer and the
-       run-ahead product at 500 MHz has not been measured.
+       trains again in each page (two demand lines); a confirmed ascending one runs ahead into
+       the next page (``pf.rst``, "Page and window rule"). If the demand's first event in the
+       next page is lost and the next one lands past the continuation window, the stream's
+       run-ahead is lost and a new stream trains there. Lines are fetched past a stream's end
+       (577 refills for 513 demand lines in ``gateway/perf_prefetch_cross`` seed 3). With the
+       donor floor (``need``), when the needs of the valid streams add up to more than the
+       budget a new stream starts below its need and climbs one line per event. A prefetch
+       whose refill is answered with an error gives that error to a demand read merged into its
+       MSHR, as for any MSHR target. Timing of the start-depth thermometer, the run-ahead
+       product and the page increment at 500 MHz has not been measured on this RTL (no
+       ``make synth-units SYNTH_UNITS=pf`` run).
    * - Maintenance engine
      - A range of more lines than the cache is walked by set and way with a range compare in the
        bank at S3 (two 34-bit magnitude compares after the tag's ECC correction and the way
