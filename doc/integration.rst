@@ -613,8 +613,10 @@ What was run for this release, by target (figures in ``doc/test_plan.rst``,
   scoreboard, with AXI and APB protocol checkers on every port.
 - The driver and the error-handling example of ``sw/`` run as shipped inside the top-level
   testbench through a DPI-C bridge (test ``sw_driver``, ``dv/sw/axl_sw_bridge.cpp``): bring-up,
-  partition and scratchpad moves, each maintenance scope, an injected uncorrectable error handled
-  by the example's interrupt handler, the performance counters. Every register access the
+  partition and scratchpad moves, each maintenance scope, injected uncorrectable errors handled
+  by the example's interrupt handler (a poisoned word read, a tag lost, a dirty line written back
+  poisoned and its poisoned refill: each reported through the example's hooks, which the bridge
+  logs), the performance counters. Every register access the
   driver makes must be one 32-bit access at a word-aligned offset and complete without PSLVERR. Which
   configurations it has run on is in ``doc/known_issues.rst``, "Verification gaps"; the test
   ``port_user`` checks the per-port defaults.

@@ -53,6 +53,12 @@ int step_rc = 0;
 struct axl_l2c dev;
 uintptr_t dev_base = 0;
 
+// Calls of the example's reporting hooks, by hook (poison, memory, lost), in call order.
+struct HookCall {
+    int64_t v[3];
+};
+std::vector<HookCall> hook_log[4];
+
 void step_entry()
 {
     step_rc = step_fn(step_arg, step_res);
@@ -189,18 +195,69 @@ int st_inject(const int64_t *a, int64_t *)
     return axl_l2c_inject(&dev, &inj, 0);
 }
 
-// The example's interrupt handler, then what it has recorded.
-int st_irq_err(const int64_t *, int64_t *r)
+// arg: bank, set, way, {BITPOS[22:16], WORD[10:8], DBL[1], TAG[0]}; armed for the next write of
+// that set and way of the data (TAG = 0) or tag array, no wait
+int st_inject_at(const int64_t *a, int64_t *)
 {
-    const struct axl_l2c_example_state *st;
-    axl_l2c_example_irq_err();
-    st = axl_l2c_example_state();
+    struct axl_l2c_inj inj = {};
+    uint32_t f = (uint32_t)a[3];
+    inj.bank = (uint32_t)a[0];
+    inj.set = (uint32_t)a[1];
+    inj.way = (uint32_t)a[2];
+    inj.at_setway = 1;
+    inj.tag = (f & 1u) != 0u;
+    inj.dbl = (f & 2u) != 0u;
+    inj.word = (f >> 8) & 7u;
+    inj.bitpos = (f >> 16) & 0x7Fu;
+    return axl_l2c_inject(&dev, &inj, 0);
+}
+
+// What the example has recorded (its state): counts, and the poisoned lines from index
+// `first` (eight of them).
+void example_state(uint32_t first, int64_t *r)
+{
+    const struct axl_l2c_example_state *st = axl_l2c_example_state();
     r[0] = st->corrected;
     r[1] = st->uncorrected;
     r[2] = st->lost;
     r[3] = st->num_poisoned;
-    for (uint32_t i = 0; i < 4u && i < st->num_poisoned; i++) {
-        r[4 + i] = (int64_t)st->poisoned[i];
+    for (uint32_t i = 0; i < 8u && first + i < st->num_poisoned; i++) {
+        r[4 + i] = (int64_t)st->poisoned[first + i];
+    }
+    r[12] = st->wb_poisoned;
+    r[13] = st->wb_failed;
+    r[14] = st->tag_lost;
+    r[15] = st->ce_reports;
+}
+
+// The example's interrupt handler, then what it has recorded.
+int st_irq_err(const int64_t *, int64_t *r)
+{
+    axl_l2c_example_irq_err();
+    example_state(0u, r);
+    return AXL_L2C_OK;
+}
+
+// arg: first poisoned line to return
+int st_example_state(const int64_t *a, int64_t *r)
+{
+    example_state((uint32_t)a[0], r);
+    return AXL_L2C_OK;
+}
+
+// arg: log (0 poison, 1 memory, 2 lost), first entry. r[0]: calls logged since reset; then
+// from entry `first`: poison, r[1 + i] the line address; memory, r[1 + 2i] the line address and
+// r[2 + 2i] the kind; lost, r[1 + 3i] the bank, r[2 + 3i] the set, r[3 + 3i] the way.
+int st_hook_log(const int64_t *a, int64_t *r)
+{
+    const std::vector<HookCall> &log = hook_log[a[0] & 3];
+    const uint32_t per = a[0] == 0 ? 1u : (a[0] == 1 ? 2u : 3u);
+    r[0] = (int64_t)log.size();
+    for (size_t i = (size_t)a[1], k = 0; i < log.size() && 1u + per * (k + 1) <= kNumResults;
+         i++, k++) {
+        for (uint32_t j = 0; j < per; j++) {
+            r[1 + per * k + j] = log[i].v[j];
+        }
     }
     return AXL_L2C_OK;
 }
@@ -265,7 +322,10 @@ const Step steps[] = {
     {"maint_sync", st_maint_sync},
     {"err_setup", st_err_setup},
     {"inject", st_inject},
+    {"inject_at", st_inject_at},
     {"irq_err", st_irq_err},
+    {"example_state", st_example_state},
+    {"hook_log", st_hook_log},
     {"pmu_start", st_pmu_start},
     {"pmu_read", st_pmu_read},
     {"reg_read", st_reg_read},
@@ -273,6 +333,25 @@ const Step steps[] = {
 };
 
 }  // namespace
+
+// ------------------------------------------------------------------------------------------
+// The platform's reporting hooks of the example (sw/axl_l2c_err_example.h): each call is logged
+// for the test (step hook_log); the example's own definitions are weak (axl_sw_example.cpp).
+// ------------------------------------------------------------------------------------------
+extern "C" void axl_l2c_example_report_poison(uint64_t line_addr)
+{
+    hook_log[0].push_back(HookCall{{(int64_t)line_addr, 0, 0}});
+}
+
+extern "C" void axl_l2c_example_report_memory(uint64_t line_addr, uint32_t kind)
+{
+    hook_log[1].push_back(HookCall{{(int64_t)line_addr, (int64_t)kind, 0}});
+}
+
+extern "C" void axl_l2c_example_report_lost(uint32_t bank, uint32_t set, uint32_t way)
+{
+    hook_log[2].push_back(HookCall{{(int64_t)bank, (int64_t)set, (int64_t)way}});
+}
 
 // ------------------------------------------------------------------------------------------
 // The driver's register accesses (axl_sw_io.h)

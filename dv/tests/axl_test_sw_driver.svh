@@ -16,7 +16,9 @@
 // scratchpad moves (ways with dirty lines enter the scratchpad through the driver's drain
 // sequence, scratchpad traffic, the ways return to partition 0); an injected uncorrectable
 // data error handled by the example's interrupt handler (irq_err_o rises, the handler reads
-// the record, irq_err_o falls); the performance counters read out by the driver.
+// the record, irq_err_o falls); the example's handling of the other uncorrected kinds (a tag
+// lost, kind 7; a dirty line written back poisoned, kind 4; its poisoned refill, kind 6: see
+// err_kinds); the performance counters read out by the driver.
 class axl_test_sw_driver extends axl_test_ras_base;
 
   localparam bit [33:0] Base = 34'h0340_0000;  // byte address 0xD0_0000_0000
@@ -46,8 +48,33 @@ class axl_test_sw_driver extends axl_test_ras_base;
   localparam longint EvRdMiss = 3;
   localparam longint EvWrMiss = 5;
 
+  // Hook logs of the bridge (step hook_log)
+  localparam int LogPoison = 0;
+  localparam int LogMemory = 1;
+  localparam int LogLost = 2;
+  // Error kinds (registers document, "Error handling")
+  localparam bit [2:0] KindDataUncorr = 3'd3;
+  localparam bit [2:0] KindWbUncorr = 3'd4;
+  localparam bit [2:0] KindMemRead = 3'd6;
+  localparam bit [2:0] KindTagLost = 3'd7;
+
+  // A record the driver's software released, as its register reads showed it: ERR_STATUS read
+  // with V = 1, the ERR_ADDR_LO/HI and ERR_MISC reads after it, then the write of V = 1.
+  typedef struct {
+    bit [2:0]  kind;
+    bit        ue;
+    bit [33:0] line;
+    bit [3:0]  way;
+    bit [1:0]  bank;
+  } sw_rec_t;
+
   int n_access;  // register accesses the driver made
   int n_narrow;  // of them, not 32 bits wide or not word aligned
+  sw_rec_t sw_recs[$];  // records released by the driver's software, in order
+  bit [31:0] seen_status;  // last ERR_STATUS, ERR_ADDR_LO/HI and ERR_MISC read by a step
+  bit [31:0] seen_lo;
+  bit [31:0] seen_hi;
+  bit [31:0] seen_misc;
 
   function new(axl_env_cfg cfg);
     super.new("sw_driver", cfg);
@@ -120,6 +147,7 @@ class axl_test_sw_driver extends axl_test_ras_base;
         apb.read(12'(addr), d, err);
         rdata = int'(d >> (8 * lane));
       end
+      if (bytes == 4) observe_record(12'(addr), write, write ? 32'(wdata) : d);
       if (err) begin
         fail($sformatf(
              "step %s: %s of offset %h (%0d bytes) answered PSLVERR",
@@ -132,6 +160,29 @@ class axl_test_sw_driver extends axl_test_ras_base;
     end
     rc = axl_sw_rc();
   endtask
+
+  // Follows the error record queue through the step's register accesses (registers document,
+  // "Error handling", step 2): the record shown while V = 1 is released by writing V = 1.
+  function void observe_record(bit [11:0] addr, bit write, bit [31:0] d);
+    sw_rec_t r;
+    if (!write) begin
+      case (addr)
+        RegErrStatus: seen_status = d;
+        RegErrAddrLo: seen_lo = d;
+        RegErrAddrHi: seen_hi = d;
+        RegErrMisc: seen_misc = d;
+        default: ;
+      endcase
+    end else if (addr == RegErrStatus && d[0] && seen_status[0]) begin
+      r.kind = seen_status[6:4];
+      r.ue   = seen_status[2];
+      r.line = {seen_hi[7:0], seen_lo[31:6]};
+      r.way  = seen_misc[15:12];
+      r.bank = seen_misc[17:16];
+      sw_recs.push_back(r);
+      seen_status = '0;
+    end
+  endfunction
 
   task sw_expect(string step, int exp, longint a0 = 0, longint a1 = 0, longint a2 = 0,
                  longint a3 = 0);
@@ -200,6 +251,8 @@ class axl_test_sw_driver extends axl_test_ras_base;
     note("scratchpad moves done");
     error_irq();
     note("error interrupt done");
+    err_kinds();
+    note("uncorrected error kinds done");
     pmu();
     note("performance counters done");
   endtask
@@ -445,6 +498,340 @@ class axl_test_sw_driver extends axl_test_ras_base;
     ctrl.wait_cycles(16);
     if (ctrl.irq_err !== 1'b0) fail("irq_err_o still high after the handler");
   endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Uncorrected error kinds handled by the example (registers document, "Error handling", step
+  // 2), each raised by a directed sequence whose records follow from the specification.
+  // - Kind 7. Bank document, "Errors": a double-bit tag error makes the way invalid for the
+  //   lookup and is reported with the set in the low bits of the line field and the way, at
+  //   every lookup of the set until the way is written again. Partition 0 gets one way W, so
+  //   that a read installs a clean line of set S in (S, W). A double-bit tag injection armed
+  //   AT_SETWAY at (S, W) is then carried by an 8-byte write hit, whose tag write makes the line
+  //   dirty. (Armed before a miss, the flip need not reach the installed entry: the miss may
+  //   write the way more than once, and a later write encodes the entry afresh.) The next read
+  //   of the line finds the entry uncorrectable, misses and answers OKAY with memory's data:
+  //   the written bytes are lost (the model's lost-line rule, reload_lines). Its refill writes
+  //   the way again, and a further read finds the line. The example must pass exactly that
+  //   bank, set and way to axl_l2c_example_report_lost, once, keep no poisoned line and make no
+  //   memory report.
+  // - Kind 4. Bank document, "Errors", eviction: a dirty victim with uncorrectable words is
+  //   pushed with them poisoned and raises AXL_ERR_WB_UNCORR. A whole-line write installs a
+  //   dirty line in (S1, W); a double-bit data injection at (S1, W) is carried by a second
+  //   whole-line write (a hit); a read of another line of the set evicts it (one-way
+  //   partition). The example must pass the line address and kind 4 to
+  //   axl_l2c_example_report_memory, once, and must not keep the line as poisoned: the cache
+  //   no longer holds it.
+  // - Kind 6. The poison comes back with the refill (architecture, "Poison and error
+  //   containment"): a read of the line answers SLVERR on the poisoned word's beats and the
+  //   example must now keep the line as poisoned; a further read must not add it twice.
+  // Every record the handler released (seen on the APB) is handled by its kind: one lost report
+  // per kind 7 record, one memory report per kind 4 record, one uncorrected count per record.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned KindWay = 1;  // the one way of partition 0
+  localparam int unsigned TagBit = 2;  // tag codeword bits 2 and 3 flipped
+  localparam int unsigned DataWord = 5;  // data word 5, codeword bits 20 and 21 flipped
+  localparam int unsigned DataBit = 20;
+
+  // Example state and hook log counts before a step.
+  longint st_uncorr;
+  longint st_npois;
+  longint st_wb;
+  longint st_tag;
+  longint n_log[3];
+  int rec_first;  // first record of sw_recs released by the last handler call
+
+  task snapshot();
+    sw_expect("example_state", RcOk, 0);
+    st_uncorr = res(1);
+    st_npois  = res(3);
+    st_wb     = res(12);
+    st_tag    = res(14);
+    for (int k = 0; k < 3; k++) begin
+      sw_expect("hook_log", RcOk, k, 0);
+      n_log[k] = res(0);
+    end
+  endtask
+
+  // Calls of log `which` since the snapshot.
+  task log_new(int which, output longint n);
+    sw_expect("hook_log", RcOk, which, n_log[which]);
+    n = res(0) - n_log[which];
+  endtask
+
+  // Waits for irq_err_o, runs the example's handler (rec_first: its first released record),
+  // and checks that the interrupt falls.
+  task handle(string what);
+    int waited;
+    waited = 0;
+    while (ctrl.irq_err !== 1'b1 && waited < IrqCycles) begin
+      ctrl.wait_cycles(1);
+      waited++;
+    end
+    if (ctrl.irq_err !== 1'b1) fail($sformatf("%s: irq_err_o did not rise", what));
+    rec_first = sw_recs.size();
+    sw_expect("irq_err", RcOk);
+    for (int i = rec_first; i < sw_recs.size(); i++) begin
+      note($sformatf(
+           "%s: record released: kind %0d ue %0d line %h bank %0d way %0d",
+           what,
+           sw_recs[i].kind,
+           sw_recs[i].ue,
+           sw_recs[i].line,
+           sw_recs[i].bank,
+           sw_recs[i].way
+           ));
+    end
+    if (res(1) - st_uncorr != longint'(count_recs(1'b1, 3'd0, 1'b0))) begin
+      fail($sformatf(
+           "%s: uncorrected count went from %0d to %0d over %0d uncorrected records",
+           what,
+           st_uncorr,
+           res(
+               1
+           ),
+           count_recs(
+               1'b1, 3'd0, 1'b0
+           )
+           ));
+    end
+    ctrl.wait_cycles(16);
+    if (ctrl.irq_err !== 1'b0) fail($sformatf("%s: irq_err_o still high after the handler", what));
+  endtask
+
+  // Records released by the last handler call: uncorrected ones (ue), of `kind` if by_kind.
+  function int count_recs(bit ue, bit [2:0] kind, bit by_kind);
+    int n;
+    n = 0;
+    for (int i = rec_first; i < sw_recs.size(); i++) begin
+      if (sw_recs[i].ue == ue && (!by_kind || sw_recs[i].kind == kind)) n++;
+    end
+    return n;
+  endfunction
+
+  // Whether the example's poisoned list holds line `l` (byte address), and how many times.
+  task poisoned_count(bit [33:0] l, output int n);
+    longint total;
+    n = 0;
+    sw_expect("example_state", RcOk, 0);
+    total = res(3);
+    for (longint f = 0; f < total; f += 8) begin
+      sw_expect("example_state", RcOk, f);
+      for (longint i = f; i < total && i < f + 8; i++) begin
+        if (res(4 + int'(i - f)) == longint'({l, 6'd0})) n++;
+      end
+    end
+  endtask
+
+  // The first line from `from` on whose bank and set differ from those of every line of `avoid`
+  // (and whose set is `set`, unless set < 0).
+  function bit [33:0] line_apart(bit [33:0] from, bit [33:0] avoid[$], int set = -1);
+    axl_ref_map m;
+    bit [33:0] l;
+    bit clash;
+    m = env.ref_mem.map;
+    l = from;
+    do begin
+      clash = set >= 0 && m.set_of(l) != set;
+      foreach (avoid[i]) begin
+        if (m.bank_of(l) == m.bank_of(avoid[i]) && m.set_of(l) == m.set_of(avoid[i])) begin
+          clash = 1'b1;
+        end
+      end
+      if (clash) l++;
+    end while (clash);
+    return l;
+  endfunction
+
+  task err_kinds();
+    bit [33:0] avoid[$];
+    bit [33:0] lt;
+    bit [33:0] lw;
+    bit [33:0] q[$];
+    axl_ref_map m;
+    m = env.ref_mem.map;
+    avoid.push_back(region(9));  // the poisoned line of error_irq stays in its set
+    // The last set (every set-index bit one), so that a set taken from the wrong bits shows.
+    lt = line_apart(region(100), avoid, int'(m.sets) - 1);
+    avoid.push_back(lt);
+    lw = line_apart(lt + 34'd1, avoid);
+    sw_expect("part_ways", RcOk, 0, longint'(16'(1) << KindWay));
+    wait_drain();
+    if (ctrl.irq_err !== 1'b0) fail("irq_err_o high before the error kinds");
+    kind_tag_lost(lt, m.bank_of(lt), m.set_of(lt));
+    lines_of_set(lw + 34'd1, m.bank_of(lw), m.set_of(lw), 1, q);
+    kind_wb_poison(lw, q[0]);
+    sw_expect("part_ways", RcOk, 0, longint'(all_ways()));
+    wait_drain();
+  endtask
+
+  task kind_tag_lost(bit [33:0] l, int unsigned b, int unsigned s);
+    longint n;
+    int n_rec;
+    int np;
+    snapshot();
+    read_expect(0, l, 8'h00, "install of a clean line in the one way");
+    sw_expect("inject_at", RcOk, b, s, KindWay, longint'((TagBit << 16) | 3));
+    write_bytes(0, l, 8, 8);
+    inj_wait();
+    // The dirty line is lost at the next lookup: reads answer memory's data.
+    env.ref_mem.reload_lines(l, l);
+    ctrl.wait_cycles(16);
+    if (ctrl.irq_err !== 1'b0) fail("irq_err_o high before the lost tag was looked up");
+    read_expect(0, l, 8'h00, "read of a line whose tag entry is uncorrectable");
+    handle("tag lost");
+    n_rec = count_recs(1'b1, KindTagLost, 1'b1);
+    // The bank's records (the specification's fields), then the example's reports of them.
+    if (n_rec != 1) begin
+      fail($sformatf("tag lost: %0d records of kind 7 released, expected 1", n_rec));
+    end
+    for (int i = rec_first; i < sw_recs.size(); i++) begin
+      if (sw_recs[i].kind == KindTagLost &&
+          (sw_recs[i].bank != 2'(b) || sw_recs[i].way != 4'(KindWay) ||
+           (sw_recs[i].line & ((34'd1 << m_set_w()) - 1)) != 34'(s))) begin
+        fail($sformatf(
+             "tag lost: record line %h bank %0d way %0d, expected set %0d bank %0d way %0d",
+             sw_recs[i].line,
+             sw_recs[i].bank,
+             sw_recs[i].way,
+             s,
+             b,
+             KindWay
+             ));
+      end
+    end
+    log_new(LogLost, n);
+    if (n != 1) begin
+      fail($sformatf(
+           "example: %0d lost-line reports of bank %0d set %0d way %0d, expected 1 (%0d records)",
+           n,
+           b,
+           s,
+           KindWay,
+           n_rec
+           ));
+    end
+    for (int k = 0; k < int'(n) && k < 5; k++) begin
+      if (res(
+              1 + 3 * k
+          ) != longint'(b) || res(
+              2 + 3 * k
+          ) != longint'(s) || res(
+              3 + 3 * k
+          ) != longint'(KindWay)) begin
+        fail($sformatf(
+             "example: lost-line report of bank %0d set %0d way %0d, expected %0d, %0d, %0d",
+             res(
+                 1 + 3 * k
+             ),
+             res(
+                 2 + 3 * k
+             ),
+             res(
+                 3 + 3 * k
+             ),
+             b,
+             s,
+             KindWay
+             ));
+      end
+    end
+    sw_expect("example_state", RcOk, 0);
+    if (res(14) - st_tag != longint'(n_rec)) begin
+      fail($sformatf("example: tag_lost count up by %0d over %0d records", res(14) - st_tag, n_rec
+           ));
+    end
+    if (res(3) != st_npois) fail("example: a lost tag added a poisoned line");
+    log_new(LogMemory, n);
+    if (n != 0) fail($sformatf("example: %0d memory reports for a lost tag", n));
+    // The refill wrote the way: the line is found again and no record follows.
+    read_expect(0, l, 8'h00, "read after the refill of a lost line");
+    ctrl.wait_cycles(50);
+    if (ctrl.irq_err !== 1'b0) fail("irq_err_o high after a read of the refilled lost line");
+    poisoned_count(l, np);
+    if (np != 0) fail("example: the line of a lost tag is in the poisoned list");
+  endtask
+
+  task kind_wb_poison(bit [33:0] l, bit [33:0] other);
+    axl_ref_map m;
+    longint n;
+    int n_rec;
+    int np;
+    m = env.ref_mem.map;
+    snapshot();
+    write_bytes(0, l, 0, 64);
+    sw_expect("inject_at", RcOk, m.bank_of(l), m.set_of(l), KindWay,
+              longint'((DataBit << 16) | (DataWord << 8) | 2));
+    write_bytes(0, l, 0, 64);
+    inj_wait();
+    model_poison(l, DataWord);
+    ctrl.wait_cycles(16);
+    if (ctrl.irq_err !== 1'b0) fail("irq_err_o high before the poisoned line was evicted");
+    read_expect(0, other, 8'h00, "read that evicts the poisoned dirty line");
+    handle("write-back of a poisoned line");
+    n_rec = 0;
+    for (int i = rec_first; i < sw_recs.size(); i++) begin
+      if (sw_recs[i].kind == KindWbUncorr) begin
+        n_rec++;
+        if (sw_recs[i].line != l) begin
+          fail($sformatf("write-back: kind 4 record of line %h, expected %h", sw_recs[i].line, l));
+        end
+      end
+    end
+    if (n_rec != 1) begin
+      fail($sformatf("write-back: %0d records of kind 4 released, expected 1", n_rec));
+    end
+    log_new(LogMemory, n);
+    if (n != 1 || res(1) != longint'({l, 6'd0}) || res(2) != longint'(KindWbUncorr)) begin
+      fail($sformatf(
+           "example: %0d memory reports (first: line %h kind %0d), expected one: %h, 4",
+           n,
+           res(
+               1
+           ),
+           res(
+               2
+           ),
+           {
+             l, 6'd0
+           }
+           ));
+    end
+    poisoned_count(l, np);
+    if (np != 0) fail($sformatf("example: evicted line %h kept as poisoned in the cache", l));
+    sw_expect("example_state", RcOk, 0);
+    if (res(3) != st_npois) begin
+      fail($sformatf("example: poisoned lines %0d after a write-back, %0d before", res(3), st_npois
+           ));
+    end
+    if (res(12) - st_wb != longint'(n_rec)) begin
+      fail($sformatf("example: wb_poisoned up by %0d over %0d records", res(12) - st_wb, n_rec));
+    end
+    log_new(LogLost, n);
+    if (n != 0) fail($sformatf("example: %0d lost-line reports for a write-back", n));
+    // The refill brings the poison back: the line is in the cache poisoned again.
+    snapshot();
+    read_expect(0, l, 8'(1 << DataWord), "refill of the line written back poisoned");
+    handle("poisoned refill");
+    if (count_recs(1'b1, KindMemRead, 1'b1) + count_recs(1'b1, KindDataUncorr, 1'b1) == 0) begin
+      fail("poisoned refill: no record of kind 6 or 3 released");
+    end
+    poisoned_count(l, np);
+    if (np != 1) begin
+      fail($sformatf("example: refilled poisoned line %h in the poisoned list %0d times", l, np));
+    end
+    log_new(LogMemory, n);
+    if (n != 0) fail($sformatf("example: %0d memory reports for a poisoned refill", n));
+    // Read again: a poisoned line is kept once.
+    snapshot();
+    read_expect(0, l, 8'(1 << DataWord), "second read of the poisoned line");
+    handle("poisoned read");
+    poisoned_count(l, np);
+    if (np != 1) fail($sformatf("example: poisoned line %h kept %0d times", l, np));
+  endtask
+
+  function int unsigned m_set_w();
+    return env.ref_mem.map.set_w;
+  endfunction
 
   task pmu();
     bit [33:0] r;
