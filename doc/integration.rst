@@ -603,11 +603,14 @@ Error handling
 
 ``sw/axl_l2c_err_example.c`` is the reference handler of ``irq_err_o``: it clears the error
 bits of ``IRQ_STATUS`` first, then reads and releases every record of the queue, then reads and
-clears ``ERR_LOST``; it keeps the line addresses of uncorrected data and memory errors for the
-system software, which must stop using those lines or rewrite them whole and invalidate them,
-and reports banks whose corrected-error count reached the threshold (register document, "Error
-handling"). A poisoned line answers SLVERR on the beats of its poisoned words until it is
-invalidated.
+clears ``ERR_LOST``. It handles each uncorrected kind as the register document's "Error
+handling" says: the line addresses of poisoned words (kinds 3 and 6, once per line) are kept
+for the system software, which must stop using those lines or replace them by a full-line write
+or invalidate them; a line written back with poisoned words (kind 4) or a write-back answered
+with an error (kind 5) goes to a memory-error hook; a lost tag (kind 7) goes to a hook with its
+bank, set and way, whose line may have been dirty and now reads memory's data. It also reports
+banks whose corrected-error count reached the threshold. A poisoned word answers SLVERR on the
+beats that overlap it until the line is invalidated or replaced by a full-line write.
 
 
 Poison on the manager ports
