@@ -1282,10 +1282,6 @@ the bin's name as the report prints it), and on a row that matches no unhit bin.
      - FIXED bursts are refused; ``errors`` sends them at full width only.
    * - ``x_burst_len\.wrap_x_l(17_255|256)$``
      - WRAP lengths above 16 are illegal; ``errors`` does not send them at these lengths.
-   * - ``cg_feature\.cp_(spm_decerr|tag_fix)\.``
-     - No top-level test injects a tag error and no test reads the window beyond the scratchpad
-       ways at the bank (the ECC and register tests of the test plan's "Not yet written" list).
-       Counts read from the coverage data of the full ``make test``.
 
 Races below target
 ------------------
