@@ -75,20 +75,16 @@ Features not built
        macros' ``wd_in``, 624 endpoints) against the macros' 50 ps hold: not met before layout,
        left to the flow's hold repair, which has not run.
    * - ``make pnr``
-     - Built (``syn/pnr/``, ``synthesis.rst``, "Layout"), run for one unit on the RTL of commit
-       ``036b452``: ``maint`` passed (routed, 0 DRC violations, 0 unrouted nets, setup +955.2 ps
-       at ``WC``, hold +39.4 ps at ``BC``, 4,533 s) at its second attempt; the first stopped in
-       the pin placer (1,744 pins, 1,472 positions on a 40% core), and the cores of the units
-       with many pins are now sized for their pin count (``maint`` 12%, ``pf`` 16%, ``xbar``
-       5%: the block is mostly empty, a unit alone having every internal bus as pins).
-       ``mem_mgr`` (now 20% with a 5 um macro halo) ran to the detailed router's first pass
-       (global routing 3 min 21 s against 9 min before, no overflow; 628 violations at 80% of
-       the first pass) and was stopped by a 1,500 s time-out chosen to fit the time available;
-       ``pf``, ``regs`` and ``xbar`` were not run (one layout at a time on the shared machine; ``maint``'s detailed routing alone took
-       57 minutes, two full passes of about 24 minutes at about a third of a core per thread).
-       The previous ``mem_mgr`` run's stop in detailed routing is explained by the same router
-       time on a loaded machine (``maint`` showed no congestion: 4.35% of the routing resources,
-       no overflow); that its new floorplan routes within ``PNR_TIMEOUT`` is not shown.
+     - Built (``syn/pnr/``, ``synthesis.rst``, "Results of the layout"); run with the present
+       constraints on this release's RTL: ``maint`` passed (routed, 0 DRC violations, 0
+       unrouted nets, setup +257.6 ps at ``WC``, hold +28.1 ps at ``BC``). ``xbar`` missed hold
+       after two attempts and is not routed: the flow's hold repair in clock-tree synthesis
+       stopped at its buffer limit with -20.3 ps left (-49.8 ps before repair, 1,880 endpoints,
+       the request stage's payload register fed from ``req_i``; -425.9 ps with the delays from
+       the ideal edge). ``mem_mgr`` passed clock-tree synthesis and global routing and was
+       killed by the kernel for memory in detailed routing (five layouts, a ``.ci/run`` and a
+       synthesis on the 23 GB machine): no result. ``regs`` and ``pf``: ``synthesis.rst``
+       gives their state; ``pf`` was laid out from the RTL before the donor floor.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
        SYNTH_TOPS=controller`` on the RTL of commit ``036b452``: bank 68,940 cells, port front

@@ -1304,24 +1304,76 @@ the SDC's input and output delays).
 Results of the layout
 ~~~~~~~~~~~~~~~~~~~~~
 
-No unit has been laid out to the end with the present constraints (section "Constraints").
-With those of commit ``06e56f0`` (complementary budgets and minimum delays counted from the
-ideal clock edge; RTL identical to that of commit ``a1f6452``), ``make BUILD=build/flow pnr
-PNR_UNITS=<unit> NUM_CORES=2`` for ``maint``, ``mem_mgr``, ``regs`` and ``xbar``, four runs at
-once on the shared machine (load average 15 to 22): ``mem_mgr`` and ``xbar`` stopped in
-clock-tree synthesis, where the flow's hold repair reached its buffer limit (``[ERROR
-RSZ-0060] Max buffer count reached``; ``mem_mgr`` 1,518 failing hold endpoints, worst -354.4
-ps at a write-back line buffer macro's ``wdata_in``, 1,717 buffers inserted, -307.3 ps left,
-1,103 s of flow; ``xbar`` 2,911 endpoints, worst -466.1 ps at a response stage register fed
-from ``bank_rsp_i``, 2,936 buffers, -425.9 ps left, 2,121 s): the input paths' hold carried the
-whole clock-tree insertion delay, which the reference pin now removes. ``maint`` (flow's own
-worst slack after clock-tree synthesis +92.1 ps setup, +20.2 ps hold with 678 hold buffers; the
-worst setup path the reset ``rst_ni`` into the recovery check, behind the hold buffers that its
-removal check needed) and ``regs`` (+270.4 ps and +20.1 ps after clock-tree synthesis, 998 hold
-buffers) were in detailed routing when their work folders were removed by a restart of the
-runs, and have no result. The figures below are of the earlier RTL and constraints.
+Runs of 2026-12-20 with the present constraints (section "Constraints": minimum port delays,
+complementary unit budgets, every port delay counted from a leaf flop's clock pin), ``make
+BUILD=... pnr PNR_UNITS=<unit> NUM_CORES=2``, up to five layouts at once on the 8-core, 23 GB
+machine beside a ``.ci/run`` and a synthesis (load average 15 to 25). The RTL of ``maint``,
+``mem_mgr``, ``regs``, ``xbar`` and the common cells is that of commit ``40b0fb1`` (the package
+and register description differ from the runs' sources in comments and descriptions only);
+``pf`` was laid out from commit ``e040be6``, before the donor floor of ``pf.rst`` changed
+``axl_pf_train`` and ``axl_pf_depth``.
 
-Runs of 2026-12-20, on the RTL of commit ``036b452``, one layout at a time with
+- ``maint``: passed (table below; 5,573 s, detailed routing 67 min).
+- ``xbar``: missed after two attempts; not routed. Both stopped in clock-tree synthesis, where
+  the flow's hold repair reached its buffer limit (``[ERROR RSZ-0060] Max buffer count
+  reached``). First attempt, delays counted from the ideal clock edge: 2,911 failing hold
+  endpoints, worst -466.1 ps, -425.9 ps left after 2,936 buffers (2,121 s): the input paths
+  carried the whole clock-tree insertion delay (415 to 541 ps at ``WC`` on a 5% core), which the
+  reference pin removes. Second attempt, with the reference pin: 1,880 endpoints, worst -49.8
+  ps before repair, -20.3 ps (TNS -72.3 ps) left after 2,934 buffers (2,388 s), at the request
+  stage's payload register ``u_req_stage.u_b_data`` fed from ``req_i``: the skew between the
+  reference flop and the leaves of a tree spread over a mostly empty core. A smaller
+  ``HOLD_SLACK_MARGIN`` (the unit has no macro) or a denser core was not tried.
+- ``mem_mgr``: not finished. First attempt (ideal edge): stopped in clock-tree synthesis at the
+  buffer limit (1,518 endpoints, worst -354.4 ps at a write-back line buffer macro's
+  ``wdata_in``, -307.3 ps left after 1,717 buffers, 1,103 s). Second attempt (reference pin):
+  through clock-tree synthesis (1,236 hold buffers) and global routing (the flow's worst slack
+  +129.3 ps setup, +20.1 ps hold), then killed by the kernel for memory at 60% of the detailed
+  router's first pass (386 violations; 4,096 s), with four other layouts, a ``.ci/run`` and a
+  synthesis on the machine. Not run again.
+- ``regs`` and ``pf``: see the table; a unit without a row did not finish.
+
+``syn/pnr/report.py`` (``make pnr-table``) on the routed blocks of these runs (slacks from
+``sta_corner.tcl`` with the OpenRCX parasitics and propagated clocks, in ps; TNS 0 wherever the
+WNS is positive; cells without the physical-only cells):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 6 8 7 9 9 9 9 6 7 9 8
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util. (%)
+     - Setup WNS, WC
+     - Setup WNS, BC
+     - Hold WNS, WC
+     - Hold WNS, BC
+     - DRC
+     - Nets without wire
+     - Wire (um)
+     - Run (s)
+   * - ``maint``
+     - 3,746
+     - 0
+     - 524
+     - 12.9
+     - +257.6
+     - +430.6
+     - +38.6
+     - +28.1
+     - 0
+     - 0
+     - 15,469
+     - 5,573
+
+Earlier runs, on the RTL of commit ``036b452`` with the earlier constraints (20% outside every
+port, no minimum delays, delays from the ideal edge):
+
+
+
+Runs on the RTL of commit ``036b452``, one layout at a time with
 ``NUM_CORES=2`` on the 8-core machine shared with other jobs (load average 25 to 33):
 
 - ``maint``, first attempt (``CORE_UTILIZATION = 40``): stopped by the pin placer after

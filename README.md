@@ -123,8 +123,11 @@ parameters, clocks, resets and ports for integration.
 
 ## Measured results
 
-Gateway, seed 1, from the performance tests of `make test` in the clean-clone `.ci/run` of this
-release (`dv/tests/axl_test_perf_*.svh`; each prints one `PERF` line in its log under
+Gateway, seed 1 unless a row says otherwise, from the performance tests of `make test` in a
+clean-clone `.ci/run` of the RTL handed over (commit `0859549`, on the shared machine; the
+commits after it change documents, the `sw_driver` test with its DPI bridge and the IP-XACT
+file list only)
+(`dv/tests/axl_test_perf_*.svh`; each prints one `PERF` line in its log under
 `build/test/gateway/`):
 
 | Figure | Specification | Measured | Test |
@@ -133,7 +136,8 @@ release (`dv/tests/axl_test_perf_*.svh`; each prints one `PERF` line in its log 
 | Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.995 | `perf_hit_bw` |
 | Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
-| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, classified by the banks' own state | at least 90% | 92.3% | `perf_prefetch` |
+| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
+| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its first R beat comes within 12 cycles of its AR | at least 90% | seeds 1, 2, 3: 90.6%, 90.8%, **89.0% (missed at seed 3)**; seeds 4 to 8 (run by hand): 91.9% to 93.3% | `perf_prefetch_cross` |
 | Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.2% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | memory latency + 16 = 116 cycles | 115 cycles | `perf_miss_latency` |
 | Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.958 | `perf_miss_bw_dirty` |
