@@ -332,13 +332,13 @@ Clocks and resets
 ``clk_i``
   Cache clock: every port but the APB port, the interrupts and the register file itself. The
   specification's clock is 500 MHz on ASAP7; the project has not closed timing there. Measured
-  (``synthesis.rst`` and the README): ``make synth SYNTH_TOPS=controller``, the whole
-  Controller top before layout on the RTL of commit ``036b452``, missed setup by -913.2 ps (the
-  MSHR's refill byte enables, a net that synthesis leaves unbuffered; +216.0 ps at the next
-  endpoint) with -2.3 ps of hold at the fast corner; ``make pnr PNR_UNITS=maint``, the one unit
-  laid out to the end on that commit, met +955.2 ps of setup at the slow corner and +39.4 ps of
-  hold at the fast corner. Both used the earlier port constraints (``synthesis.rst``,
-  "Constraints"); no other unit, and no assembled top level, has been laid out.
+  with the present port constraints (``synthesis.rst`` and the README): ``make synth
+  SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, the whole Controller top before
+  layout, missed setup by -274.9 ps (52 endpoints, the memory-side manager's fill beat register
+  into the bank's MSHR file) with -9.2 ps of hold at the fast corner; ``make pnr`` laid out
+  ``maint`` to the end (setup +257.6 ps at the slow corner, hold +28.1 ps at the fast corner)
+  and ``pf`` with one path over (-483.2 ps, a combinational port-to-port path); ``xbar``,
+  ``mem_mgr`` and ``regs`` did not finish, and no assembled top level has been laid out.
 ``pclk_i``
   APB clock, 100 MHz in the reference flow, any ratio to ``clk_i`` and any phase. An APB access
   crosses into ``clk_i`` and back (two ``axl_cdc_handshake`` cells), so **``clk_i`` must run for

@@ -83,23 +83,27 @@ Features not built
        the request stage's payload register fed from ``req_i``; -425.9 ps with the delays from
        the ideal edge). ``mem_mgr`` passed clock-tree synthesis and global routing and was
        killed by the kernel for memory in detailed routing (five layouts, a ``.ci/run`` and a
-       synthesis on the 23 GB machine): no result. ``regs`` and ``pf``: ``synthesis.rst``
-       gives their state; ``pf`` was laid out from the RTL before the donor floor.
+       synthesis on the 23 GB machine): no result. ``regs`` was stopped by the 7,200 s
+       ``PNR_TIMEOUT`` in detailed routing (2,744 violations after the first pass): no result.
+       ``pf`` (RTL before the donor floor) routed with 0 DRC violations and hold +24.4 ps but
+       missed setup by -483.2 ps on one path, ``req_ready_i`` to ``pmu_pf_issued_o``: a
+       combinational port-to-port path whose shares (70% before the input, as the far side of
+       the crossbar's ready path, and 50% after the output) add up to more than the period;
+       registering the PMU event or giving the output its own share is the fix, not done.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
        SYNTH_TOPS=controller`` on the RTL of commit ``036b452``: bank 68,940 cells, port front
        ends 55,413 and 55,041), waiting for the data path rework; not in ``PNR_UNITS``.
    * - Gate-level checks (``make gatesim``)
-     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"), run in part on
-       the netlist of ``make synth SYNTH_TOPS=controller`` (RTL of commit ``036b452``): the
+     - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"). On the netlist of
+       ``make synth SYNTH_TOPS=controller`` of this release's RTL (commit ``0859549``) the
        Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
-       no traffic) and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
-       (``test_bugs.rst``, "Gate level"; one flop, one output). The Verilator run of a testbench
-       test on the netlist (``gatesim-test``) has no result: the Verilator step of the
-       220,278-cell netlist with the platform's cell models took 86 minutes (35 minutes of CPU,
-       6.2 GB, 510.7 MB of C++), and the rule lacked the C++ step (fixed, not yet run). The check finds
-       only state that holds X without traffic: a flop that loads a function of reset state in
-       every cycle becomes known within reset and is not caught.
+       no traffic). The deliberate-bug run (``make gatesim-xreset-bug``) and the Verilator run
+       of a testbench test on the netlist (``gatesim-test``) were not run on this RTL; on the
+       netlist of commit ``036b452`` the first failed as it must, and the second has no result
+       (its Verilator step took 86 minutes; its C++ step never ran). The check finds only state
+       that holds X without traffic: a flop that loads a function of reset state in every
+       cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
      - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
        rows drawn once (``test_plan.rst``, "Mutants"; seed

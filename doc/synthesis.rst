@@ -105,6 +105,21 @@ macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoi
 Results of this release, Controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+``make BUILD=build/lead synth SYNTH_TOPS=controller NUM_CORES=2`` on the RTL of commit
+``0859549`` with the present constraints (section "Constraints"), on the shared machine (4,154 s
+of synthesis): 189,502 cells (32,062 flops, 108 macros), 27,112 um2 of standard cells and
+18,344 um2 of macros; worst setup -274.9 ps (52 endpoints, TNS -5,673.1 ps), from
+``gen_mem[0].u_mem_mgr.u_fill.u_beat_data.q_o[133]`` into
+``gen_bank[0].u_bank/u_mshr/bbyp_valid_q`` (8 logic levels); macro read paths +194.9 ps; hold
+at the fast corner -9.2 ps (the input
+``s_axi_arlen_i`` straight into the AR queue macro's ``wdata_in`` under the 32 ps minimum input
+delay), register to register -2.3 ps. Per instance: bank 66,940 cells (-274.9 ps), port front
+ends 43,697 (+136.0 ps) and 44,145 (+245.5 ps), register block 9,884, crossbar 7,996, prefetcher
+7,723, maintenance engine 3,969, memory-side manager 3,353 (all positive). The target exits with
+an error, as it does on any negative setup slack. ``make gatesim-xreset`` on that netlist passed
+(18 control outputs known in each of 2,000 cycles after reset, Icarus run 146 s). The figures
+below in this section are of the RTL of commit ``036b452`` and the earlier constraints.
+
 ``make BUILD=build/pnr synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d
 syn/top``), 2026-12-20, on the RTL of commit ``036b452`` (the MSHR fill data and the write-back
 data in RAM, clock gates per register group, no per-byte gates). Flow settings of

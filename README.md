@@ -146,35 +146,35 @@ file list only)
 cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
 direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
 `make synth SYNTH_TOPS=controller` (whole top level, ASAP7, stock OpenROAD flow synthesis and
-OpenSTA, before layout: setup at the slow corner, hold at the fast corner; `doc/synthesis.rst`,
-"Results of this release, Controller"):
+OpenSTA, before layout: setup at the slow corner, hold at the fast corner, with the port
+constraints of `syn/constraints.sdc`; `doc/synthesis.rst`, "Results of this release,
+Controller"), run on the RTL of commit `0859549` (the RTL handed over; 4,154 s of synthesis on
+the shared machine); the target exits with an error because setup is missed:
 
 | Figure (Controller) | Specification | Measured |
 |---|---|---|
-| Cells, whole top | at most 60,000 | 220,278 (missed; 36,728 flops, 108 macros) |
-| Cells per unit instance | at most 40,000 | bank 68,940, port front ends 55,413 and 55,041 (missed); crossbar 14,549, register block 9,959, prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419 |
-| Standard-cell and macro area | | 31,153 um2 and 18,344 um2 |
-| Setup slack, register to register and worst | at least +200 ps | -913.2 ps (missed: 143 endpoints, all on the MSHR's refill byte enables, one unbuffered `INVx1` with 72 loads before layout; next endpoint +216.0 ps) |
-| Setup slack, macro paths | at least +200 ps | read +501.2 ps, write -377.6 ps (missed, the same byte enables) |
-| Hold slack at the fast corner | | -2.3 ps before layout (macro address registers into the macros' 50 ps hold) |
+| Cells, whole top | at most 60,000 | 189,502 (missed; 32,062 flops, 108 macros) |
+| Cells per unit instance | at most 40,000 | bank 66,940, port front ends 43,697 and 44,145 (missed); register block 9,884, crossbar 7,996, prefetcher 7,723, maintenance engine 3,969, memory-side manager 3,353 |
+| Standard-cell and macro area | | 27,112 um2 and 18,344 um2 |
+| Setup slack, worst (register to register) | at least +200 ps | -274.9 ps (missed: 52 endpoints, from the memory-side manager's fill beat register into the MSHR file's `bbyp_valid_q` in the bank) |
+| Setup slack, macro read paths | at least +200 ps | +194.9 ps (missed by 5.1 ps) |
+| Hold slack at the fast corner | | -9.2 ps before layout (`s_axi_arlen_i` straight into the AR queue macro's `wdata_in` under the 32 ps minimum input delay); register to register -2.3 ps (macro address registers into the macros' 50 ps hold) |
 
 The Gateway whole top was not synthesized on this RTL (the first attempt, on earlier RTL, gave
-1,818,832 cells against 400,000). Figures, worst paths and the reasons are in
-`doc/synthesis.rst` and `doc/known_issues.rst`; the per-unit figures of `make synth-units` there
-predate the current RTL. `make pnr` (layout of each Controller unit under 40,000 cells, stock
-OpenROAD flow, ASAP7; `doc/synthesis.rst`, "Layout") and `make gatesim` (the Controller netlist:
-one testbench test in Verilator, a four-state reset check in Icarus; "Gate level") are not
-complete in this release:
+1,818,832 cells against 400,000). `make pnr` (layout of each Controller unit under 40,000 cells,
+stock OpenROAD flow, ASAP7, `doc/synthesis.rst`, "Results of the layout") and `make gatesim`
+(the Controller netlist; "Gate level"), with the present constraints:
 
 | Target | Unit | State |
 |---|---|---|
-| `make pnr PNR_UNITS=maint` | `maint` | routed, filled and timed: 3,746 cells, 525 um2, 13.0% utilisation; setup WNS +955.2 ps at WC, +1,314.5 ps at BC; hold WNS +83.0 ps at WC, +39.4 ps at BC; 0 DRC violations, 0 unrouted nets; 15,680 um of wire; 4,533 s on the shared machine (goal of +200 ps setup at WC met) |
-| `make pnr` | `mem_mgr` | not finished: with the new floorplan it reached the detailed router's first pass (628 violations at 80%) when a 1,500 s time-out stopped it; the previous release's run stopped in detailed routing at the 2-hour time-out |
-| `make pnr` | `pf`, `regs`, `xbar` | not run on this RTL (one layout at a time; `maint` took 75 minutes on the loaded machine) |
+| `make pnr PNR_UNITS=maint` | `maint` | routed, filled and timed: 3,746 cells, 524 um2, 12.9% utilisation; setup WNS +257.6 ps at WC, +430.6 ps at BC; hold WNS +38.6 ps at WC, +28.1 ps at BC; 0 DRC violations, 0 unrouted nets; 5,573 s (RTL of this release) |
+| `make pnr PNR_UNITS=pf` | `pf` | routed, filled and timed, setup missed: 6,920 cells, 939 um2, 16.9%; setup WNS -483.2 ps at WC (one endpoint: the combinational path `req_ready_i` to `pmu_pf_issued_o`, whose port shares add up to 120% of the period), -439.6 ps at BC; hold +24.4 / +24.7 ps; 0 DRC, 0 unrouted; 6,324 s (prefetcher RTL of commit `e040be6`, before the donor floor) |
+| `make pnr PNR_UNITS=xbar` | `xbar` | missed after two attempts, not routed: clock-tree synthesis hold repair stopped at the flow's buffer limit with -20.3 ps left (-49.8 ps before repair) |
+| `make pnr PNR_UNITS=mem_mgr` | `mem_mgr` | not finished: through clock-tree synthesis and global routing, then killed by the kernel for memory in detailed routing on the shared machine |
+| `make pnr PNR_UNITS=regs` | `regs` | not finished: stopped by the 7,200 s `PNR_TIMEOUT` in detailed routing (2,744 violations after its first pass) on the shared machine |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
-| `make gatesim-xreset` | Controller top | passed: 18 control outputs known in each of 2,000 cycles after reset (netlist of `make synth`) |
-| `make gatesim-xreset-bug` | Controller top | the reset check failed as it must on a netlist copy with port 0's B valid flop unreset (`doc/test_bugs.rst`) |
-| `make gatesim-test` | Controller top | no result: the Verilator step of the 220,278-cell netlist finished (86 minutes on the loaded machine, 6.2 GB); its C++ step has not run |
+| `make gatesim-xreset` | Controller top | passed on the netlist of the `make synth` run above: 18 control outputs known in each of 2,000 cycles after reset |
+| `make gatesim-test` | Controller top | not run on this RTL (the Verilator step of the earlier 220,278-cell netlist took 86 minutes) |
 
 Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
