@@ -98,10 +98,11 @@ Features not built
      - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"). On the netlist of
        ``make synth SYNTH_TOPS=controller`` of this release's RTL (commit ``0859549``) the
        Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
-       no traffic). The deliberate-bug run (``make gatesim-xreset-bug``) and the Verilator run
-       of a testbench test on the netlist (``gatesim-test``) were not run on this RTL; on the
-       netlist of commit ``036b452`` the first failed as it must, and the second has no result
-       (its Verilator step took 86 minutes; its C++ step never ran). The check finds only state
+       no traffic), and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
+       (``s_axi_bvalid_o[0]`` unknown in all 2,000 cycles). The Verilator run of a testbench
+       test on the netlist (``gatesim-test``) was not run on this RTL; on the netlist of commit
+       ``036b452`` it has no result (its Verilator step took 86 minutes; its C++ step never
+       ran). The check finds only state
        that holds X without traffic: a flop that loads a function of reset state in every
        cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)

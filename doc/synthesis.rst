@@ -117,7 +117,8 @@ delay), register to register -2.3 ps. Per instance: bank 66,940 cells (-274.9 ps
 ends 43,697 (+136.0 ps) and 44,145 (+245.5 ps), register block 9,884, crossbar 7,996, prefetcher
 7,723, maintenance engine 3,969, memory-side manager 3,353 (all positive). The target exits with
 an error, as it does on any negative setup slack. ``make gatesim-xreset`` on that netlist passed
-(18 control outputs known in each of 2,000 cycles after reset, Icarus run 146 s). The figures
+(18 control outputs known in each of 2,000 cycles after reset, Icarus run 146 s), and ``make
+gatesim-xreset-bug`` on it reported ``CAUGHT: s_axi_bvalid_o[0] unknown after reset``. The figures
 below in this section are of the RTL of commit ``036b452`` and the earlier constraints.
 
 ``make BUILD=build/pnr synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d

@@ -174,6 +174,7 @@ stock OpenROAD flow, ASAP7, `doc/synthesis.rst`, "Results of the layout") and `m
 | `make pnr PNR_UNITS=regs` | `regs` | not finished: stopped by the 7,200 s `PNR_TIMEOUT` in detailed routing (2,744 violations after its first pass) on the shared machine |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
 | `make gatesim-xreset` | Controller top | passed on the netlist of the `make synth` run above: 18 control outputs known in each of 2,000 cycles after reset |
+| `make gatesim-xreset-bug` | Controller top | the reset check failed as it must on a copy of that netlist with port 0's B valid flop unreset (`s_axi_bvalid_o[0]` unknown in all 2,000 cycles; `doc/test_bugs.rst`) |
 | `make gatesim-test` | Controller top | not run on this RTL (the Verilator step of the earlier 220,278-cell netlist took 86 minutes) |
 
 Coverage (`make coverage`),
