@@ -61,6 +61,7 @@ module axl_pf_depth (
 
   logic              set;  // the depth is set to a target (new, confirmed)
   logic [DepthW-1:0] set_need;  // that target
+  logic [DepthW-1:0] gap_need;  // 1 + floor(PfLat / gap) for the destination's age
   logic [DepthW-1:0] start_depth;  // start depth from the observed gap
   logic [DepthW-1:0] avail;  // free budget plus the entry's own depth
   logic              set_fits;  // avail covers set_need
@@ -69,7 +70,8 @@ module axl_pf_depth (
   logic              want_one;  // an existing stream asks for one more line
   logic              take_free;  // that line comes from the free budget
 
-  assign start_depth = (gap_depth(dest_age_i) < max_depth_i) ? gap_depth(dest_age_i) : max_depth_i;
+  assign gap_need = gap_depth(dest_age_i);
+  assign start_depth = (gap_need < max_depth_i) ? gap_need : max_depth_i;
 
   always_comb begin : p_budget
     set         = alloc_i || confirm_i;
@@ -107,9 +109,7 @@ module axl_pf_depth (
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ASSERT_NEVER(a_steal_no_donor, valid_i && steal_o && !donor_ok)
-  `AXL_ASSERT_NEVER(
-      a_steal_floor,
-      valid_i && steal_o && (donor_depth_o < (donor_idle_i ? MinDepthV : donor_need_i)))
+  `AXL_ASSERT_NEVER(a_steal_floor, valid_i && steal_o && (donor_depth_o < donor_floor))
   `AXL_ASSERT(a_need_range, valid_i && set |-> (need_o >= MinDepthV) && (need_o <= max_depth_i))
   `AXL_ASSERT(a_lines_kept, valid_i |-> (lines_after == lines_before))
   `AXL_ASSERT(a_depth_max,
