@@ -117,8 +117,10 @@ Interface
        used
    * - ``pmu_pf_issued_o``
      - out
-     - one-cycle strobe per prefetch request handed to the crossbar (``req_valid_o`` and
-       ``req_ready_i``), a re-issued dropped line included; counted by the register block
+     - one-cycle strobe per prefetch request handed to the crossbar, from a flop: high in the
+       cycle after each handshake of ``req_valid_o`` and ``req_ready_i``, a re-issued dropped
+       line included; counted by the register block. Registered so that no path runs from
+       ``req_ready_i`` (the far end of the crossbar's ready path) to an output of the unit
 
 Events, as the bank sends them: ``AXL_PFE_DEMAND_MISS`` (a demand read or write allocated an
 MSHR), ``AXL_PFE_INFLIGHT_HIT`` (a demand access merged into an MSHR opened by a prefetch),
@@ -499,8 +501,8 @@ Assertions
 Per module, with the macros of ``axl_assert.svh``:
 
 - ``axl_pf``: request handshake stability, request op, source, tag range and line alignment,
-  ``rsp_ready_o`` high, known valids, known event payload when valid, ``pmu_pf_issued_o`` only on
-  a request handshake; never a request into the scratchpad window (``a_no_spm``); parameter
+  ``rsp_ready_o`` high, known valids, known event payload when valid, ``pmu_pf_issued_o`` only in
+  the cycle after a request handshake; never a request into the scratchpad window (``a_no_spm``); parameter
   checks.
 - ``axl_pf_evt``: arbiter grant one-hot, output stability, drop only with a full FIFO, known
   outputs.

@@ -1144,7 +1144,7 @@ Prefetcher (``tb_axl_pf_*``, ``dv/unit/pf/tb_axl_pf_body.sv``)
   free count has been at or below the reserve for four cycles), no request into the scratchpad
   window, no request outside the pages of the events sent and the page after each (``pf.rst``,
   "Page and window rule"), with the part and hint of that page's events,
-  ``pmu_pf_issued_o`` on every handshake and only then. Directed, exact sets of lines (as
+  ``pmu_pf_issued_o`` in the cycle after every handshake and only then. Directed, exact sets of lines (as
   positions from line 0 of the stream's first page, so that lines of the pages after count):
   the first miss issues its next line within 12 cycles and nothing more (nothing on the page's
   last line: a stream that is not confirmed stays in its page); ascending streams confirmed at

@@ -16,7 +16,7 @@
 // answers it; an answer with pf_drop keeps the slot and the line is issued again. pf_enable low,
 // or a change of pf_budget, pf_max_depth or pf_streams, clears the stream table and stops issue;
 // requests already issued are still answered and free their slots. pmu_pf_issued_o strobes once
-// per request handshake.
+// per request handshake, from a flop, in the cycle after it.
 `include "axl_assert.svh"
 
 module axl_pf #(
@@ -45,7 +45,7 @@ module axl_pf #(
     input axl_pkg::axl_rsp_t rsp_i,  // response, no data
     /* verilator lint_on UNUSEDSIGNAL */
     // Performance monitor
-    output logic pmu_pf_issued_o  // one-cycle strobe per prefetch handed to the crossbar
+    output logic pmu_pf_issued_o  // strobe, the cycle after each prefetch handed to the crossbar
 );
 
   import axl_pkg::*;
@@ -194,7 +194,19 @@ module axl_pf #(
       .rsp_i      (rsp_i)
   );
 
-  assign pmu_pf_issued_o = req_valid_o && req_ready_i;
+  // The PMU strobe from a flop: req_ready_i ends the crossbar's ready path, and a path from it
+  // to an output would cross two units' budgets in one cycle.
+  logic pmu_issued_q;  // a request handshake in the cycle before
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_pmu
+    if (!rst_ni) begin
+      pmu_issued_q <= 1'b0;
+    end else begin
+      pmu_issued_q <= req_valid_o && req_ready_i;
+    end
+  end
+
+  assign pmu_pf_issued_o = pmu_issued_q;
 
   // ---------------------------------------------------------------------------------------------
   // Observation points for a passive coverage monitor
@@ -217,7 +229,8 @@ module axl_pf #(
   `AXL_ASSERT(a_req_tag, req_valid_o |-> (32'(req_o.tag) < Cfg.PfBudget))
   `AXL_ASSERT(a_req_line, req_valid_o |-> (req_o.addr[OffW-1:0] == '0))
   `AXL_ASSERT(a_rsp_ready, rsp_ready_o)
-  `AXL_ASSERT(a_pmu_issued, pmu_pf_issued_o |-> req_valid_o && req_ready_i)
+  `AXL_ASSERT(a_pmu_issued, (req_valid_o && req_ready_i) |=> pmu_pf_issued_o)
+  `AXL_ASSERT(a_pmu_issued_only, !(req_valid_o && req_ready_i) |=> !pmu_pf_issued_o)
   `AXL_ASSERT_KNOWN(a_known_req_valid, req_valid_o)
   `AXL_ASSERT_KNOWN(a_known_rsp_ready, rsp_ready_o)
   `AXL_ASSERT_KNOWN(a_known_evt_valid, evt_valid_i)
