@@ -55,3 +55,9 @@ export PDN_TCL = $(AXL_ROOT)/syn/pnr/pdn.tcl
 # The macros need 50 ps of hold on their inputs; hold that meets with no margin after global
 # routing turned negative after detailed routing in a macro block. Repair with 20 ps to spare.
 export HOLD_SLACK_MARGIN ?= 20
+# The crossbar has no macro, and its 5% core spreads the clock tree: with 20 ps to spare its
+# hold repair reached the flow's buffer limit (RSZ-0060) with -20.3 ps left on the request
+# stage's inputs. Repaired to the flops' own hold, with no margin.
+ifeq ($(AXL_PNR_UNIT),xbar)
+export HOLD_SLACK_MARGIN = 0
+endif
