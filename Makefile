@@ -530,3 +530,23 @@ $(BUILD)/lint/signal_table.ok: $(TOP_SRC) doc/integration.rst lint/signal_table.
 	@mkdir -p $(@D)
 	@python3 lint/signal_table.py $(TOP_SRC) doc/integration.rst
 	@touch $@
+
+# The synthesis wrappers of syn/wrap/ (the tops of make synth-units and make pnr) each linted
+# as their own top with the unit they wrap: a unit port that a wrapper does not pass through
+# (Verilator PINMISSING) would drop that port's logic from the unit's synthesis and layout.
+WRAP_UNITS := $(basename $(notdir $(wildcard syn/units/*.mk)))
+wrap_unit_f = $(shell sed -n 's/^AXL_UNIT_F *= *//p' syn/units/$(1).mk)
+.PHONY: lint-wrap
+lint: lint-wrap
+lint-wrap: $(foreach u,$(WRAP_UNITS),$(BUILD)/lint/wrap/$(u).ok)
+$(BUILD)/lint/wrap/%.ok: syn/wrap/axl_syn_%.sv syn/units/%.mk $(ALL_SRCS) $(wildcard lint/*) \
+    | tools
+	@mkdir -p $(@D)
+	@echo "lint wrapper axl_syn_$*"
+	@test -n "$(call wrap_unit_f,$*)" || { echo "ERROR: no AXL_UNIT_F in syn/units/$*.mk" >&2; \
+	    exit 1; }
+	@$(VL_LINT) lint/verilator_unit.vlt $(UNIT_BASE) -f rtl/common/common.f \
+	    -f $(call wrap_unit_f,$*) $< --top-module axl_syn_$* > $(@D)/$*.log 2>&1 \
+	    || { cat $(@D)/$*.log; echo "ERROR: Verilator lint of wrapper axl_syn_$* failed" >&2; \
+	         exit 1; }
+	@touch $@

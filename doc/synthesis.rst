@@ -68,7 +68,8 @@ Files
    * - ``syn/wrap/axl_syn_<unit>.sv``
      - synthesis top of each unit: the configuration as integer parameters (the flow passes
        top-level parameters as integers), built with ``axl_pkg::cfg_build``; every port of the
-       unit passed through; no logic
+       unit passed through (``make lint-wrap``, part of ``make lint``, lints each wrapper with
+       its unit and fails on a unit port left unconnected); no logic
    * - ``syn/sta.tcl``
      - the OpenSTA reports of one netlist at one corner
    * - ``syn/synth_unit.sh``

@@ -46,6 +46,8 @@ module axl_syn_maint #(
     output logic done_o,  // one-cycle pulse per completed command
     output axl_pkg::axl_mnt_status_t status_o,  // status of that command
     output logic busy_o,  // a command queued or running
+    // Range of a filtered range walk, to every bank
+    output axl_pkg::axl_mnt_range_t mnt_range_o,  // bounds, changed only at a filtered start
     // Requests to the crossbar (requester NumPorts+1)
     output logic req_valid_o,  // request valid
     input logic req_ready_i,  // request taken
@@ -69,6 +71,7 @@ module axl_syn_maint #(
       .done_o     (done_o),
       .status_o   (status_o),
       .busy_o     (busy_o),
+      .mnt_range_o(mnt_range_o),
       .req_valid_o(req_valid_o),
       .req_ready_i(req_ready_i),
       .req_o      (req_o),
