@@ -12,13 +12,15 @@
 // busy slots never above the budget in use; per bank, prefetches outstanding never above
 // NumMshr - pf_mshr_reserve, and none issued to a bank whose free count has been at or below
 // the reserve for LowLat cycles; no request into the scratchpad window; no request outside the
-// pages of the events sent and the page after each; pmu_pf_issued_o exactly on the request
-// handshakes. Directed checks (exact sets of lines): first-miss training, start depth from the
-// observed gap (three gaps), ascending, descending and strided streams, the page end (a
-// confirmed ascending stream runs ahead into the page after), a stream whose demand runs
-// across two page boundaries, the scratchpad window, pf_enable, pf_part_enable and the hint
-// NONE, the slot budget with held answers, the per-bank credits and the free-count rule, the
-// re-issue of a dropped line, and the depth raise of an in-flight hit (once per line).
+// pages of the events sent and the page after each; pmu_pf_issued_o (a strobe from a flop)
+// high in every cycle after a request handshake and in no other cycle, low in reset and in the
+// first cycle after it, and as many strobes as handshakes at the end. Directed checks (exact
+// sets of lines): first-miss training, start depth from the observed gap (three gaps),
+// ascending, descending and strided streams, the page end (a confirmed ascending stream runs
+// ahead into the page after), a stream whose demand runs across two page boundaries, the
+// scratchpad window, pf_enable, pf_part_enable and the hint NONE, the slot budget with held
+// answers, the per-bank credits and the free-count rule, the re-issue of a dropped line, and
+// the depth raise of an in-flight hit (once per line).
 module tb_axl_pf_body #(
     parameter axl_pkg::axl_cfg_t Cfg = axl_pkg::CfgGateway,  // configuration under test
     parameter string CfgName = "gateway"  // name printed in the log
@@ -110,6 +112,10 @@ module tb_axl_pf_body #(
   int unsigned issued_tag[$];
   longint n_req;
   longint n_pmu;
+  // A request handshake in the cycle before (pf.rst: pmu_pf_issued_o is high in the cycle after
+  // each handshake, from a flop). Cleared in reset, so that the first cycle after reset expects
+  // no strobe.
+  bit hs_prev;
   // Part and hint of the events sent, per page (line address >> 6): a prefetch is in one of
   // these pages or in the page after one, with that page's part and hint.
   logic [2:0] exp_part[line_t];
@@ -261,11 +267,16 @@ module tb_axl_pf_body #(
   function automatic void observe();
     if ($isunknown({req_valid, rsp_ready, pmu_issued})) fail("a valid, ready or strobe is X");
     if (rsp_ready !== 1'b1) fail("rsp_ready_o low");
-    if (pmu_issued !== (req_valid && req_ready)) begin
+    if (pmu_issued !== hs_prev) begin
       fail($sformatf(
-           "pmu_pf_issued_o %0d, request handshake %0d", pmu_issued, req_valid && req_ready));
+           "pmu_pf_issued_o %0d, request handshake in the cycle before %0d (in this cycle %0d)",
+           pmu_issued,
+           hs_prev,
+           req_valid && req_ready
+           ));
     end
     if (pmu_issued === 1'b1) n_pmu++;
+    hs_prev = req_valid && req_ready;
     if (req_hold && (!req_valid || req !== req_prev)) fail("request changed before it was taken");
     if (req_valid && req_ready) on_req();
     req_hold = req_valid && !req_ready;
@@ -319,7 +330,17 @@ module tb_axl_pf_body #(
     forever begin
       @(negedge clk);
       cycle++;
-      if (!rst_n) continue;
+      // In reset the strobe's flop is cleared and no handshake counts: no strobe in reset, nor
+      // in the cycle of its release (rst_n rises two time units after this falling edge, and
+      // the flop holds its reset value until the next rising edge). req_ready stays low until
+      // the first drive(), so that rising edge sees no handshake: no strobe in the first
+      // cycle observed below either.
+      if (!rst_n) begin
+        #2;
+        if (pmu_issued !== 1'b0) fail($sformatf("pmu_pf_issued_o %b in reset", pmu_issued));
+        hs_prev = 1'b0;
+        continue;
+      end
       drive();
       #2;
       observe();
@@ -807,6 +828,7 @@ module tb_axl_pf_body #(
     ans_lat = 4;
     drop_armed = 1'b0;
     req_hold = 1'b0;
+    hs_prev = 1'b0;
     n_req = 0;
     n_pmu = 0;
     max_busy = 0;
@@ -844,6 +866,10 @@ module tb_axl_pf_body #(
     $display("%0d requests, %0d pmu_pf_issued_o strobes, %0d re-issues, %0d slots busy at most",
              n_req, n_pmu, n_reissue, max_busy);
     if (n_req == 0) fail("no prefetch request in the whole run");
+    // clear_table() ends many cycles after the last handshake: its strobe has been seen.
+    if (n_pmu != n_req) begin
+      fail($sformatf("%0d pmu_pf_issued_o strobes for %0d request handshakes", n_pmu, n_req));
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
