@@ -3,7 +3,8 @@
 # not a known failure, and when no test ran.
 # Usage: summarize.sh RESULT_DIR KNOWN_FAILURES RUN_ID...
 # A run ID is <cfg>/<name>.<seed>; a known-failure line is "<name> reason" (every
-# configuration) or "<cfg>/<name> reason".
+# configuration and seed), "<cfg>/<name> reason" (every seed) or "<cfg>/<name>.<seed> reason"
+# (that run alone, so that the other seeds of the test still count).
 set -u
 dir=$1
 known=$2
@@ -14,9 +15,9 @@ known_failed=0
 reason_of() {
   local run=$1 name=${1%.*}
   [ -f "$known" ] || return 1
-  awk -v a="$name" -v b="${name#*/}" '
+  awk -v r="$run" -v a="$name" -v b="${name#*/}" '
     /^[[:space:]]*(#|$)/ { next }
-    $1 == a || $1 == b { $1 = ""; sub(/^ +/, ""); print; found = 1; exit }
+    $1 == r || $1 == a || $1 == b { $1 = ""; sub(/^ +/, ""); print; found = 1; exit }
     END { exit !found }' "$known"
 }
 for run in "$@"; do
