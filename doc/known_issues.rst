@@ -4,7 +4,9 @@ Known issues
 One list of what is not built, what misses its target, which tests fail and which weaknesses
 are known, a line and a reason each. A figure names the make target and test that measured
 it; the figures are those of the full ``make test`` of the integrated design (Verilator 5.052,
-seed 1 unless stated). The targets are the specification's.
+seed 1 unless stated). The targets are the specification's, or, where it states none, the
+project's sign-off targets (``synthesis.rst``, "Sign-off targets"; ``test_plan.rst``, "Performance
+tests" and "CI time"), each with its reason there.
 
 .. contents::
    :local:
@@ -88,12 +90,15 @@ Features not built
        ``pf`` (RTL before the donor floor) routed with 0 DRC violations and hold +24.4 ps but
        missed setup by -483.2 ps on one path, ``req_ready_i`` to ``pmu_pf_issued_o``: a
        combinational port-to-port path whose shares (70% before the input, as the far side of
-       the crossbar's ready path, and 50% after the output) add up to more than the period;
-       registering the PMU event or giving the output its own share is the fix, not done.
+       the crossbar's ready path, and 50% after the output) add up to more than the period.
+       The PMU event is now registered (commit ``79c4fad``, ``pf.rst``, "Interface"), and the
+       crossbar's layout now repairs hold with no margin (``syn/pnr/config.mk``); neither unit
+       was laid out again with those changes.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
-       SYNTH_TOPS=controller`` on the RTL of commit ``036b452``: bank 68,940 cells, port front
-       ends 55,413 and 55,041), waiting for the data path rework; not in ``PNR_UNITS``.
+       SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, ``synthesis.rst``, "Results of
+       this version, Controller": bank 66,940 cells, port front ends 43,697 and 44,145), waiting
+       for the data path rework; not in ``PNR_UNITS``.
    * - Gate-level checks (``make gatesim``)
      - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"). On the netlist of
        ``make synth SYNTH_TOPS=controller`` of this release's RTL (commit ``0859549``) the
@@ -106,8 +111,9 @@ Features not built
        that holds X without traffic: a flop that loads a function of reset state in every
        cycle becomes known within reset and is not caught.
    * - Mutation sign-off (``make mutants``, ``dv/mutants/mutants.tsv``)
-     - Run on this release's RTL in the clean-clone ``.ci/run`` (609 s): 30
-       rows drawn once (``test_plan.rst``, "Mutants"; seed
+     - Run in the clean-clone ``.ci/run`` of ``test_plan.rst``, "CI time" (RTL of commit
+       ``682942b``; 1,943 s beside the other steps; 609 s alone in the clean-clone run of
+       2026-12-19): 30 rows drawn once (``test_plan.rst``, "Mutants"; seed
        ``143ef777d7e8fc1df713c348ce6c2be6a3ea2a4f``), 15 control and 15 data, every row on the
        line that now holds its logic: 27 killed by their named checker, ``m26`` (ARCACHE into the read request, a field no
        logic reads) proved equivalent by eqy, and two waived with their reasons (``m05``, the
@@ -119,8 +125,8 @@ Features not built
        not the combinational proof of ``m26``). The ``m26`` proof (``dv/formal/mutant_m26.eqy``, run
        by ``make mutants`` through ``dv/scripts/mutant_eqy.sh``) covers the Controller top with
        every unit but the port front ends' read path as a black box, with the bits of each matched
-       net joined into one partition (540 partitions on this RTL, all proved; 394 on the RTL of
-       the figures that follow). With ``EQY_JOBS=2`` the row took
+       net joined into one partition (540 partitions in the run of 2026-12-19, all proved; 394 on
+       the RTL of the figures that follow). With ``EQY_JOBS=2`` the row took
        186 s in ``dv/scripts/mutants.sh dv/mutants/mutants.tsv OUT m26`` (two builds through a warm
        compiler cache, the ``pmu`` runs and the proof; the proof alone 70 s), against 1125 s with
        16,138 single-bit partitions, whose proof alone took 1079 s on the same machine
@@ -148,10 +154,12 @@ Features not built
        a scan enable, so in capture the gates stay on and the gate enable logic is observed only
        where it also feeds a flop; the block has no scan-mode constraints (the SDC files set
        ``test_mode_i`` to 0); the SRAM macros have no bypass or self-test. The checks of test
-       mode are written by another author from the specification. Not run in this change: the
-       ASAP7 synthesis and layout flow with the direct ``ICGx1_ASAP7_75t_R`` instance (the
-       clock-gate wrapper no longer uses the flow's ``OPENROAD_CLKGATE`` map), ``make macros``,
-       and the SDC files' case analysis in OpenSTA.
+       mode (``unit/tb_axl_test_mode_gate``, ``unit/tb_axl_test_mode_rst``) were written from
+       the integration guide's "Test and DFT" section before the RTL had the ports. The ASAP7
+       flow with the clock-gate wrapper's direct ``ICGx1_ASAP7_75t_R`` instance and the SDC's
+       case analysis of ``test_mode_i`` at 0 ran in ``make synth SYNTH_TOPS=controller`` (RTL of
+       commit ``0859549``) and in the ``make pnr`` runs (``synthesis.rst``, "Results of the
+       layout"); no run times the test mode itself (``test_mode_i`` at 1).
    * - A named top-level parameter check alone
      - Built: when a top-level check fails, the units are built with a legal stand-in
        configuration (``integration.rst``, "Parameters"). ``dv/scripts/cfg_check.sh
@@ -196,22 +204,29 @@ Performance targets
 
 Gateway, ``make test``: each performance test prints one ``PERF`` line in its log
 (``build/.../test/gateway/<test>.1.log``). A missed target fails its test unless the section
-"Performance targets missed" below lists it, and a figure that met its target in the last
-release fails outright when it misses now (``dv/tests/perf_release.tsv``). Figures of
-the clean-clone ``.ci/run`` of this release's RTL, seed 1. The same tests on the RTL before this
-release's area work, with the same stimulus (its RAM models given the fill of their own
+"Performance targets missed" below lists it, and a figure that met its target in the last release
+fails outright when it misses now (``dv/tests/perf_release.tsv``). Figures of the clean-clone
+``.ci/run`` of ``test_plan.rst``, "CI time" (RTL of commit ``682942b``), seed 1, except the
+prefetch row, which gives the RTL of commit ``0859549`` beside it. The RTL changes from
+``682942b`` to ``0859549`` (the bank's full-line write and injection changes, the prefetcher's
+run-ahead into the next page and its donor floor) were measured again by the prefetch tests only
+(``pf.rst``, "Measured results"); no recorded run of the other rows covers them, and no recorded
+performance run covers the later registered PMU strobe of the prefetcher (commit ``79c4fad``).
+Targets: the specification's, but for the hit bandwidth under miss and the read-miss latency,
+which are the project's (``test_plan.rst``, "Performance tests"). The same tests on the RTL before
+this release's area work, with the same stimulus (its RAM models given the fill of their own
 generator, "Performance figures and stimulus" below), gave hit latency 7, hit bandwidth 3.995,
-miss bandwidth 0.936, atomics 2.000, hit bandwidth under miss 0.960 (Controller 0.786, smoke
-point 0.984), prefetch 92.292%, miss latency 115, miss bandwidth with dirty victims 0.955: no
-Gateway figure is lower now; the smoke point's hit bandwidth under miss is (0.980 against 0.984,
-no target there).
+miss bandwidth 0.936, atomics 2.000, hit bandwidth under miss 0.960 (Controller 0.786, smoke point
+0.984), prefetch 92.292%, miss latency 115, miss bandwidth with dirty victims 0.955: no Gateway
+figure is lower now; the smoke point's hit bandwidth under miss is (0.980 against 0.984, no target
+there).
 
 .. list-table::
    :header-rows: 1
    :widths: 22 15 13 50
 
-   * - Target (Gateway)
-     - Specification
+   * - Figure (Gateway)
+     - Target
      - Measured
      - Test and remark
    * - Hit latency, AR handshake to first R beat
@@ -232,9 +247,9 @@ no target there).
      - 2.000
      - ``gateway/perf_atomic``. Met.
    * - Hit bandwidth under miss
-     - at least 0.95
+     - at least 0.95 (project)
      - 0.992
-     - ``gateway/perf_hit_under_miss`` (``.ci/run`` clean clone of this release, seed 1). Met
+     - ``gateway/perf_hit_under_miss`` (clean-clone ``.ci/run``, RTL ``682942b``, seed 1). Met
        (Controller 0.812, smoke point 0.997; no target there). The last release measured 0.994
        on Gateway; the front-end and crossbar rework alone kept 0.994, and the merged RTL with the
        bank depths (an atomic behind an atomic of another line waits one cycle at S1, the
@@ -243,12 +258,16 @@ no target there).
    * - Prefetch: demand reads resident at the banks' S3 decision, eight ascending streams at
        one line per 32 cycles
      - at least 90% (goal 97%)
-     - 92.3%
-     - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``; 92.292%). Met with 2.3
-       points of margin; the 97% goal is not reached. Controller and smoke point 0% (no target): the
-       test's rate is beyond their MSHR-bound rate (weaknesses, "Prefetcher").
+     - 92.5%
+     - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``): 92.5% (444 of 480) on the
+       RTL of commit ``0859549``, run as ``make BUILD=<b> <b>/test/gateway/perf_prefetch.1.res``
+       runs it (``pf.rst``, "Measured results"); 92.3% (92.292%, 443 of 480) in the clean-clone
+       run of RTL ``682942b``, whose test began every stream at its page's first line (no stream
+       crossed a page), before the run-ahead into the next page and the donor floor. Met with 2.5
+       points of margin; the 97% goal is not reached. Controller and smoke point 0% (no target):
+       the test's rate is beyond their MSHR-bound rate (weaknesses, "Prefetcher").
    * - Unloaded read-miss latency, AR handshake to first R handshake
-     - at most memory latency + 16 = 116 cycles
+     - at most memory latency + 16 = 116 cycles (project)
      - 115 cycles
      - ``gateway/perf_miss_latency`` (100-cycle memory). Met with one cycle of margin: refill
        beats go straight into the MSHR line buffer and the primary read is answered from its
@@ -265,157 +284,38 @@ no target there).
 Performance targets missed
 --------------------------
 
-Gateway performance figures below the specification's target that are known. A performance
-test fails on a missed target unless a row below names it, ``<cfg>/<PERF name>`` in the
-first column (``axl_test_base::perf_verdict`` reads this section; a row whose figure meets the
-target fails the test too, so that the row is removed). A figure that met its target in the
-last release (``dv/tests/perf_release.tsv``: every Gateway figure of the release before 1.0)
-fails its test whether a row names it or not. No figure is listed here. One run misses:
-``gateway/perf_prefetch_cross`` seed 3 (``prefetch_hit_cross`` 89.0% against 90%; seeds 1, 2
-and 4 to 8 meet it). A row here would fail the seeds that meet the target, so the test is listed
-in ``dv/tests/known_failures.list`` and under "Failing tests" instead.
+Gateway performance figures below their target that are known. A performance test fails on a
+missed target unless a row below names it, ``<cfg>/<PERF name>`` in the first column
+(``axl_test_base::perf_verdict`` reads this section; a row whose figure meets the target fails the
+test too, so that the row is removed). A figure that met its target in the last release
+(``dv/tests/perf_release.tsv``: the Gateway figures of the previous version that met their
+targets) fails its test whether a row names it or not. No figure is listed here. One run misses:
+``gateway/perf_prefetch_cross`` seed 3 (``prefetch_hit_cross`` 89.0% against 90%; seeds 1, 2 and 4
+to 8 meet it). A row here would fail the seeds that meet the target, so that run alone is listed
+in ``dv/tests/known_failures.list`` (``gateway/perf_prefetch_cross.3``) and under "Failing tests"
+instead.
 
 Failing tests
 -------------
 
 Tests listed in ``dv/tests/known_failures.list`` run in ``make test``; their failure is
-reported and not counted, and the summary says when a listed test passes again.
+reported and not counted, and the summary says when a listed test passes again. A line names a
+test on every configuration and seed (``<name>``), on one configuration (``<cfg>/<name>``) or one
+run (``<cfg>/<name>.<seed>``).
 
-- ``gateway/perf_prefetch_cross`` (listed by name, so the summary reports seeds 1 and 2, which
-  pass, as listed tests that pass): seed 3 gives ``prefetch_hit_cross`` 89.0% (427 of 480 reads
-  within 12 cycles of their AR) against the 90% target. Seeds 1 to 8 give 90.6, 90.8, 89.0,
-  91.9, 92.5, 93.3, 90.8 and 90.8% (seeds 4 to 8 run by hand with ``dv/scripts/run_test.sh`` on
-  the Gateway build). No page crossing loses a read: 36 of the 53 late reads are lines 4 to 10
-  of streams that all confirm within about 30 cycles and queue for bank credits and the two
-  manager ports (the later a stream starts, the later its lines), 17 are resident hits answered
-  in 13 to 15 cycles under bank contention; lines 4 and 5 of every stream are late on every
-  seed, since no prefetch issued after the confirming event reaches them in time. Two designs
-  were tried: the run-ahead into the next page (85.6% at seed 3) and, with it, the donor floor
-  (89.0%); an issue order by urgency gave 89.8% at seed 3 and lowered ``perf_prefetch`` and
-  ``pf_table``, and was not kept.
-
-The runs that failed in the full ``make test`` (``.res`` files of every list and every unit
-test read) before
-the one poison rule: none. The rule (``architecture.rst``, "Poison and error containment": a
-write leaves every poisoned word poisoned, a write of a whole word included; only a full-line
-write clears) changed what ``poison_partial``, ``poison_spm``, ``poison_evict`` and the
-``fill_poison`` step of the bank ECC benches expect; they are rewritten for it (each whole-word
-write now checked to leave the word poisoned, and a full-line write added that clears it) and
-pass: ``poison_partial``, ``poison_spm`` and ``poison_evict`` on Controller and the smoke point,
-seed 1; ``tb_axl_bank_ecc_ctl`` seeds 1 to 3, ``tb_axl_bank_ecc_gw`` and
-``tb_axl_bank_ecc_smoke`` seeds 1 and 2 (``make BUILD=... .../test/<cfg>/<test>.1.res``,
-``.../test/unit/<tb>.<seed>.res``). ``unit/tb_axl_bank_ctl`` seed 1 failed after the
-clean-after-write-back change with "read of line 1684d6e3f answered AXL_RESP_SLVERR without a
-failed fill": traced (``+trace_line=1684d6e3f``), the read, accepted at cycle 181099, was the
-primary of the refill handed over at 181123 at its offset, whose beats answered OKAY, OKAY,
-SLVERR, ..., DECERR (merged DECERR); its critical-beat answer SLVERR, the response of the
-beats arrived (``bank.rst``, "MSHR file"), was held by the bench's response backpressure until
-181253, after a newer refill of the line (handed over at 181149, OKAY) had completed. The RTL
-answered as specified; the bench checked the answer against the line's last completed refill
-only. The bench now keeps, per line and in order, the completed refills that a read still
-outstanding may be the primary of, and accepts such an error answer against any of them
-handed over after the read's acceptance (it cannot see which MSHR the read allocated, so an
-answer that matches the beats of another of those refills than its own passes too). With it
-``tb_axl_bank_ctl``, ``tb_axl_bank_gw`` and ``tb_axl_bank_smoke`` pass seeds 1 and 2, and
-``unit/tb_axl_bank_ctl`` has left ``dv/tests/known_failures.list``.
-
-The tests of the correctness fixes each failed on the RTL before its fix (Controller, seed 1,
-the Makefile's test build; failures as seen):
-
-- ``excl_spm``: every exclusive read of the scratchpad window answers OKAY (EXOKAY due), every
-  exclusive write after one answers OKAY (EXOKAY due), the retry loop's reads answer OKAY and
-  the loop stops at once (88 scoreboard mismatches).
-- ``poison_merge``: the hit path passes; on the MSHR path, after a write with strobes 0x8b that
-  allocated the line and one with 0xf5 merged into its MSHR before the fill, the read answers
-  OKAY on the word the refill brought poisoned (SLVERR due), in all four cases.
-- ``maint_clean_wb``: a set/way CLEAN of a set whose dirty line was just evicted is seen complete
-  (``DONE_COUNT``) 509 to 1,087 cycles before the line's write-back is in the DRAM model, in all
-  three trials; the set/way-then-by-address and the two-cleans cases pass (completion in order
-  hides the younger clean's early answer at the top).
-
-With the RTL of the fixes (bank, MSHR and maintenance engine at commit "Clean of a present line
-waits for its write-back in flight; set/way commands end with the barrier"), Controller, seed 1:
-``excl_spm``, ``poison_merge``, ``maint_clean_wb``, ``excl_plain_read``, ``amo_err``,
-``reg_fields`` and ``pf_age`` pass.
-
-``port_user`` failed its occupancy check on Controller and the smoke point (``PMU_OCC0`` 11
-after the 12 line writes of port 0 on Controller, seed 1). Both causes were in the test: it read
-the counter 8 cycles after the last write response, while a write that allocates is
-acknowledged at its allocation and installed when its MSHR retires; and its tied-off AxUSER
-(normal hint) trains the prefetcher, whose fills count in the same partition (a run on the
-smoke point that waited for the banks read ``PMU_OCC0`` 28 after 12 lines). The test now waits
-until every bank has been idle (a partition drain started by rewriting ``PART_WAYS0``, whose
-``DRAIN_BUSY`` clears only then) and runs its partition steps with ``CTRL.PF_ENABLE`` = 0; the
-RTL is unchanged. Which of the two causes gave the 11 on Controller was not isolated. With the
-change it passes on Controller and the smoke point (seed 1) and has left
-``dv/tests/known_failures.list``; Gateway, where it passed before, was not run again.
-
-In the integrated ``make test`` of this release (``make BUILD=... JOBS=8 test``, every list and
-unit test; 208 passed, 21 failed, before the rewritten poison tests and bank benches were
-built), four more new tests failed where they had not run before, and were listed in
-``dv/tests/known_failures.list`` (``smoke/sw_driver`` has left it since):
-
-- ``smoke/sw_driver``: the driver's PMU read-out counted 6 read misses and 26 hits where the test
-  expects 16 and 16. The test's region was not fresh on the smoke point: read one line at a
-  time (a debug copy of the test), lines 6 to 15 of it were resident before the read-out. Lines
-  6 and 7 are among the scratchpad step's dirty lines (every way of set 3 of each bank: a
-  region plus multiples of sets times banks), written with the normal hint, and 8 to 15 follow
-  them in their page, as the prefetcher fetches after such writes (not traced line by line). The read-out now uses region 128, beyond every line the earlier steps touch on
-  the shipped configurations; the RTL is unchanged. With the change it passes on Controller and
-  the smoke point (seed 1); Gateway was not run again.
-
-The other three and ``gateway/poison_evict`` (rewritten for the one poison rule, then run
-on Gateway) were faults of the tests and of the scoreboard, not of the RTL, and pass now (seed
-1, ``make BUILD=... .../test/<cfg>/<test>.1.res``); they have left the list:
-
-- ``smoke/pf_age``: its first case was sent during the banks' reset sweep (``bank.rst``,
-  "Replacement state": no request is accepted for ``Sets * Ways`` cycles after reset, 512 on
-  the smoke point, 256 on Controller), so both demand reads, 270 cycles apart at the port,
-  reached the bank and the prefetcher a few cycles apart; the stream was confirmed at a small
-  age with a large start depth (16, 17 and 18 prefetches counted at seeds 1 to 3, where 2 are
-  due), and only the first case failed. The test now reads one line of each bank with hint none and waits
-  for the answers before its first case: all six cases pass (2, 2, 2, 2, 3, 3 prefetches).
-- ``smoke/maint_clean_wb``: case 2 issues a set/way CLEAN of every way of the dirty line's set
-  and then the CLEAN_INVAL by address, through the four-command queue. Every set/way command
-  ends with the write-back barrier, so the command of the line's way completes only after its
-  write-back; with eight ways and the line in an early way, the queue stays full until that
-  write-back is in memory, and the CLEAN_INVAL is issued too late for the case to count (0 of
-  3 trials). The line is now allocated in the set's last way (``PART_WAYS0`` holds that way
-  alone while the line is written, then is restored): 3 of 3 trials reach the case, and the
-  completions come after the write-backs.
-- ``gateway/inj_random``: the scoreboard tied each double-bit injection to a word at the first
-  SLVERR it could explain, in the order the injections were armed. An SLVERR beat of line
-  ``0020f5fed`` covering its words 6 and 7 (128-bit port) took the injection armed at bank 1,
-  word 6, though the poisoned word there was 7 (the record of the eviction names word 7); the
-  later SLVERR of line ``0021fd9d4`` word 6, which that injection had reached (three error
-  records), then found no free injection and was rejected. The scoreboard now accepts an SLVERR
-  only when all SLVERR answers so far can be explained at once (each names a word of its range,
-  each word has its own injection of its bank and index, armed before the answers that name
-  it; a new answer without a free injection searches the earlier ties again). On Gateway the
-  run passes: the bank-1 word-6 injection explains ``0021fd9d4`` word 6 and the bank-1 word-7
-  one ``0020f5fed`` word 7 (5 SLVERR answers, 2 words, 5 double-bit injections armed); the
-  smoke point passes too. The RTL answered as specified.
-- ``gateway/poison_evict``: the eviction after the full-line write sent its 32 misses to the
-  line's set at once; they choose their victims at S3 among the ways no MSHR holds, before any
-  of them installs (the tree is updated at the install, ``bank.rst``, "Replacement"), and the
-  line stayed resident (bank 1: 66 misses and 3 read hits, the final read a hit; one write-back
-  of the line, the one after the whole-word write, whose poison the DRAM image still held). The
-  specification promises no eviction within a number of concurrent misses. That eviction now
-  sends its misses one at a time, each installed before the next (the tree then replaces every
-  way within ``Ways`` misses), and checks that the DRAM image holds the full-line write's data
-  before its poison check: on Gateway the line is written back (bank 1: two write-backs, 67
-  misses, the final read a refill answered OKAY) with no word poisoned, so the write-back after
-  a full-line write carries no stale poison. The smoke point passes with the same change.
-
-The four changed tests were run on Gateway (``inj_random``, ``poison_evict``) and on the smoke
-point (all four: its whole list, seed 1, 61 of 63 passed, the two failures ``port_user`` and
-``sw_driver`` listed); they were not run on Controller after the change.
-
-Two unit tests of the scan test mode, ``unit/tb_axl_test_mode_gate`` and
-``unit/tb_axl_test_mode_rst``, were written from the integration guide's "Test and DFT" section
-before the RTL had the ``test_mode_i`` ports and failed on the RTL without them (the gated
-``axl_cg_reg`` did not load without ``en_i`` in test mode; ``axl_rst_sync`` had no bypass); with
-the test-mode RTL merged they are no longer listed as failing.
+- ``gateway/perf_prefetch_cross.3`` (seed 3 alone, so seeds 1 and 2 count as runs that must pass):
+  on the RTL of commit ``0859549`` (``pf.rst``, "Measured results") seed 3 gives
+  ``prefetch_hit_cross`` 89.0% (427 of 480 reads within 12 cycles of their AR) against the 90%
+  target. Seeds 1 to 8 give 90.6, 90.8, 89.0, 91.9, 92.5, 93.3, 90.8 and 90.8%, each run with
+  ``dv/scripts/run_test.sh`` on the built Gateway binary of ``make test``'s build, as the rule of
+  ``<b>/test/gateway/perf_prefetch_cross.<seed>.res`` runs it (seeds 4 to 8 are in no list). No
+  page crossing loses a read: 36 of the 53 late reads are lines 4 to 10 of streams that all
+  confirm within about 30 cycles and queue for bank credits and the two manager ports (the later a
+  stream starts, the later its lines), 17 are resident hits answered in 13 to 15 cycles under bank
+  contention; lines 4 and 5 of every stream are late on every seed, since no prefetch issued after
+  the confirming event reaches them in time. Two designs were tried: the run-ahead into the next
+  page (85.6% at seed 3) and, with it, the donor floor (89.0%); an issue order by urgency gave
+  89.8% at seed 3 and lowered ``perf_prefetch`` and ``pf_table``, and was not kept.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
@@ -435,6 +335,11 @@ Verification gaps
        lane for other widths, a clock gate per word). Partial lanes and byte enables are exercised
        at the top level only: the replacement state's 3-bit and 15-bit arrays and the MSHR line
        buffer (the smoke point's list, seed 1, on this RTL).
+   * - Bank unit benches, error answer of a primary read
+     - ``tb_axl_bank_*`` accept an error answer of a read against any completed refill of its
+       line handed over after the read's acceptance that the read may be the primary of
+       (``test_plan.rst``, "Unit tests"): the bench cannot see which MSHR the read allocated, so
+       an answer that matches the beats of another of those refills than its own passes too.
    * - Repeated bench and RTL code added in this release
      - ``duplicates --change --base 036b452`` lists 114 pairs of places that share six or more
        lines with code this release added, among them: the test-mode unit benches
@@ -445,7 +350,7 @@ Verification gaps
        have the same shape; the split reorder buffer's modules repeat header and select code.
        Not factored out in this release.
    * - Directed atomic test and the table of atomic misses
-     - With mutant ``m01`` (an entry of the new table of atomic misses never cleared by its
+     - With mutant ``m01`` (an entry of the table of atomic misses never cleared by its
        fill) the directed test ``atomics`` still passed on Controller (``make mutants`` on this
        release); ``random_amo`` and ``amo_err`` report it by the bank's assertion
        ``a_amo_pend_mshr``, and the row now names ``random_amo``. Why ``atomics`` does not run
@@ -473,14 +378,13 @@ Verification gaps
        the stimulus happens to make them (Gateway and the smoke point, several banks).
    * - The driver and port-default tests on every configuration
      - ``sw_driver`` and ``port_user`` are in the lists of Gateway, Controller and the smoke
-       point. With the scan test mode and the stand-in parameter checks in the RTL, both pass
-       on Controller and the smoke point, seed 1 (every test of both lists run: Controller 62
-       passed; smoke point 61 passed, ``maint_clean_wb`` and ``pf_age`` failed as listed in
-       ``dv/tests/known_failures.list``). Not run on this RTL: Gateway (its testbench build did
-       not fit the time of this change on a shared machine), and the deliberate test bug
-       ``driver_byte_write`` through ``make test-bugs``. Earlier, ``controller/sw_driver`` seed
-       1 with ``driver_byte_write`` applied to a copy of ``sw/axl_l2c.c`` failed (byte writes,
-       PSLVERR).
+       point. Both passed on all three, seed 1, in the clean-clone ``.ci/run`` of
+       ``test_plan.rst``, "CI time" (RTL and tests of commit ``682942b``: every list run, 239
+       runs passed, none listed as a known failure), and its ``make test-bugs`` caught the
+       deliberate test bug ``driver_byte_write`` on ``controller/sw_driver`` (byte writes,
+       PSLVERR). The ``sw_driver`` checks of the error example's handling of error kinds 7, 4
+       and 6 (commit ``bfeeafb``) came after that run; no run of them on the three
+       configurations is recorded in these documents.
    * - B responses swapped within one ID
      - ``id_order`` catches the dropped same-ID dependency of the write response tracking
        (deliberate test bug ``b_order_same_id``, ``test_bugs.rst``; smoke point, seed 1): the
@@ -513,20 +417,21 @@ Verification gaps
        invisible) and on a scrub step by ``scrub`` (record checked); no directed test checks the
        error record of each of the first three sources on its own.
    * - CI time
-     - Targets: at most 30 minutes on 8 cores and 100 minutes on 2 cores for ``.ci/run`` from a
-       clean clone with an empty HOME. Missed after two attempts; best figures: **2,378 s (39.6
-       minutes) on 8 cores**, all steps passed, 17,829 CPU s (clean clone of this release, the
-       machine otherwise idle; ``test_plan.rst``, "CI time"), against 6,052 s for the previous
-       release. The 2-core time was not measured: the CPU seconds put it at 149 minutes at
-       least, missed. This release runs the steps side by side as one ``make ci`` under one job
-       server, compiles each testbench's small files in 16 groups, shares one baseline between
-       the mutant and test-bug tables, fixes a compiler-cache key clash of the copies, reads
-       the RAMs as macros in the whole-top Yosys elaboration and builds the register bench with
-       ``-fno-gate``. What remains is CPU: ``make test`` 8,465 CPU s (five testbench builds with
-       coverage, the unit benches, 239 runs), the test-bug and mutant rows 8,825 CPU s. Next
-       levers, not measured: rows that stop at their first mismatch, the longest runs
-       shortened where their checks allow, fewer testbench builds for the test-only
-       configurations.
+     - Targets (``test_plan.rst``, "CI time": the specification's half hour, taken on 8 cores, and
+       the project's 100 minutes on 2 cores): at most 30 minutes on 8 cores and 100 minutes on 2
+       cores for ``.ci/run`` from a clean clone with an empty HOME. Missed after two attempts;
+       best figures: **2,378 s (39.6 minutes) on 8 cores**, all steps passed, 17,829 CPU s (clean
+       clone of main, RTL of commit ``682942b``, the machine otherwise idle; ``test_plan.rst``,
+       "CI time"), against 6,052 s for the previous release. The 2-core time was not measured: the
+       CPU seconds put it at 149 minutes at least, missed. This release runs the steps side by
+       side as one ``make ci`` under one job server, compiles each testbench's small files in 16
+       groups, shares one baseline between the mutant and test-bug tables, fixes a compiler-cache
+       key clash of the copies, reads the RAMs as macros in the whole-top Yosys elaboration and
+       builds the register bench with ``-fno-gate``. What remains is CPU: ``make test`` 8,465 CPU
+       s (five testbench builds with coverage, the unit benches, 239 runs), the test-bug and
+       mutant rows 8,825 CPU s. Next levers, not measured: rows that stop at their first mismatch,
+       the longest runs shortened where their checks allow, fewer testbench builds for the
+       test-only configurations.
    * - CI, the top level's Yosys elaboration reads the RAMs as macros
      - Read with every RAM as its behavioural flop array, ``make elab``'s Yosys elaboration of
        Gateway reached 14.8 GB and was killed by the kernel after 441 CPU s. It now reads the
@@ -591,8 +496,8 @@ Verification gaps
    * - Mutants
      - Table in ``dv/mutants/mutants.tsv`` (``make mutants``).
 
-Weaknesses found by review, probes or measurement
--------------------------------------------------
+Known weaknesses
+----------------
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +532,7 @@ Weaknesses found by review, probes or measurement
        shares as the crossbar's have.
    * - Gate-level testbench top
      - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
-       of the RTL, kept in step by hand; a change of the RTL testbench top that is not carried
+       of the RTL, not generated from it; a change of the RTL testbench top that is not carried
        over shows only when ``make gatesim`` runs (outside CI).
    * - Four-state checks
      - Verilator is two-state: the ``AXL_ASSERT_KNOWN`` assertions and the scoreboard's
@@ -678,7 +583,7 @@ Weaknesses found by review, probes or measurement
        to that same value, P's update was lost (S cannot precede P, whose old value would then be
        S's result), yet the read is accepted. Atomics that return data are checked strictly
        (two that return one old value fail).
-   * - Test helper ``evict``
+   * - Test task ``evict``
      - ``axl_test_ras_base::evict`` sends twice as many reads of a set as it has ways to push a
        line out; tree pseudo-LRU under concurrent misses does not guarantee that the line goes,
        so a test that relies on it may pass without the eviction it means to make.
@@ -777,8 +682,11 @@ Weaknesses found by review, probes or measurement
        addressed in S3, or from the MSHR file's own CRIT encoder when S3 is empty, so the macros'
        read address is a combinational path from the fill beat register through the CRIT ready
        logic; the S4 line is the macro's read data through a bypass select and the merged-byte
-       select into the S4 write path. Neither path had been timed when this entry was written
-       (``synthesis.rst``). The write RAM's bypass register is 576 flops per bank.
+       select into the S4 write path. Neither path is reported on its own; in ``make synth
+       SYNTH_TOPS=controller`` on the RTL of commit ``0859549`` the worst setup path of the whole
+       top runs from the fill beat register into the MSHR file's ``bbyp_valid_q``, -274.9 ps
+       (``synthesis.rst``, "Results of this version, Controller"). The write RAM's bypass
+       register is 576 flops per bank.
    * - Write-back data on RAM, Controller and smoke point
      - The change from gated flops to the RAM (``bank.rst``, "Data store") ran in the bank unit
        tests of Controller and the smoke point (``tb_axl_bank_ctl``, ``tb_axl_bank_smoke``,
@@ -799,57 +707,54 @@ Weaknesses found by review, probes or measurement
        word at S6, and a corrected line is written at S5. Not synthesized: no cell or slack
        figure of the change exists. An atomic directly behind an atomic of another set now
        waits one cycle at S1 (it passed before).
-   * - Mutant and test-bug tables after the atomic and merge-buffer change
-     - Mutant ``m01`` (``rtl/amo/axl_amo.sv`` line 182, ``pend_q <= 1'b0;``) and test bug
-       ``drop_wstrb_merge`` (the ``s5_merged`` line of ``axl_bank_s5.sv``) name RTL text that
-       this change rewrote (the atomic miss table is per entry, the merge gates the strobes to
-       write hits), so ``make mutants`` and ``make test-bugs`` cannot apply those two rows until
-       they are redrawn from the new lines; neither target was run here. Mutants ``m15`` and
-       ``m23`` (``axl_bank_ctl.sv`` lines 365 and 400) have moved down one line (to 366 and 401)
-       with the new ``WmbDepth`` parameter of that module's header.
    * - Bank S3/S4 timing, register slices
      - Not built: the S3 decision in one stage (tag decode, compare, victim choice, resource
        checks and their fan-out), the unregistered data macros' write data, the CRIT path from
        S1 into the S4 register, and the optional per-channel register slices at the
        subordinate and manager ports.
    * - Controller whole top, ``make synth``
-     - Missed (``synthesis.rst``, "Results of this release, Controller"; ``make synth
-       SYNTH_TOPS=controller`` on the RTL of commit ``036b452``): 220,278 cells against at most
-       60,000 (3.7 times; 229,535 in the previous run, 409,582 in the first attempt); unit
-       instances over 40,000 cells: the bank 68,940 and the port front ends 55,413 and 55,041;
-       setup at ``WC`` -913.2 ps worst and register to register, -377.6 ps on the macro write
-       path, against at least +200 ps: all 143 failing endpoints (TNS -55,533.8 ps) are on the
-       MSHR's refill byte enables (``u_mshr/beat_be``), each driven before layout by one
-       ``INVx1`` with 72 loads (2,090.7 ps on that net alone, from the fill beat register of
-       ``u_mem_mgr.u_fill``) into the refill-beat RAM's ``wmask_in``, ``ppoison_q`` and
-       ``arr_q``; the next endpoint +216.0 ps; the front ends' AR inputs into the bypass
-       candidates +113.5 ps under the 400 ps input delay. Synthesis neither buffers nor resizes,
-       so the figure is mostly that one fan-out; whether the layout flow's repair closes it is
-       not known (the bank is not laid out). A register per group of byte-enable loads, or the
-       enables decoded from a registered beat position, would take it out of the measurement.
-       Hold at ``BC`` -2.3 ps (1,858 endpoints, the data macros' address registers straight into
-       ``addr_in``), before layout.
+     - Missed (``synthesis.rst``, "Results of this version, Controller"; ``make synth
+       SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, with the present constraints;
+       targets: ``synthesis.rst``, "Sign-off targets"): 189,502 cells against at most 60,000
+       (3.2 times; 220,278 on the RTL of commit ``036b452`` with the earlier constraints, 409,582
+       in the first attempt); unit instances over 40,000 cells: the bank 66,940 and the port
+       front ends 43,697 and 44,145; setup at ``WC`` -274.9 ps worst, register to register,
+       against at least +200 ps (52 failing endpoints, TNS -5,673.1 ps; from the memory-side
+       manager's fill beat register ``u_mem_mgr.u_fill.u_beat_data`` into the MSHR file's
+       ``bbyp_valid_q`` in the bank, 8 logic levels); macro read paths +194.9 ps, 5.1 ps under
+       the target. Hold at ``BC`` before layout: -9.2 ps (the input ``s_axi_arlen_i`` straight
+       into the AR queue macro's ``wdata_in`` under the 32 ps minimum input delay), register to
+       register -2.3 ps. Synthesis neither buffers nor resizes; whether the layout flow's repair
+       closes the setup path is not known (the bank is not laid out).
    * - Gateway whole top, ``make synth``
-     - Not measured on this release's RTL: the first run stayed in Yosys's FSM passes for over
-       half an hour and was stopped (``synthesis.rst``, "Results of this release, Gateway"); the
-       registers Yosys extracted as state machines now keep their written encoding, and the run
-       on the final RTL was not finished before this release. First attempt, on the earlier RTL ("Results, Gateway (earlier RTL)"): 1,818,832
+     - Not measured on the present RTL: the first run stayed in Yosys's FSM passes for over
+       half an hour and was stopped (``synthesis.rst``, "Results of this version, Gateway"); the
+       registers Yosys extracted as state machines now keep their written encoding, and no run
+       on the later RTL has a result. First attempt, on the earlier RTL ("Results, Gateway
+       (earlier RTL)"), against the targets of ``synthesis.rst``, "Sign-off targets": 1,818,832
        cells against at most 400,000; standard-cell area 249,930 um2 against at most a third of
        the 450,450 um2 of macros; setup -327.2 ps, -277.4 ps register to register; hold -1.3 ps
        before layout. With the MSHR line buffer in RAM the hierarchical read has 4,803 modules
        instead of 17,043, and a run finished the flow's hierarchical pre-pass where the earlier
-       one stayed; it had not finished synthesis when this entry was written (``synthesis.rst``, "Module count of
-       the hierarchical read (Gateway)").
+       one stayed; that run has no recorded result (``synthesis.rst``, "Module count of the
+       hierarchical read (Gateway)").
    * - Timing
      - ``make synth-units`` (``synthesis.rst``) synthesizes and times each Gateway unit alone at the
        slow corner before layout (ideal clocks, no wire delay): in the run recorded there all seven
        met 500 MHz, the bank by only +9.3 ps (S4 tag write: the MSHR install-line select through the
        shared tag encoder into the 16 ways' tag macros, high fanout); the bank's later figures are
-       in "Bank timing fixes" above. No whole-design synthesis,
-       layout or fast-corner timing with real clocks has run; paths between units are covered only
-       by the 400 ps port budgets. The 727-bit request select of the crossbar and the 32-way selects
-       of the reorder buffer are the wire-delay risks. Only the register block was run outside
-       Gateway. Those figures predate the current RTL (not rerun).
+       in "Bank timing fixes" above. Those figures predate the current RTL (not rerun), and only
+       the register block was run outside Gateway. The Controller whole top was synthesized and
+       timed (``make synth SYNTH_TOPS=controller``, RTL of commit ``0859549``: setup at ``WC``,
+       hold at ``BC``, ideal clocks, no wire delay; "Controller whole top" above), so its paths
+       between units are timed there before layout; the Gateway whole top was not synthesized on
+       the present RTL. Layout with real clocks ran unit by unit only (``make pnr``: ``maint``
+       routed and timed at ``WC`` and ``BC``, ``pf`` routed with setup missed; ``xbar``,
+       ``mem_mgr`` and ``regs`` unfinished; "``make pnr``" above); no whole top is laid out, so
+       wire delay and clock skew between units are timed nowhere, and in the unit layouts the
+       paths between units are bounded by the port budgets of ``synthesis.rst``,
+       "Constraints". The 727-bit request select of the crossbar and the 32-way selects of the
+       reorder buffer are the wire-delay risks.
    * - QoS test (``qos_share``)
      - Measures the share with reads only: no setting saturates the bank with writes (a port
        holds one waiting write per bank, so a write share is capped by the front end, not by the
@@ -986,8 +891,7 @@ Weaknesses found by review, probes or measurement
        which a tag write lands no FILL or scrub step, and no request of another set than the
        written one, is issued at S1. A bit upset in the
        array between an operation's tag read of that set and its tag write is overwritten by that
-       write (``bank.rst``, "Tag word read-modify-write"). The data macros' address register is
-       not replicated per macro column in the RTL (the flow's buffering drives the fanout).
+       write (``bank.rst``, "Tag word read-modify-write").
    * - Bank
      - After reset the banks are not ready for ``Sets * Ways + 1`` cycles (4,097 on Gateway):
        the reset sweep clears tag and data arrays one (set, way) per cycle.
@@ -1092,12 +996,15 @@ Weaknesses found by review, probes or measurement
        test's stimulus; the models now fill from a generator of their own
        (``axl_pkg::sim_ram_seed``), which changed the stimulus of every test once.
    * - Timing, paths of the whole top
-     - The Controller whole top of this release is synthesized and timed (``make synth``, above):
-       every path of Controller, including the critical-beat decision, the CRIT operation's
-       S1-to-S4 entry, the manager's accept-register bypass, the S3 range compare and the
-       exclusive slot room check, has at least +103.7 ps of setup slack at ``WC`` before layout.
-       On Gateway these paths are timed only in the per-unit runs of the units' documents, not on
-       the whole top of this RTL.
+     - The Controller whole top is synthesized and timed (``make synth SYNTH_TOPS=controller``,
+       RTL of commit ``0859549``, "Controller whole top" above): setup at ``WC`` before layout
+       is missed, -274.9 ps at worst (52 endpoints, the fill beat register into the MSHR file's
+       ``bbyp_valid_q``). The slack of the critical-beat decision, the CRIT operation's S1-to-S4
+       entry, the manager's accept-register bypass, the S3 range compare and the exclusive slot
+       room check is not recorded path by path for that run (the per-unit worst slacks are in
+       ``synthesis.rst``, "Results of this version, Controller"). On Gateway these paths are
+       timed only in the per-unit runs of the units' documents, not on the whole top of the
+       present RTL.
    * - Crossbar with one bank, request ready
      - With one bank no queue is built (``xbar.rst``, "Queues per requester and bank"), so a
        requester's ``req_ready_o`` is the bank arbiter's take: a path from the bank's request
@@ -1193,7 +1100,7 @@ Weaknesses found by review, probes or measurement
    * - Build, optimization level of the models
      - The testbench models compile at ``-O1`` (``VL_TB_OPT``, Verilator's default is ``-Os``).
        Measured on the Controller testbench with coverage, the two builds side by side on the
-       same shared machine: the C++ step took 305 s at ``-O1`` against 936 s at ``-Os``, and
+       same 8-core, 23 GB machine: the C++ step took 305 s at ``-O1`` against 936 s at ``-Os``, and
        ``random``, ``perf_miss_bw``, ``smoke`` and ``perf_prefetch`` (seed 1) took 10, 5, 1 and
        2 s against 11, 6, 0 and 2 s. The longer Gateway runs were not compared at the two
        levels.
@@ -1208,7 +1115,7 @@ Weaknesses found by review, probes or measurement
        ``test_plan.rst``, "CI time"). Measured on Controller only; the other configurations'
        builds were not measured with groups. A group of small files is one compile: a change in
        one of them recompiles its group (a test-bug row on a test class), about 10 CPU s at
-       ``-O1``. Many large compiles side by side need memory: on the shared 23 GB machine free
+       ``-O1``. Many large compiles side by side need memory: on the 8-core, 23 GB machine free
        memory reached zero during the clean-clone run of the previous release (other builds
        beside it).
    * - Build recipe and ``make -n``
@@ -1216,8 +1123,9 @@ Weaknesses found by review, probes or measurement
        (so that it shares the job slots), and make runs such a recipe line even under ``-n``:
        ``make -n test`` runs Verilator and the C++ compiles of every stale build.
    * - Wall-clock limit of a run
-     - ``TEST_TIMEOUT`` (900 s) is wall-clock time: on a heavily shared machine (load average 50
-       on 8 cores seen here) a long run can reach it without any fault, and the run fails.
+     - ``TEST_TIMEOUT`` (900 s) is wall-clock time: on a heavily loaded machine (a load average
+       of 50 on 8 cores, for example) a long run can reach it without any fault, and the run
+       fails.
 
 Coverage below target
 ---------------------
@@ -1308,7 +1216,7 @@ added here.
      - Hits (all runs of the configuration) and reason
    * - ``wb_uncorr gateway``
      - 42 in the last full ``make coverage`` (``coverage.rst``, "Measured figures"; not run
-       again here): ``race_uncorr`` runs 40 lines per seed and one seed per configuration, and
+       again since): ``race_uncorr`` runs 40 lines per seed and one seed per configuration, and
        no other test finds an uncorrectable error on a dirty victim.
    * - ``wb_uncorr controller``
      - 43: as ``wb_uncorr gateway``.
