@@ -592,7 +592,8 @@ Read-miss latency
 Gateway, unloaded, a line read (four 128-bit port beats, ``need_words`` all ones) to a line that
 misses, with the 100-cycle memory model of ``gateway/perf_miss_latency`` (the DRAM model presents
 the first R beat 100 cycles after its AR handshake, then one beat per cycle). Counted as above.
-The specification allows the memory latency plus 16 cycles, 116 here.
+The project's target is the memory latency plus 16 cycles, 116 here (the specification states
+none; ``test_plan.rst``, "Performance tests", gives the target and its reason).
 
 .. list-table::
    :header-rows: 1

@@ -555,9 +555,9 @@ What was run
 Prefetch target analysis
 ------------------------
 
-The target (specification section 4): with eight concurrent ascending streams, at least 90% of
-demand reads hit after each stream's first four lines, on Gateway. A read counts as a hit only
-when its line is resident.
+The target (the specification's prefetch target, among its performance targets on Gateway): with
+eight concurrent ascending streams, at least 90% of demand reads hit after each stream's first
+four lines. A read counts as a hit only when its line is resident.
 
 Demand rate of the analysis
   Each of the eight streams reads one new line every ``T = 32`` cycles (eight lines per 32

@@ -45,6 +45,57 @@ The hold figures are pre-layout with ideal clocks: they say that no flop-to-flop
 flop-to-macro path is shorter than its hold time without clock skew, and nothing about the
 routed design. The setup figures are the ones that say whether a unit's logic fits its cycle.
 
+Sign-off targets
+----------------
+
+The specification's sign-off: ``make pnr`` lays out the smallest shipped configuration
+(Controller) whole or, past 40,000 cells, unit by unit, to every net routed, no router DRC
+violation and no negative setup or hold slack at the slow and fast corners, at the stated clocks
+and with delays on all ports; the main configuration (Gateway) is synthesized and timed (``make
+synth``). The specification states no cell count, area ratio or slack margin before layout; the
+project's targets below add them. The figures of this document are compared against this table
+where they name a target; a target is not changed after a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Target
+     - Value
+     - Reason
+   * - Cells per unit instance, Controller (``make synth``, per-unit table)
+     - at most 40,000
+     - The specification's layout rule: past 40,000 cells the layout goes unit by unit, so each
+       unit is laid out alone and must itself fit one layout run (``make pnr`` takes only the
+       units under it, section "Layout").
+   * - Cells of the whole top, Controller (``make synth``)
+     - at most 60,000
+     - Keeps the logic of the smallest part below its storage: at the mean cell area of the
+       Controller runs (about 0.14 um2, 27,112 um2 for 189,502 cells on the RTL of commit
+       ``0859549``) 60,000 cells are about 8,600 um2 of standard cells, under half of the
+       18,344 um2 of its macros (16 KiB of data, tags and queues).
+   * - Cells of the whole top, Gateway (``make synth``)
+     - at most 400,000
+     - The same bound scaled to Gateway's logic: four banks of four times the MSHRs, four ports
+       of twice the width and two manager ports against Controller's one bank, two ports and one
+       manager port, about seven times Controller's 60,000; about 57,000 um2 at the same mean
+       cell area, an eighth of Gateway's 450,450 um2 of macros.
+   * - Standard-cell area of the whole top, Gateway
+     - at most a third of the macro area
+     - A cache's area is its arrays: logic above a third of the macro area means storage left
+       in flops or control repeated per entry, which the coding standard's rule of RAMs behind
+       the technology wrappers is meant to avoid.
+   * - Setup slack at ``WC`` before layout, every register-to-register and macro path
+     - at least +200 ps
+     - 10% of the 2 ns period of ``clk_i`` kept for what synthesis before layout does not see:
+       wire delay, clock skew and the buffering and resizing of high-fanout nets, so that the
+       layout's own sign-off (no negative slack) can be met without relaxing the clock. The
+       same +200 ps is the setup goal of the routed units (``make pnr``), marked in its table.
+   * - Hold slack at ``BC``
+     - no negative slack after layout
+     - The specification's; before layout, with ideal clocks and no hold repair, the figure is
+       reported and has no target.
+
 Files
 -----
 
@@ -102,26 +153,26 @@ endpoint among them shows ``>`` and the slack of the last one. Two named paths c
 macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoint, and
 ``macro_wr`` from any register into the macros' input pins.
 
-Results of this release, Controller
+Results of this version, Controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make BUILD=build/lead synth SYNTH_TOPS=controller NUM_CORES=2`` on the RTL of commit
-``0859549`` with the present constraints (section "Constraints"), on the shared machine (4,154 s
-of synthesis): 189,502 cells (32,062 flops, 108 macros), 27,112 um2 of standard cells and
-18,344 um2 of macros; worst setup -274.9 ps (52 endpoints, TNS -5,673.1 ps), from
+``make BUILD=<dir> synth SYNTH_TOPS=controller NUM_CORES=2`` on the RTL of commit ``0859549`` with
+the present constraints (section "Constraints"), on an 8-core, 23 GB machine (4,154 s of
+synthesis): 189,502 cells (32,062 flops, 108 macros), 27,112 um2 of standard cells and 18,344 um2
+of macros; worst setup -274.9 ps (52 endpoints, TNS -5,673.1 ps), from
 ``gen_mem[0].u_mem_mgr.u_fill.u_beat_data.q_o[133]`` into
-``gen_bank[0].u_bank/u_mshr/bbyp_valid_q`` (8 logic levels); macro read paths +194.9 ps; hold
-at the fast corner -9.2 ps (the input
-``s_axi_arlen_i`` straight into the AR queue macro's ``wdata_in`` under the 32 ps minimum input
-delay), register to register -2.3 ps. Per instance: bank 66,940 cells (-274.9 ps), port front
-ends 43,697 (+136.0 ps) and 44,145 (+245.5 ps), register block 9,884, crossbar 7,996, prefetcher
-7,723, maintenance engine 3,969, memory-side manager 3,353 (all positive). The target exits with
-an error, as it does on any negative setup slack. ``make gatesim-xreset`` on that netlist passed
-(18 control outputs known in each of 2,000 cycles after reset, Icarus run 146 s), and ``make
-gatesim-xreset-bug`` on it reported ``CAUGHT: s_axi_bvalid_o[0] unknown after reset``. The figures
-below in this section are of the RTL of commit ``036b452`` and the earlier constraints.
+``gen_bank[0].u_bank/u_mshr/bbyp_valid_q`` (8 logic levels); macro read paths +194.9 ps; hold at
+the fast corner -9.2 ps (the input ``s_axi_arlen_i`` straight into the AR queue macro's
+``wdata_in`` under the 32 ps minimum input delay), register to register -2.3 ps. Per instance:
+bank 66,940 cells (-274.9 ps), port front ends 43,697 (+136.0 ps) and 44,145 (+245.5 ps), register
+block 9,884, crossbar 7,996, prefetcher 7,723, maintenance engine 3,969, memory-side manager 3,353
+(all positive). The target exits with an error, as it does on any negative setup slack. ``make
+gatesim-xreset`` on that netlist passed (18 control outputs known in each of 2,000 cycles after
+reset, Icarus run 146 s), and ``make gatesim-xreset-bug`` on it reported ``CAUGHT:
+s_axi_bvalid_o[0] unknown after reset``. The figures below in this section are of the RTL of
+commit ``036b452`` and the earlier constraints.
 
-``make BUILD=build/pnr synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d
+``make BUILD=<dir> synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d
 syn/top``), 2026-12-20, on the RTL of commit ``036b452`` (the MSHR fill data and the write-back
 data in RAM, clock gates per register group, no per-byte gates). Flow settings of
 ``syn/flow.mk``: hierarchy kept, hierarchical optimization (``SYNTH_OPT_HIER``), ``OPENROAD_CLKGATE``
@@ -267,19 +318,19 @@ Worst paths:
   ``addr_in`` (the macro's 50 ps hold); 1,858 failing hold endpoints, TNS -2,972.4 ps, in the
   bank and the front ends (-1.9 ps); every other unit at least +29.2 ps.
 
-Against the specification's sign-off targets: 220,278 cells against at most 60,000 (missed,
-3.7 times; 229,535 in the previous run on the RTL of commit ``48ff4be`` and 409,582 in the first
-attempt); every unit instance at most 40,000 cells: the bank (68,940) and both front ends
-(55,413 and 55,041) are over, the others meet it (crossbar 14,549, register block 9,959,
-prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419); setup slack at least
-200 ps on every register-to-register and macro path: missed, -913.2 ps (register to register
-and worst) and -377.6 ps (macro write), both on the MSHR's refill byte enables, +216.0 ps at
-the next endpoint (+167.1 ps in the previous run); hold at ``BC``: not met before layout
-(-2.3 ps). The largest parts: per front end about 55,000 cells (8,330 flops: the reorder
-buffer's slot attributes, ordering matrix and bypass candidates, the write assembler and
-response tables), the bank 68,940 (11,237 flops), the crossbar 14,549.
+Against the sign-off targets (section "Sign-off targets"): 220,278 cells against at most 60,000
+(missed, 3.7 times; 229,535 in the previous run on the RTL of commit ``48ff4be`` and 409,582 in
+the first attempt); every unit instance at most 40,000 cells: the bank (68,940) and both front
+ends (55,413 and 55,041) are over, the others meet it (crossbar 14,549, register block 9,959,
+prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419); setup slack at least 200
+ps on every register-to-register and macro path: missed, -913.2 ps (register to register and
+worst) and -377.6 ps (macro write), both on the MSHR's refill byte enables, +216.0 ps at the next
+endpoint (+167.1 ps in the previous run); hold at ``BC``: not met before layout (-2.3 ps). The
+largest parts: per front end about 55,000 cells (8,330 flops: the reorder buffer's slot
+attributes, ordering matrix and bypass candidates, the write assembler and response tables), the
+bank 68,940 (11,237 flops), the crossbar 14,549.
 
-Results of this release, Gateway
+Results of this version, Gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Not measured on this release's RTL. The first run of ``make synth SYNTH_TOPS=gateway`` on a
@@ -509,16 +560,15 @@ Worst paths:
   ``u_sync_req.sync_q`` and ``u_sync_ack.sync_q`` of both handshake cells, and their
   ``dst_data_o`` registers.
 
-Against the specification's sign-off targets: the Controller whole top is at 409,582 cells
-against at most 60,000 (missed, by 6.8 times); setup slack at least 200 ps at ``WC`` on every
-register-to-register and macro path: the macro paths meet it (+518.7 ps), the register paths
-do not (-176.4 ps in the front end; the other units' worst register paths are above +259 ps);
-hold at ``BC``: not met before layout (-1.3 ps, above). The largest parts of the cell count
-are the bank's four tag ways as two-port flop arrays (14,397 cells each), its request queue and
-response queue (``u_front``, 17,939; ``u_rspq``, 16,898), its MSHR file (18,247) and write
-merge buffer (11,721); per front end the reorder buffer's slot control (about 22,400), the AR
-queue (14,283) and the write request queue (6,496); the crossbar's response stages (4,666
-each).
+Against the sign-off targets (section "Sign-off targets"): the Controller whole top is at 409,582
+cells against at most 60,000 (missed, by 6.8 times); setup slack at least 200 ps at ``WC`` on
+every register-to-register and macro path: the macro paths meet it (+518.7 ps), the register paths
+do not (-176.4 ps in the front end; the other units' worst register paths are above +259 ps); hold
+at ``BC``: not met before layout (-1.3 ps, above). The largest parts of the cell count are the
+bank's four tag ways as two-port flop arrays (14,397 cells each), its request queue and response
+queue (``u_front``, 17,939; ``u_rspq``, 16,898), its MSHR file (18,247) and write merge buffer
+(11,721); per front end the reorder buffer's slot control (about 22,400), the AR queue (14,283)
+and the write request queue (6,496); the crossbar's response stages (4,666 each).
 
 Results, Gateway (earlier RTL)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -708,12 +758,12 @@ through the way compare into the exclusive reservation table ``u_excl/valid_q`` 
 ``line_q``, and into the wait table ``u_wait``), -124.9 ps in bank 3; the prefetcher's training
 table (``u_train/u_valid_q`` into ``u_train/table_o``), -120.2 ps.
 
-Macros: per bank 30 ``fakeram7_2048x39`` (data) and 32 ``fakeram7_256x32`` (tags); per front
-end 12 ``fakeregfile_32x46`` (reorder buffer). Against the sign-off targets: 1,818,832 cells
-against at most 400,000 (missed, 4.5 times); standard-cell area 249,930 um2 against at most a
-third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least +200 ps: missed on
-register paths (-277.4 ps in the front ends, -124.9 ps in the banks, -120.2 ps in the
-prefetcher), met on the macro paths (+328.2 ps); hold at ``BC``: not met before layout
+Macros: per bank 30 ``fakeram7_2048x39`` (data) and 32 ``fakeram7_256x32`` (tags); per front end
+12 ``fakeregfile_32x46`` (reorder buffer). Against the sign-off targets (section "Sign-off
+targets"): 1,818,832 cells against at most 400,000 (missed, 4.5 times); standard-cell area 249,930
+um2 against at most a third of the macro area, 150,150 um2 (missed: 0.55 of it); setup at least
++200 ps: missed on register paths (-277.4 ps in the front ends, -124.9 ps in the banks, -120.2 ps
+in the prefetcher), met on the macro paths (+328.2 ps); hold at ``BC``: not met before layout
 (-1.3 ps on the reorder buffers' macro write data, above).
 
 Units and configuration

@@ -217,6 +217,9 @@ file and counts the exact event; every run prints the counts as ``RACE EVENTS`` 
 in a shipped configuration (Gateway, Controller; race 1 counts ``victim_remiss`` and
 ``victim_remiss_wb`` together) unless ``known_issues.rst`` lists that race and configuration in
 its section "Races below target" (``dv/scripts/coverage.sh``, ``coverage.rst``).
+The count of 100 is the project's target: the specification asks the environment to exercise
+the races and names no count; 100 hits over a configuration's runs make a race part of the
+regular stimulus rather than a corner that one seed reaches.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +330,40 @@ there. A data mismatch fails the test as always.
   once with port 0 idle and once while port 0 issues, to lines of bank 0 that are not
   resident, atomic misses, stores to lines whose read miss is in flight and more misses than
   bank 0 has MSHRs; the figure is the ratio of the two hit bandwidths; target >= 0.95.
+
+Targets. The specification's Gateway targets: read-hit latency at most 9 cycles
+(``perf_hit_latency``), hit bandwidth at least 3.4 of 4 beats per cycle (``perf_hit_bw``), miss
+bandwidth at least 0.9 beats per cycle per manager port with a 100-cycle memory
+(``perf_miss_bw``), prefetch at least 90% of demand reads hitting after each stream's first four
+lines with eight ascending streams (``perf_prefetch``, and ``perf_prefetch_cross`` on streams
+that start anywhere in a page), atomics one per four cycles after the first
+(``perf_atomic``). The project adds the targets below, which the specification does not state;
+a target is not changed after a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Test
+     - Target
+     - Reason
+   * - ``perf_hit_under_miss``
+     - at least 0.95
+     - The specification's cache is non-blocking: misses, atomic misses, stores behind misses
+       and more misses than MSHRs on one port must not stall the other ports' hits; 0.95 of
+       their bandwidth with that port idle leaves room for the bank cycles the misses' refills
+       and installs take.
+   * - ``perf_miss_latency``
+     - at most the memory latency + 16 cycles (116)
+     - Bounds the cache's own cycles on a miss: the miss-bandwidth argument
+       (``architecture.rst``, "Throughput arguments") counts about 20 cycles of cache and
+       manager latency per refill beside the memory's 100, and 16 keeps the read path inside
+       that.
+   * - ``perf_miss_bw_dirty``
+     - at least 0.9 beats per cycle per manager port
+     - The specification's miss bandwidth with every victim dirty, so that the write-backs share
+       the manager ports with the refills: a miss stream that evicts dirty lines must not lose
+       the read bandwidth.
 
 Stimulus of the random tests
 ----------------------------
@@ -1495,18 +1532,21 @@ with the verdict (the release table's rule has acted on no Gateway run yet).
 CI time
 -------
 
-Target (specification): ``.ci/run`` from a clean clone with an empty HOME in at most 30 minutes
-on 8 cores and at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or
-test-bug tables removed and no test shortened below what its check needs.
+Targets: ``.ci/run`` from a clean clone with an empty HOME in at most 30 minutes on 8 cores and
+at most 100 minutes on 2 cores, with no check dropped, no row of the mutant or test-bug tables
+removed and no test shortened below what its check needs. The specification aims CI at half an
+hour once every unit runs at the top level and names no machine; the project takes the half hour
+on 8 cores, the build machine of these runs, and adds the 2-core target, so that a clean clone
+also runs its CI on a small build machine or CI runner within a bounded time.
 
-Measured on this release: a clean clone of main with an empty HOME on the 8-core machine with
-nothing else running, started 07:09 UTC on 2026-12-20 (``git clone <repo> /tmp/ci-run2 && cd
-/tmp/ci-run2 && HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run``), the compiler cache empty:
-**2,378 s (39.6 minutes) on 8 cores, all seven steps passed, 17,829 CPU s** (user 16,630 s and
-system 1,199 s by ``time``; 749% of a core on average; largest process 3.7 GB). The 30-minute
-target is missed. The 2-core time was not measured; the CPU seconds bound it from below at
-8,915 s (149 minutes) on 2 cores, so the 100-minute target is missed too. The steps (wall time,
-CPU s, side by side):
+Measured on this release: a clean clone of main (its RTL that of commit ``682942b``) with an empty
+HOME on the 8-core machine with nothing else running, started 07:09 UTC on 2026-12-20 (``git clone
+<repo> /tmp/ci-run2 && cd /tmp/ci-run2 && HOME=$(mktemp -d) /usr/bin/time -v bash .ci/run``), the
+compiler cache empty: **2,378 s (39.6 minutes) on 8 cores, all seven steps passed, 17,829 CPU s**
+(user 16,630 s and system 1,199 s by ``time``; 749% of a core on average; largest process 3.7 GB).
+The 30-minute target is missed. The 2-core time was not measured; the CPU seconds bound it from
+below at 8,915 s (149 minutes) on 2 cores, so the 100-minute target is missed too. The steps (wall
+time, CPU s, side by side):
 
 .. list-table::
    :header-rows: 1
