@@ -78,6 +78,8 @@ LINT_UNITS := $(foreach m,$(COMMON_CELLS),$(m):rtl/common/common.f)
 LINT_UNITS += axl_port_fe:rtl/fe/fe.f axl_xbar:rtl/xbar/xbar.f axl_bank:rtl/bank/bank.f \
     axl_pf:rtl/pf/pf.f axl_maint:rtl/maint/maint.f axl_mem_mgr:rtl/mem/mem.f \
     axl_regs:rtl/regs/regs.f axl_lpf:rtl/lpf/lpf.f
+# The design units linted as their own top (make help).
+LINT_DESIGN_UNITS = $(filter-out $(COMMON_CELLS),$(foreach u,$(LINT_UNITS),$(call unit_mod,$(u))))
 # The clock gate is a black box in Yosys elaboration: there is nothing to elaborate.
 ELAB_EXCLUDE := axl_clk_gate
 ELAB_UNITS := $(filter-out $(addsuffix :%,$(ELAB_EXCLUDE)),$(LINT_UNITS))
@@ -93,7 +95,11 @@ list_of = $(call unit_list,$(filter $(1):%,$(LINT_UNITS)))
 help:
 	@echo "Targets:"
 	@echo "  lint   Verilator -Wall and slang -Weverything on each configuration of $(TOP)"
-	@echo "         and on every common cell as its own top; Verible format and syntax check"
+	@echo "         ($(CONFIGS)); each as its own top, every common cell of rtl/common and,"
+	@echo "         with Gateway parameters, $(wordlist 1,4,$(LINT_DESIGN_UNITS))"
+	@echo "         $(wordlist 5,99,$(LINT_DESIGN_UNITS)) (their submodules inside"
+	@echo "         them); Verible format and syntax check of the SystemVerilog; the C of sw/,"
+	@echo "         the generated register files and the signal table of doc/integration.rst"
 	@echo "  test   unit tests and top-level tests of every configuration ($(CONFIGS)) and of"
 	@echo "         the test-only ones ($(TEST_CONFIGS); built by test only, not by lint or elab)"
 	@echo "  elab   Yosys read_slang elaboration and structural checks, slang fault checks"

@@ -1,10 +1,11 @@
 Integration guide
 =================
 
-This guide is for the SoC integrator of Axial-L2C release 1.0: what the block does and where it
-sits, its parameters, the attributes of its interfaces, every signal, clocks and resets, the
+This guide is for the SoC integrator of this version of Axial-L2C, a pre-release (it does not
+yet pass the layout sign-off, ``doc/known_issues.rst``): what the block does and where it sits,
+its parameters, the attributes of its interfaces, every signal, clocks and resets, the
 constraints, the SRAM macros, test, the programmers' sequences, error handling and what has been
-verified. The register map is in the register document; the architecture specification and the
+run. The register map is in the register document; the architecture specification and the
 unit documents define the behaviour this guide summarizes.
 
 .. contents::
@@ -398,7 +399,7 @@ sign-off assumed for these paths and must time them again.
 The block's own sign-off constraints are ``syn/constraints.sdc`` (20% of each period outside
 each top-level port, the same minimum delays, exceptions per clock pair); they are not meant for
 reuse in an SoC. The template was run in OpenSTA on a small hand-written netlist with the
-block's crossing cell names, not on a synthesized netlist of this release
+block's crossing cell names, not on a synthesized netlist of this version
 (``doc/known_issues.rst``). On that netlist the delays set on the instance's hierarchical pins
 did not start or end any timing path in OpenSTA 3.1.0 (no warning either): in a flat timing
 run of the SoC the paths through the block's ports are timed from flop to flop across the
@@ -409,7 +410,7 @@ SRAM macros
 
 ``make macros`` elaborates each shipped configuration as the layout flow reads it (``SYNTHESIS``,
 ``AXL_ASAP7``) and counts the platform macros its wrappers instantiate
-(``$(BUILD)/macros/<cfg>.txt``). On this release's RTL (``make macros``, all three
+(``$(BUILD)/macros/<cfg>.txt``). On this version's RTL (``make macros``, all three
 configurations; the smoke point takes 197):
 
 .. list-table::
@@ -550,10 +551,11 @@ integrator has to provide; the register document's steps, field names and bit po
 the reference.
 
 Initialization
-  After both resets: check ``ID`` and ``VERSION`` (major version 1: release 1.0), read the geometry from
-  ``CONFIG0`` and ``CONFIG1``, program the hash, the partition masks, the scrub interval and the
-  prefetch and write-back attributes while the cache is still empty, clear the status registers
-  and enable the interrupts the system handles (register document, "Initialization").
+  After both resets: check ``ID`` and ``VERSION`` (major version 1: register map version 1.0),
+  read the geometry from ``CONFIG0`` and ``CONFIG1``, program the hash, the partition masks, the
+  scrub interval and the prefetch and write-back attributes while the cache is still empty,
+  clear the status registers and enable the interrupts the system handles (register document,
+  "Initialization").
   ``HASH_MASKn`` may change only while the cache holds no valid line.
 
 Scratchpad split
@@ -638,7 +640,7 @@ carries poison on these signals and never creates it there (memory-side manager 
 Verification summary
 --------------------
 
-What was run for this release, by target (figures in ``doc/test_plan.rst``,
+What was run on this version, by target (figures in ``doc/test_plan.rst``,
 ``doc/coverage.rst`` and ``doc/known_issues.rst``):
 
 - ``make test``: parameter checks (``dv/tests/cases/cfg_checks.list``), unit tests and the

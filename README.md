@@ -5,7 +5,8 @@ written in SystemVerilog. It sits between the L1 caches, DMA engines and acceler
 and the DRAM controller: up to four AXI4 subordinate ports toward the requesters, one or two
 AXI4 manager ports toward memory, an APB4 register port in its own clock domain, and level
 interrupts for errors and maintenance completion. One parameterized RTL source serves the two
-shipped configurations, `gateway` and `controller`; a third point, `smoke`, is used in test.
+shipped configurations, `gateway` and `controller`; a third point, `smoke`, is linted,
+elaborated and tested beside them.
 
 ```
    AXI4 subordinate ports (1..4)                          APB4 (pclk_i)
@@ -89,7 +90,8 @@ shipped configurations, `gateway` and `controller`; a third point, `smoke`, is u
   `doc/registers.rst` and an IP-XACT export are generated from it with PeakRDL; eight 48-bit
   performance counters with event, port and partition filters and per-partition occupancy; a
   small driver (32-bit register accesses only) and an error-handling example in `sw/`, both run
-  inside the top-level testbench by the test `sw_driver`; register map release 1.0.
+  inside the top-level testbench by the test `sw_driver`; register map version 1.0 (register
+  `VERSION`).
 - Integration kit (`doc/integration.rst`): parameters and cross rules, interface attributes, a
   signal table checked against the top level, clocks and resets, an SDC template
   (`syn/integration.sdc`), the SRAM macro list per configuration (`make macros`) and an IP-XACT
@@ -108,7 +110,7 @@ What is not built, what misses its target and which weaknesses are known is list
 
 ## Configurations
 
-| Parameter | Gateway | Controller | Smoke (test only) |
+| Parameter | Gateway | Controller | Smoke (test point) |
 |---|---|---|---|
 | Capacity | 1 MiB | 16 KiB | 64 KiB |
 | Banks x ways | 4 x 16 | 1 x 4 | 2 x 8 |
@@ -118,40 +120,50 @@ What is not built, what misses its target and which weaknesses are known is list
 | Prefetch streams / line budget | 16 / 64 | 2 / 8 | 4 / 16 |
 | Partitions | 8 | 2 | 4 |
 
-Line size is 64 bytes. The parameter sets are in `cfg.mk`; `doc/integration.rst` gives the
-parameters, clocks, resets and ports for integration.
+Line size is 64 bytes. The parameter sets are in `cfg.mk`: the smoke point is in `CONFIGS` with
+the two shipped configurations, so `make lint`, `make elab` and `make test` cover all three; the
+test-only points `spm2k` and `bank1m` (`TEST_CONFIGS`) are built by `make test` alone.
+`doc/integration.rst` gives the parameters, clocks, resets and ports for integration.
 
 ## Measured results
 
-Gateway, seed 1 unless a row says otherwise, from the performance tests of `make test` in a
-clean-clone `.ci/run` of the RTL handed over (commit `0859549`, on the shared machine; the
-commits after it change documents, the `sw_driver` test with its DPI bridge and the IP-XACT
-file list only)
-(`dv/tests/axl_test_perf_*.svh`; each prints one `PERF` line in its log under
-`build/test/gateway/`):
+This is a pre-release version: a release also passes `make pnr` (the Controller layout, unit by
+unit), which this version does not yet (below; `doc/known_issues.rst`).
 
-| Figure | Specification | Measured | Test |
+Gateway, seed 1, from the performance tests of `make test` (`dv/tests/axl_test_perf_*.svh`; each
+prints one `PERF` line in its log under `build/test/gateway/`) in the clean-clone `.ci/run` of
+`doc/test_plan.rst`, "CI time" (an 8-core, 23 GB machine; RTL of commit `682942b`), except the two
+prefetch rows, which are of the RTL of commit `0859549` (`make BUILD=<dir>
+<dir>/test/gateway/<test>.<seed>.res`; `doc/pf.rst`, "Measured results"). The other rows were not
+measured again on the RTL changes after `682942b` (the bank's full-line write and injection
+changes, the prefetcher's run-ahead into the next page, its donor floor and, after `0859549`, its
+registered PMU strobe). Targets: the specification's, except those marked (project), which
+`doc/test_plan.rst`, "Performance tests", gives with their reasons.
+
+| Figure | Target | Measured | Test |
 |---|---|---|---|
 | Read-hit latency, unloaded, AR handshake to first R beat | at most 9 cycles | 7 cycles (8 to the first R handshake) | `perf_hit_latency` |
 | Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.995 | `perf_hit_bw` |
 | Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
-| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
-| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its first R beat comes within 12 cycles of its AR | at least 90% | seeds 1, 2, 3: 90.6%, 90.8%, **89.0% (missed at seed 3)**; seeds 4 to 8 (run by hand): 91.9% to 93.3% | `perf_prefetch_cross` |
-| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% | 99.2% | `perf_hit_under_miss` |
-| Unloaded read miss, AR handshake to first R handshake | memory latency + 16 = 116 cycles | 115 cycles | `perf_miss_latency` |
-| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle | 0.958 | `perf_miss_bw_dirty` |
+| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% (92.3% in the clean-clone run of `682942b`, whose test began every stream at its page's first line, before the run-ahead and the donor floor) | `perf_prefetch` |
+| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its first R beat comes within 12 cycles of its AR | at least 90% | seeds 1, 2, 3: 90.6%, 90.8%, **89.0% (missed at seed 3)**; seeds 4 to 8 (in no list; run with `dv/scripts/run_test.sh` on the built Gateway binary): 91.9% to 93.3% | `perf_prefetch_cross` |
+| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% (project) | 99.2% | `perf_hit_under_miss` |
+| Unloaded read miss, AR handshake to first R handshake | at most memory latency + 16 = 116 cycles (project) | 115 cycles | `perf_miss_latency` |
+| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle (project) | 0.958 | `perf_miss_bw_dirty` |
 
 `perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
-cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the prefetch figures over stream counts, rates, lengths, placement,
-direction and stride on all three configurations (`doc/pf.rst`, `doc/known_issues.rst`).
-`make synth SYNTH_TOPS=controller` (whole top level, ASAP7, stock OpenROAD flow synthesis and
-OpenSTA, before layout: setup at the slow corner, hold at the fast corner, with the port
-constraints of `syn/constraints.sdc`; `doc/synthesis.rst`, "Results of this release,
-Controller"), run on the RTL of commit `0859549` (the RTL handed over; 4,154 s of synthesis on
-the shared machine); the target exits with an error because setup is missed:
+cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the
+prefetch figures over stream counts, rates, lengths, placement, direction and stride on all three
+configurations (`doc/pf.rst`, `doc/known_issues.rst`). `make synth SYNTH_TOPS=controller` (whole
+top level, ASAP7, stock OpenROAD flow synthesis and OpenSTA, before layout: setup at the slow
+corner, hold at the fast corner, with the port constraints of `syn/constraints.sdc`;
+`doc/synthesis.rst`, "Results of this version, Controller"), run on the RTL of commit `0859549`
+(4,154 s of synthesis on an 8-core, 23 GB machine); the target exits with an error because setup
+is missed. The targets are the project's, with their reasons in `doc/synthesis.rst`, "Sign-off
+targets" (the specification's own sign-off is `make pnr`, below):
 
-| Figure (Controller) | Specification | Measured |
+| Figure (Controller) | Target | Measured |
 |---|---|---|
 | Cells, whole top | at most 60,000 | 189,502 (missed; 32,062 flops, 108 macros) |
 | Cells per unit instance | at most 40,000 | bank 66,940, port front ends 43,697 and 44,145 (missed); register block 9,884, crossbar 7,996, prefetcher 7,723, maintenance engine 3,969, memory-side manager 3,353 |
@@ -161,21 +173,33 @@ the shared machine); the target exits with an error because setup is missed:
 | Hold slack at the fast corner | | -9.2 ps before layout (`s_axi_arlen_i` straight into the AR queue macro's `wdata_in` under the 32 ps minimum input delay); register to register -2.3 ps (macro address registers into the macros' 50 ps hold) |
 
 The Gateway whole top was not synthesized on this RTL (the first attempt, on earlier RTL, gave
-1,818,832 cells against 400,000). `make pnr` (layout of each Controller unit under 40,000 cells,
-stock OpenROAD flow, ASAP7, `doc/synthesis.rst`, "Results of the layout") and `make gatesim`
-(the Controller netlist; "Gate level"), with the present constraints:
+1,818,832 cells against the 400,000 of `doc/synthesis.rst`, "Sign-off targets"). `make pnr`
+(layout of each Controller unit under 40,000 cells, stock OpenROAD flow, ASAP7,
+`doc/synthesis.rst`, "Results of the layout") and `make gatesim` (the Controller netlist; "Gate
+level"), with the present constraints:
 
 | Target | Unit | State |
 |---|---|---|
-| `make pnr PNR_UNITS=maint` | `maint` | routed, filled and timed: 3,746 cells, 524 um2, 12.9% utilisation; setup WNS +257.6 ps at WC, +430.6 ps at BC; hold WNS +38.6 ps at WC, +28.1 ps at BC; 0 DRC violations, 0 unrouted nets; 5,573 s (RTL of this release) |
+| `make pnr PNR_UNITS=maint` | `maint` | routed, filled and timed: 3,746 cells, 524 um2, 12.9% utilisation; setup WNS +257.6 ps at WC, +430.6 ps at BC; hold WNS +38.6 ps at WC, +28.1 ps at BC; 0 DRC violations, 0 unrouted nets; 5,573 s (RTL of commit `40b0fb1`) |
 | `make pnr PNR_UNITS=pf` | `pf` | routed, filled and timed, setup missed: 6,920 cells, 939 um2, 16.9%; setup WNS -483.2 ps at WC (one endpoint: the combinational path `req_ready_i` to `pmu_pf_issued_o`, whose port shares add up to 120% of the period), -439.6 ps at BC; hold +24.4 / +24.7 ps; 0 DRC, 0 unrouted; 6,324 s (prefetcher RTL of commit `e040be6`, before the donor floor) |
 | `make pnr PNR_UNITS=xbar` | `xbar` | missed after two attempts, not routed: clock-tree synthesis hold repair stopped at the flow's buffer limit with -20.3 ps left (-49.8 ps before repair) |
-| `make pnr PNR_UNITS=mem_mgr` | `mem_mgr` | not finished: through clock-tree synthesis and global routing, then killed by the kernel for memory in detailed routing on the shared machine |
-| `make pnr PNR_UNITS=regs` | `regs` | not finished: stopped by the 7,200 s `PNR_TIMEOUT` in detailed routing (2,744 violations after its first pass) on the shared machine |
+| `make pnr PNR_UNITS=mem_mgr` | `mem_mgr` | not finished: through clock-tree synthesis and global routing, then killed by the kernel for memory in detailed routing on an 8-core, 23 GB machine |
+| `make pnr PNR_UNITS=regs` | `regs` | not finished: stopped by the 7,200 s `PNR_TIMEOUT` in detailed routing (2,744 violations after its first pass) on an 8-core, 23 GB machine |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
 | `make gatesim-xreset` | Controller top | passed on the netlist of the `make synth` run above: 18 control outputs known in each of 2,000 cycles after reset |
 | `make gatesim-xreset-bug` | Controller top | the reset check failed as it must on a copy of that netlist with port 0's B valid flop unreset (`s_axi_bvalid_o[0]` unknown in all 2,000 cycles; `doc/test_bugs.rst`) |
 | `make gatesim-test` | Controller top | not run on this RTL (the Verilator step of the earlier 220,278-cell netlist took 86 minutes) |
+
+Known misses (`doc/known_issues.rst`, which gives each with its reason):
+
+| Figure | Target | State |
+|---|---|---|
+| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 2,378 s (39.6 minutes) on 8 cores, missed; 2 cores not measured, at least 149 minutes by the CPU seconds, missed |
+| Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 87.5% on Gateway, 86.4% on Controller ("Coverage below target") |
+| Races of the specification, hits per configuration | 100 (project; `doc/test_plan.rst`, "Races of the specification") | `wb_uncorr` 42 on Gateway, 43 on Controller; `spm_drain_dirty` 20 on Controller ("Races below target") |
+| Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
+| `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out, `xbar` not routed (hold), `mem_mgr` and `regs` unfinished, `pf` setup missed (table above) |
+| `make synth`, Gateway whole top | the specification's: synthesized and timed | not run to a result on this RTL ("Gateway whole top, `make synth`") |
 
 Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
@@ -185,12 +209,24 @@ and `doc/test_plan.rst`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible, GNU make,
-gcc, clang-14 (the register-access check of `sw/`), ccache and Python 3 with venv (the
-register-map check installs the pinned PeakRDL packages of `rtl/regs/requirements.txt` from PyPI
-into a venv under the build folder, so PyPI or a mirror must be reachable). `make tools` checks
-each tool and its version and says what is missing and where to get it. From the repository
-root, either
+The tools of the CI targets are Verilator 5.052 (with its `verilator_coverage`, which `make
+coverage` uses), slang, Yosys with `read_slang`, SymbiYosys with `yosys-abc` (`make formal`), eqy
+(the equivalence row of `make mutants`, `m26` of `dv/mutants/mutants.tsv`), Verible, GNU make,
+gcc, clang-14 (the register-access check of `sw/`), perl (`make coverage`, `make formal`, `make
+mutants`, `make mutants-draw`), ccache and Python 3 with venv (the register-map check installs the
+pinned PeakRDL packages of `rtl/regs/requirements.txt` from PyPI into a venv under the build
+folder, so PyPI or a mirror must be reachable). `make tools` checks Verilator, slang, Yosys with
+`read_slang`, Verible, gcc, clang-14 and Python 3 with venv, and reports SymbiYosys, eqy and
+ccache as optional, each with its version and where to get it; `make formal` and `make coverage`
+check their own tools when they start (`yosys-abc`, `perl`, `verilator_coverage`), and `.ci/run`
+installs perl from Debian. The targets outside CI need more: `make synth`, `make synth-units`,
+`make pnr` and the netlist of `make gatesim` run the OpenROAD flow scripts with the ASAP7
+platform, found through `$FLOW_HOME` (the flow's `Makefile` and `platforms/asap7`), with `yosys`,
+`openroad` and OpenSTA's `sta` on the path; every `make gatesim` target reads the platform's
+standard-cell models under `$FLOW_HOME`, `make gatesim-xreset` and `make gatesim-xreset-bug` run
+Icarus Verilog (`iverilog`, `vvp`) and `make gatesim-test` Verilator; `make pnr` and `make
+gatesim-xreset-bug` also run Python 3 scripts (`syn/pnr/report.py`, `dv/gl/xreset_bug.py`). `make
+tools` does not check these. From the repository root, either
 
     bash .ci/run
 
@@ -216,7 +252,10 @@ and every test of one configuration:
     make JOBS=4 $(sed -e 's/#.*//' dv/tests/tests_controller.list | awk 'NF >= 2 {print "build/test/controller/" $1 "." $2 ".res"}')
 
 - `make lint`: Verilator `-Wall` and slang `-Weverything` on each configuration of the top level
-  and on every unit as its own top, Verible format and syntax check, the C sources in `sw/`
+  (`gateway`, `controller`, `smoke`) and, each as its own top, on every common cell and, with
+  Gateway parameters, on the port front end, crossbar, bank, prefetcher, maintenance engine,
+  memory-side manager, register block and list prefetcher (`LINT_UNITS` of the `Makefile`),
+  Verible format and syntax check of the SystemVerilog, the C sources in `sw/`
   (gcc, and clang-14 for RV32 and Cortex-M0: every register access one aligned 32-bit load or
   store), the signal table of `doc/integration.rst` against the top level's ports, and the check
   that the generated register files and the IP-XACT component `rtl/top/axl_l2c.xml` match
