@@ -170,7 +170,7 @@ AxUSER
   depth), reserved (treated as normal). A partition ID at or above ``NumParts`` is treated as
   partition 0. A port whose requester cannot drive ``AxUSER`` takes both fields from its register
   ``PORT_USERn`` when that register's ``EN`` is set (register document, "Per-port default
-  partition and prefetch hint"); the top level selects them before the port's front end.
+  partition and prefetch hint"); the port's front end selects them at its AW and AR inputs.
 
 AxQOS
   Sets a requester's bandwidth share at each bank of the crossbar: a weighted round gives it

@@ -70,16 +70,14 @@ where they name a target; a target is not changed after a result.
        units under it, section "Layout").
    * - Cells of the whole top, Controller (``make synth``)
      - at most 60,000
-     - Keeps the logic of the smallest part below its storage: at the mean cell area of the
-       Controller runs (about 0.14 um2, 27,112 um2 for 189,502 cells on the RTL of commit
-       ``0859549``) 60,000 cells are about 8,600 um2 of standard cells, under half of the
-       18,344 um2 of its macros (16 KiB of data, tags and queues).
+     - So that the smallest part can be laid out whole: a routed block of about 60,000 cells
+       takes about 18 GB in the flow's detailed router, the most that one layout run can use on a
+       24 GiB machine; past it the layout goes unit by unit.
    * - Cells of the whole top, Gateway (``make synth``)
      - at most 400,000
-     - The same bound scaled to Gateway's logic: four banks of four times the MSHRs, four ports
-       of twice the width and two manager ports against Controller's one bank, two ports and one
-       manager port, about seven times Controller's 60,000; about 57,000 um2 at the same mean
-       cell area, an eighth of Gateway's 450,450 um2 of macros.
+     - A bound on the main configuration's logic, set with the Controller bound: four banks,
+       four ports and two manager ports against one bank, two ports and one manager port, at most
+       about seven times Controller's cells.
    * - Standard-cell area of the whole top, Gateway
      - at most a third of the macro area
      - A cache's area is its arrays: logic above a third of the macro area means storage left

@@ -56,9 +56,9 @@ module axl_port_fe #(
     /* verilator lint_off UNUSEDSIGNAL */
     input axl_pkg::axl_rsp_t rsp_i,  // response
     /* verilator lint_on UNUSEDSIGNAL */
-    // Configuration (only the scratchpad fields concern the front end)
+    // Configuration (the scratchpad fields and this port's AxUSER default concern the front end)
     /* verilator lint_off UNUSEDSIGNAL */
-    input axl_pkg::axl_csr_t csr_i  // scratchpad base/ways
+    input axl_pkg::axl_csr_t csr_i  // scratchpad base/ways, PORT_USER of this port
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -133,6 +133,25 @@ module axl_port_fe #(
   axl_pkg::axl_resp_e amo_ack_resp;
 
   // ---------------------------------------------------------------------------------------------
+  // AxUSER default of this port
+  // ---------------------------------------------------------------------------------------------
+  // A requester that cannot drive AxUSER takes its partition and prefetch hint from PORT_USERn
+  // (registers document, "Per-port default partition and prefetch hint"). The select is here,
+  // inside the unit, so that the AW and AR input paths through it are timed with the unit; the
+  // register value is a flop of the register block, quasi-static.
+  axl_pkg::axl_ax_t aw_in;  // AW payload with the AxUSER default applied
+  axl_pkg::axl_ax_t ar_in;  // AR payload with the AxUSER default applied
+
+  always_comb begin : p_user_default
+    aw_in = aw_i;
+    ar_in = ar_i;
+    if (csr_i.port_user[PortIdx].en) begin
+      aw_in.user = {csr_i.port_user[PortIdx].hint, csr_i.port_user[PortIdx].part};
+      ar_in.user = {csr_i.port_user[PortIdx].hint, csr_i.port_user[PortIdx].part};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Scratchpad table
   // ---------------------------------------------------------------------------------------------
   axl_fe_spm_map #(
@@ -157,7 +176,7 @@ module axl_port_fe #(
       .test_mode_i     (test_mode_i),
       .ar_valid_i      (ar_valid_i),
       .ar_ready_o      (ar_ready_o),
-      .ar_i            (ar_i),
+      .ar_i            (ar_in),
       .spm_base_i      (csr_i.spm_base),
       .spm_way_i       (spm_way),
       .spm_num_ways_i  (spm_num_ways),
@@ -225,7 +244,7 @@ module axl_port_fe #(
       .test_mode_i      (test_mode_i),
       .aw_valid_i       (aw_valid_i),
       .aw_ready_o       (aw_ready_o),
-      .aw_i             (aw_i),
+      .aw_i             (aw_in),
       .w_valid_i        (w_valid_i),
       .w_ready_o        (w_ready_o),
       .w_data_i         (w_data_i),

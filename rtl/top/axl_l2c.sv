@@ -341,19 +341,11 @@ module axl_l2c #(
 
 
   for (genvar p = 0; p < BuiltPorts; p++) begin : gen_port
-    axl_ax_t                 aw;
-    axl_ax_t                 ar;
-    axl_b_t                  b;
-    axl_r_meta_t             r;
-    logic        [UserW-1:0] aw_user;  // AxUSER of the port, or its register default
-    logic        [UserW-1:0] ar_user;
-
-    // A requester that cannot drive AxUSER takes its partition and prefetch hint from
-    // PORT_USERn (registers document, "Per-port default partition and prefetch hint").
-    assign aw_user = csr.port_user[p].en ? {csr.port_user[p].hint, csr.port_user[p].part} :
-        s_axi_awuser_i[p];
-    assign ar_user = csr.port_user[p].en ? {csr.port_user[p].hint, csr.port_user[p].part} :
-        s_axi_aruser_i[p];
+    axl_ax_t     aw;
+    axl_ax_t     ar;
+    axl_b_t      b;
+    axl_r_meta_t r;
+    // AxUSER passes as the requester drives it; the front end applies PORT_USERn.
 
     assign aw = '{
             id: s_axi_awid_i[p],
@@ -365,7 +357,7 @@ module axl_l2c #(
             cache: s_axi_awcache_i[p],
             prot: s_axi_awprot_i[p],
             qos: s_axi_awqos_i[p],
-            user: aw_user,
+            user: s_axi_awuser_i[p],
             atop: s_axi_awatop_i[p]
         };
 
@@ -379,7 +371,7 @@ module axl_l2c #(
             cache: s_axi_arcache_i[p],
             prot: s_axi_arprot_i[p],
             qos: s_axi_arqos_i[p],
-            user: ar_user,
+            user: s_axi_aruser_i[p],
             atop: '0
         };
 
