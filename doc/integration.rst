@@ -330,15 +330,17 @@ Clocks and resets
 -----------------
 
 ``clk_i``
-  Cache clock: every port but the APB port, the interrupts and the register file itself. The
-  specification's clock is 500 MHz on ASAP7; the project has not closed timing there. Measured
-  with the present port constraints (``synthesis.rst`` and the README): ``make synth
-  SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, the whole Controller top before
+  Cache clock: every port except the APB port (on ``pclk_i``) and the two resets (asynchronous),
+  that is the AXI subordinate and manager ports and the interrupts; inside, every unit, the
+  register block's register file included (only its APB side and the crossings' APB halves run on
+  ``pclk_i``). The specification's clock is 500 MHz on ASAP7; the project has not closed timing
+  there. Measured with the present port constraints (``synthesis.rst`` and the README): ``make
+  synth SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, the whole Controller top before
   layout, missed setup by -274.9 ps (52 endpoints, the memory-side manager's fill beat register
   into the bank's MSHR file) with -9.2 ps of hold at the fast corner; ``make pnr`` laid out
-  ``maint`` to the end (setup +257.6 ps at the slow corner, hold +28.1 ps at the fast corner)
-  and ``pf`` with one path over (-483.2 ps, a combinational port-to-port path); ``xbar``,
-  ``mem_mgr`` and ``regs`` did not finish, and no assembled top level has been laid out.
+  ``maint`` to the end (setup +257.6 ps at the slow corner, hold +28.1 ps at the fast corner) and
+  ``pf`` with one path over (-483.2 ps, a combinational port-to-port path); ``xbar``, ``mem_mgr``
+  and ``regs`` did not finish, and no assembled top level has been laid out.
 ``pclk_i``
   APB clock, 100 MHz in the reference flow, any ratio to ``clk_i`` and any phase. An APB access
   crosses into ``clk_i`` and back (two ``axl_cdc_handshake`` cells), so **``clk_i`` must run for
@@ -349,14 +351,14 @@ Clocks and resets
   Active low, asserted asynchronously, deasserted synchronously inside the block: ``rst_ni`` by
   one ``axl_rst_sync`` on ``clk_i`` (two flops) at the top level, ``presetn_i`` by one on
   ``pclk_i`` in the register block. Width: assertion takes effect without a clock; a reset
-  asserted alone must last longer than three cycles of the other domain's clock, with that
-  clock running, so that the crossings' synchronizers see the request and acknowledge levels
-  fall (register document, "Resets"). Order: assert both together at power-up and release them in either order; the
-  first APB access completes after both are released. ``rst_ni`` alone empties the cache (dirty
-  lines are lost) and aborts every transaction in flight, so the requesters and the memory
-  controller are reset with it. After ``rst_ni`` is released each bank clears its arrays, one
-  (set, way) per cycle: ``Sets * Ways`` cycles (4,096 on Gateway, 256 on Controller); requests
-  wait at the banks meanwhile.
+  asserted alone must last longer than three cycles of the other domain's clock, with that clock
+  running, so that the crossings' synchronizers see the request and acknowledge levels fall
+  (register document, "Resets"). Order: assert both together at power-up and release them in
+  either order; the first APB access completes after both are released. ``rst_ni`` alone empties
+  the cache (dirty lines are lost) and aborts every transaction in flight, so the requesters and
+  the memory controller are reset with it. After ``rst_ni`` is released each bank clears its
+  arrays, one (set, way) per cycle: ``Sets * Ways`` cycles (4,096 on Gateway, 256 on Controller);
+  requests wait at the banks meanwhile.
 Domains
   Two clock domains; the only crossing is the register access, through the two handshake cells
   of ``axl_regs``, whose request and acknowledge levels pass ``axl_sync`` (two flops). Every
@@ -366,43 +368,121 @@ Domains
 Constraints
 -----------
 
-``syn/integration.sdc`` is the template for the SoC's constraints of this block: the two
-clocks, input and output delays per interface as budgets the SoC sets (``L2C_AXI_IN_SHARE`` and
+``syn/integration.sdc`` is the template for the SoC's constraints of this block, written for
+OpenSTA (OpenROAD; another tool needs its own forms of ``get_property``, ``get_full_name`` and
+``all_registers``), sourced once per instance after the SoC's clocks are defined. The clocks
+are the SoC's (``create_clock`` is in the SoC's constraints): the template names the SoC clocks
+that reach ``clk_i`` and ``pclk_i`` (``L2C_CORE_CLOCK``, ``L2C_APB_CLOCK``) and takes their
+periods. It sets input and output delays per interface as budgets (``L2C_AXI_IN_SHARE`` and
 ``L2C_AXI_OUT_SHARE`` of the ``clk_i`` period spent outside the block on the AXI ports and the
 interrupts, ``L2C_APB_IN_SHARE`` and ``L2C_APB_OUT_SHARE`` of the ``pclk_i`` period on the APB
-port), minimum delays for the hold checks, and the crossing exceptions bound to the crossing
-cells of this instance (not to the clock pair, so that other crossings between the same clocks
-in the SoC keep their own constraints): a data-path maximum delay of one ``clk_i`` period from
-each handshake's held payload register to the destination's capture register and from each
-request and acknowledge register to its synchronizer's first flop, and no hold check on those
-paths. Both files set ``test_mode_i`` to 0 by case analysis: they time the functional mode
-("Test and DFT"). The template stops with an error when a collection it binds is empty.
+port) with minimum delays for the hold checks, a false path through the two raw reset pins, the
+case analysis ``test_mode_i`` = 0 (both this file and ``syn/constraints.sdc`` time the
+functional mode, "Test and DFT"), and the crossing exceptions. These port commands need the
+instance as a hierarchy level with pins (``L2C_HIER_PINS`` = 1); with the instance flattened
+into the SoC netlist (``L2C_HIER_PINS`` = 0) the template sets the crossing exceptions only and
+says that the port commands are left to the SoC's nets. It prints an error and exits the tool
+(``exit 1``) when a clock, the instance's pins or a crossing cell's registers are not found, so
+that a wrong instance path or an unexpected netlist does not leave it constraining nothing.
 
-The defaults are the budgets the block is signed off with: 20% of the period outside every
-AXI, APB and interrupt port (the block needs the other 80%), a minimum input delay of 32 ps
-(the least clock-to-output of the ASAP7 flop ``DFFHQNx1_ASAP7_75t_R`` at the fast corner) and a
-minimum output delay of -35 ps (minus the largest hold time of ``DFFASRHQNx1_ASAP7_75t_R`` at
-the fast corner); the minimum delays are written in picoseconds and scaled by ``L2C_PS`` to the
-SoC's time unit, and an SoC sets its own flops' figures. The block's port paths, as the
-template's header lists them: on the AXI subordinate ports, B is registered and AWREADY, WREADY
-and ARREADY come from registers only, but R is driven through the R output FIFO, which falls
-through when empty (from the line storage through the beat select, or for a bypassed read
-response from the crossbar's response register through the bypass's candidate match, in one
-cycle), and the AR inputs of an idle port pass the AXI checks, the split contexts' selection
-and the reorder slot allocation into the line request and bypass candidate registers in the
-cycle they arrive; on the manager ports every output is a register and the inputs pass a few
-gates into registers; the APB outputs are a few gates of response select after registers; the
-interrupts are registers. An SoC that spends more than 20% outside a port leaves less than the
-sign-off assumed for these paths and must time them again.
+Crossings. The exceptions bind the two ``axl_cdc_handshake`` cells of the register block
+(``u_regs/i_cdc_req``, the APB request into ``clk_i``; ``u_regs/i_cdc_rsp``, the response back
+to ``pclk_i``), not the clock pair, so that other crossings between the same clocks in the SoC
+keep their own constraints. The cells' registers are found by the clock at their clock pin and
+by the cell's instance path, with the levels joined by ``/`` (hierarchy kept) or ``.``
+(flattened by synthesis) in any mix, not by register names, which differ between tools (Yosys
+names the capture register ``dst_data_q`` after the net it drives,
+``u_regs.i_cdc_req.dst_data_o[3]$_DFFE_PP_``). Between the registers of one cell on its two
+clocks run exactly the crossing paths: the held payload into the destination's capture
+register, the request level into the first flop of ``u_sync_req``, and the acknowledge level
+into the first flop of ``u_sync_ack``. Each takes a data-path maximum delay
+(``set_max_delay -ignore_clock_latency``, OpenSTA's datapath-only form) of one period of its
+capturing clock, the cell's own rule (``rtl/common/axl_cdc_handshake.sv``: the payload needs a
+bound below one destination period): the payload and the request change at the same source
+edge, and the destination copies the payload no earlier than its second edge after the one at
+which the first synchronizer flop took the request, so a payload path within one destination
+period has settled with a destination period to spare for the clock latencies that the bound
+leaves out. The bound follows both clocks at any ratio: one ``clk_i`` period for the request's
+payload and request level, one ``pclk_i`` period for the response's, and one source period for
+each acknowledge. The paths take no hold check (no edge pair to check hold against; the payload
+is held by the protocol and a synchronizer resolves a level that changes at its edge).
 
-The block's own sign-off constraints are ``syn/constraints.sdc`` (20% of each period outside
-each top-level port, the same minimum delays, exceptions per clock pair); they are not meant for
-reuse in an SoC. The template was run in OpenSTA on a small hand-written netlist with the
-block's crossing cell names, not on a synthesized netlist of this release
-(``doc/known_issues.rst``). On that netlist the delays set on the instance's hierarchical pins
-did not start or end any timing path in OpenSTA 3.1.0 (no warning either): in a flat timing
-run of the SoC the paths through the block's ports are timed from flop to flop across the
-boundary, and the budgets serve to split the period between the SoC's logic and the block's.
+**Do not declare the two clocks asynchronous with** ``set_clock_groups`` (nor set a false path
+between them): in OpenSTA a clock group of any kind removes every path between its clocks, and a
+false path outranks any maximum delay, whether set before or after the template, so the
+template's maximum delay binds nothing and the crossing paths go untimed, without a message.
+The template's maximum delays and hold false paths are the exceptions between these two clocks;
+another crossing of the SoC between them takes its own per-path exceptions.
+
+Port budgets. The defaults are the shares the block was signed off with: ``syn/constraints.sdc``
+gives every top-level port ``SOC_SHARE`` (20%) of its clock's period outside the block (its
+``set_input_delay`` and ``set_output_delay`` on ``apb_in``, ``apb_out``, ``soc_in`` and
+``soc_out``), and the block's paths at the ports were timed against the other 80%. What the
+template's delays do depends on the run:
+
+- Flat SoC run (the block's netlist inside the SoC's, the instance kept as a hierarchy level
+  or not): the delays land on hierarchical pins, which OpenSTA 3.1.0 accepts without a warning
+  and which start and end no path; they constrain nothing. The paths through the ports run from
+  the SoC's flops to the block's flops and are timed by the SoC's clocks and constraints. The
+  integrator times them there (``report_checks -through`` the instance pins) and checks that the
+  SoC's part of each path, from its flop's clock pin to an input or from an output to its flop's
+  setup, stays within the share: the block's part was signed off against the rest only.
+- Hierarchical flow (the block timed on its own as a top design, the SoC top timed with its
+  abstract or timing model): the budgets are checks only in the block-level run, on the block's
+  ports (``get_ports`` in place of the template's instance pins). The shipped block was signed
+  off with ``syn/constraints.sdc``, not with the template; at the SoC top the abstract's arcs are
+  timed against the SoC's flops, again by the SoC's own clocks and constraints.
+
+The template's delays count from the clock's ideal edge. ``syn/constraints.sdc`` counts every
+port delay from the clock pin of one leaf flop of the block's tree (``-reference_pin``, the
+first flop of that clock by name), that is from the clock's arrival at the block's leaves after
+clock-tree synthesis. That sign-off assumes that the SoC's flop on the other side of each port
+is clocked at the same time as the block's leaf flops: the SoC's clock-tree synthesis must
+balance the block's clock insertion delay (from ``clk_i`` and ``pclk_i`` to the block's leaves)
+against the SoC's own tree. A block-level run with propagated clocks and delays from the ideal
+edge puts the block's whole insertion delay into each input's hold check (``synthesis.rst``,
+"Constraints", gives the figures); such a run takes ``-reference_pin`` of a leaf flop's clock
+pin, as ``syn/constraints.sdc`` does.
+
+Minimum delays: 32 ps at every input, the smallest clock-to-output of the ASAP7 RVT library's
+edge-triggered flops at the fast corner (``DFFHQNx1_ASAP7_75t_R``, ``CLK`` to ``QN``, 32.2 ps),
+a safe minimum for any launching flop of that library; the flow does not map that flop, and
+the flops of its netlists are slower (``DFFASRHQNx1_ASAP7_75t_R`` 36.5 ps,
+``DFFHQx4_ASAP7_75t_R`` 46.2 ps). -35 ps at every output, minus the largest hold time of the
+flops the flow maps at the fast corner (``DFFASRHQNx1_ASAP7_75t_R`` 34.6 ps,
+``DFFHQx4_ASAP7_75t_R`` 33.8 ps). They are written in picoseconds and scaled by ``L2C_PS`` to
+the SoC's time unit; an SoC sets its own flops' figures.
+
+Resets: ``rst_ni`` and ``presetn_i`` go from the pins straight into the reset synchronizers
+(``axl_rst_sync``), whose first stage is asynchronous by design; the recovery and removal of
+the deassertion are timed at the synchronizers' outputs, so the template sets a false path
+through the two pins. ``syn/constraints.sdc`` sets none (``synthesis.rst``, "Constraints").
+
+The block's port paths, as the template's header lists them: on the AXI subordinate ports, B
+is registered and AWREADY, WREADY and ARREADY come from registers only, but R is driven through
+the R output FIFO, which falls through when empty (from the line storage through the beat
+select, or for a bypassed read response from the crossbar's response register through the
+bypass's candidate match, in one cycle), and the AR inputs of an idle port pass the AXI checks,
+the split contexts' selection and the reorder slot allocation into the line request and bypass
+candidate registers in the cycle they arrive; on the manager ports every output is a register
+and the inputs pass a few gates into registers; the APB outputs are a few gates of response
+select after registers; the interrupts are registers. An SoC that spends more than 20% outside
+a port leaves less than the sign-off assumed for these paths and must time them again.
+
+The block's own sign-off constraints are ``syn/constraints.sdc``: 20% of each period outside
+each top-level port, the same minimum delays, and four path exceptions and a case analysis
+(``synthesis.rst``, "Constraints"): a data-path maximum delay of one ``clk_i`` period (2 ns)
+from each clock to the other and a hold false path each way, per clock pair, and
+``test_mode_i`` = 0. They are not meant for reuse in an SoC. The template was run in OpenSTA
+3.1.0 on the register block's synthesized netlist (RTL of commit ``b9ff956``, Controller,
+ASAP7 RVT fast-corner Liberty files), kept as one hierarchy level and flattened into the top,
+and on a small design with the register block's two crossings and reset synchronizers
+synthesized with the hierarchy kept: every crossing endpoint between the two clocks was a
+capture register or a synchronizer's first flop of the two cells, bound to one period of its
+capturing clock at three clock ratios, with no hold check; a wrong instance path, crossing cell
+name or clock name stopped it with an error; ``set_clock_groups -asynchronous`` left the
+crossing paths unconstrained; and the delay set on an instance pin started no path. The
+template's copy for the register block took the block's own ports in place of the AXI pins.
 
 SRAM macros
 -----------

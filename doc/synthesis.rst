@@ -782,7 +782,8 @@ Constraints
 - Every input and output port has a maximum delay (setup) and a minimum delay (hold): the APB
   ports (``presetn_i``, ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
   ``pstrb_i``, ``pprot_i``, ``prdata_o``, ``pready_o``, ``pslverr_o``) against ``apb_clk``,
-  every other port against ``core_clk``; the resets are inputs like the others.
+  every other port against ``core_clk``; the resets are inputs like the others (a known
+  limitation, below).
 - Maximum delays, as shares of the period outside the port (the launching side's
   clock-to-output and logic for an input, the receiving side's logic and setup for an output).
   The paths between units are bounded by complementary budgets: each unit is laid out and timed
@@ -814,20 +815,27 @@ Constraints
     The list of such paths was taken with OpenSTA on the synthesized netlists of the crossbar,
     the memory-side manager, the register block and the maintenance engine (Controller, the
     settings of ``make pnr``); the bank, the port front end and the prefetcher were not
-    checked for such paths. An unlisted one cannot pass unseen: its input and output shares add
-    up to the period or more, so it fails the unit's own timing.
+    checked for such paths. An unlisted one fails the unit's own timing only where its input
+    and output shares add up to the period or more: between two ports at the default 0.5 (no
+    time left inside the unit), or from or to a port at 0.7. Where they add up to less (a port
+    at 0.3, or a top-level port at 0.2, on either end: 0.3 + 0.5, 0.2 + 0.5, 0.3 + 0.3,
+    0.2 + 0.2), the unit keeps the rest of the period for it (20% to 60%), and a path that fits
+    passes without being listed; since the shares at each boundary add up to the period, the whole path across
+    the units still fits one cycle when every unit meets its constraints.
 
   A pattern of ``AXL_SOC_PORTS`` or ``AXL_PORT_SHARES`` that matches no port, a port named by
   two share entries or by both lists, and an unset ``AXL_SOC_PORTS`` stop the SDC with an
   error: a configuration cannot constrain nothing by a misspelt name.
 - Minimum delays, for the hold checks at the fast corner (RVT FF Liberty): 32 ps at every input
-  (``IN_MIN_DELAY``), the least clock-to-output of a flop (``DFFHQNx1_ASAP7_75t_R``, ``CLK`` to
-  ``QN``, 32.2 ps falling at the smallest slew and load; the reset flop
-  ``DFFASRHQNx1_ASAP7_75t_R`` 36.5 ps): every input is launched by a flop of the SoC or of a
-  neighbouring unit on the same clock edge, and no wire or logic after that flop is counted;
-  -35 ps at every output (``OUT_MIN_DELAY``), minus the hold time of a receiving flop
+  (``IN_MIN_DELAY``), the smallest clock-to-output of the library's edge-triggered flops
+  (``DFFHQNx1_ASAP7_75t_R``, ``CLK`` to ``QN``, 32.2 ps falling at the smallest slew and load),
+  a safe minimum for any launching flop of the library: the flow does not map that flop, and
+  the flops of its netlists are slower (``DFFASRHQNx1_ASAP7_75t_R``, the asynchronously reset
+  flop, 36.5 ps; ``DFFHQx4_ASAP7_75t_R`` 46.2 ps). Every input is launched by a flop of the SoC
+  or of a neighbouring unit on the same clock edge, and no wire or logic after that flop is
+  counted. -35 ps at every output (``OUT_MIN_DELAY``), minus the hold time of a receiving flop
   (``DFFASRHQNx1_ASAP7_75t_R``, ``D`` to ``CLK``, 34.6 ps, the largest entry of its hold table;
-  ``DFFHQNx1_ASAP7_75t_R`` 31.7 ps), with no credit for the receiving side's wire or logic. A
+  ``DFFHQx4_ASAP7_75t_R`` 33.8 ps), with no credit for the receiving side's wire or logic. A
   macro input that is reached from a port needs the macro's own 50 ps hold.
 - Every port delay names the clock pin of one flip-flop of its clock as reference pin
   (``-reference_pin``), so that after clock-tree synthesis it counts from the clock's arrival
@@ -842,24 +850,33 @@ Constraints
   with the reference pin the same blocks had -16.4 and -11.0 ps (manager) and -46.9 and
   -42.5 ps (crossbar), within reach of the flow's hold repair.
 - Inputs are driven by a ``BUFx2_ASAP7_75t_R``; each output carries 4 fF.
-- Two exceptions, each per pair of clocks and both ways, on the paths between ``core_clk`` and
-  ``apb_clk`` (where the design has both). Every signal between the domains passes the cells of
-  ``rtl/common``: the register block's two ``axl_cdc_handshake`` crossings (request into the
-  core domain, response back) with their request and acknowledge levels through ``axl_sync``;
-  the resets enter from their ports through ``axl_rst_sync`` and are not crossings.
+- Four path exceptions, per pair of clocks, two each way between ``core_clk`` and ``apb_clk``
+  (where the design has both), and one case analysis. Every signal between the domains passes
+  the cells of ``rtl/common``: the register block's two ``axl_cdc_handshake`` crossings
+  (request into the core domain, response back) with their request and acknowledge levels
+  through ``axl_sync``; the resets enter from their ports through ``axl_rst_sync`` and are not
+  crossings.
 
   - ``set_max_delay -ignore_clock_latency`` (OpenSTA's datapath-only form; OpenSTA 3.1.0
-    refuses ``-datapath_only``) of one core period (2,000 ps, ``CDC_MAX_DELAY``) for setup.
+    refuses ``-datapath_only``) of one core period (2,000 ps, ``CDC_MAX_DELAY``) for setup,
+    twice: ``-from core_clk -to apb_clk`` and ``-from apb_clk -to core_clk``.
     Reason: the destination copies a handshake's held payload after the request has passed two
     synchronizer stages, at least one destination period after the request reached the first
     stage; one core period is the shorter destination period, so a payload path within it has
-    settled when it is copied. The same bound on the request and acknowledge levels keeps them
-    from arriving after the payload they announce is copied and keeps the latency of the cell's
+    settled when it is copied. The same bound on the request and acknowledge levels bounds the
+    time each level takes to reach its synchronizer, which keeps the latency of the cell's
     header. Clock latency is left out: the clocks' edges have no relation. Declaring the clocks
     asynchronous instead would leave these paths untimed in layout.
-  - ``set_false_path -hold``. Reason: with no phase relation between the clocks there is no edge
-    pair to check hold against; a synchronizer resolves a level that changes at its sampling
-    edge, and a payload is held from before its request until after its acknowledge.
+  - ``set_false_path -hold``, twice, the same two directions. Reason: with no phase relation
+    between the clocks there is no edge pair to check hold against; a synchronizer resolves a
+    level that changes at its sampling edge, and a payload is held from before its request
+    until after its acknowledge.
+  - ``set_case_analysis 0`` on ``test_mode_i`` (every design that has the port: the top level
+    and every unit with a clock gate or a reset synchronizer). Reason: the input is static and
+    0 in functional operation (``integration.rst``, "Test and DFT"); 0 selects the clock gates'
+    functional enables and the synchronized resets, so the test-mode paths (the gates' test
+    enables, the reset synchronizers' bypass) are not timed. The scan-mode constraints belong to
+    the SoC's DFT flow.
 
   ``syn/sta.tcl`` lists the worst path into each endpoint group between the two clocks
   (``=== Clock-domain crossing`` in ``sta_setup.rpt``), so that a crossing that bypasses the
@@ -868,6 +885,21 @@ Constraints
 
 There is no clock uncertainty: the figures are the specification's clock with nothing added or
 removed. Recovery and removal checks are off in ``syn/sta.tcl`` before layout (see above).
+
+Known limitation, raw reset pins: ``presetn_i`` (the top level and the register block) and the
+top level's ``rst_ni`` go from the pins straight into the reset synchronizers
+(``axl_rst_sync``: the chain's asynchronous clear and the test-mode bypass), and
+``syn/constraints.sdc`` times them as ordinary inputs, with no false path, in every run of the
+flow: ``presetn_i`` against ``apb_clk``, ``rst_ni`` against ``core_clk``. (A unit's own
+``rst_ni`` is the synchronized core reset from the top level's synchronizer, a real
+synchronous path.) The layout's recovery and removal checks (on in OpenSTA by default) then
+time the raw pins into the synchronizers' clear pins against the port delays, the removal
+against the 32 ps minimum input delay (the removal time of ``DFFASRHQNx1_ASAP7_75t_R``'s
+``RESETN`` is 17.5 to 67.5 ps at the fast corner), and the hold repair may add buffers on those nets that
+the design does not need: a reset synchronizer's first stage is asynchronous by design, and the
+recovery and removal of the deassertion are timed at the synchronizer's output, from the
+chain's last flop into the domain's flops. ``syn/integration.sdc`` sets a false path through
+both pins for that reason.
 
 RAM mapping on the macros
 -------------------------
