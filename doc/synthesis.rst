@@ -810,8 +810,8 @@ Flow settings
 
 ``syn/flow.mk``: ``PLATFORM = asap7``; ``SYNTH_HDL_FRONTEND = slang``; ``SYNTH_ARGS = -noabc``
 (the flow's own ABC mapping against the Liberty files still runs); an empty ``ADDER_MAP_FILE``;
-``CORNER = WC`` for mapping, ``CORNERS = WC BC``; ``VERILOG_DEFINES = -D AXL_ASAP7 -D OPENROAD_CLKGATE`` (the flow
-adds ``SYNTHESIS``), so that ``axl_ram_1p`` arrays over 4,096 bits map onto the fakeram macros;
+``CORNER = WC`` for mapping, ``CORNERS = WC BC``; ``VERILOG_DEFINES = -D AXL_ASAP7 -D
+OPENROAD_CLKGATE`` (the flow adds ``SYNTHESIS``), so that ``axl_ram_1p`` arrays over 4,096 bits map onto the fakeram macros;
 ``ABC_CLOCK_PERIOD_IN_PS = 2000``; ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the five
 macros of ``rtl/common/asap7/axl_ram_1p_asap7.sv`` (``fakeram7_256x256``, ``fakeram7_64x256``,
 ``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_256x34``) and the three of
