@@ -24,6 +24,9 @@
 //   err_queue      records of three sources in one cycle (S5 data, write-back, S4 tag): a
 //                  queue of four, drops, ovf after a drop, the order of the records
 //   inj            error injection through inj_i / inj_done_o
+//   inj_drain      an armed data injection and a merge-buffer drain of its line's entry that
+//                  meets, in its cycle, a write merge, an atomic's line or word, a drop of the
+//                  entry or an invalidation of its way at S4: the drain leaves it armed
 //   victim         single- and double-bit errors on dirty victims (AXL_ERR_DATA_CORR with the
 //                  corrected line written back; AXL_ERR_WB_UNCORR with the line as stored), and
 //                  a clean of a line with a single-bit error
@@ -906,6 +909,8 @@ module tb_axl_bank_ecc_body #(
 
   `include "dv/unit/bank/tb_axl_bank_ecc_t_inj.svh"
 
+  `include "dv/unit/bank/tb_axl_bank_ecc_t_inj_drain.svh"
+
   // A record of `kind`, `way` and line `l` (or its set index) has arrived.
   function automatic bit has_rec(axl_err_kind_e kind, line_t l, int unsigned way);
     foreach (errq[i]) begin
@@ -1076,6 +1081,7 @@ module tb_axl_bank_ecc_body #(
     t_victim();
     t_err_queue();
     t_inj();
+    t_inj_drain();
     t_scrub();
     t_scrub_traffic();
     t_scrub_progress();
