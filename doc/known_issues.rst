@@ -570,10 +570,20 @@ Known weaknesses
        stays low until the next ``presetn_i``. Not probed: the unit test holds each reset for
        three cycles of its clock.
    * - Bank, error injection
-     - No test makes a merge-buffer drain meet, in its own cycle, a new merge into its entry, a
-       drop of it or an invalidation of its way at S4, the drains that no longer fire an armed
-       data injection (``bank.rst``, "Errors"); the rule is checked by the assertion
-       ``a_inj_drain_leaves`` only. An injection armed at a set and way that is only ever
+     - The bank ECC unit benches (test ``inj_drain`` of ``unit/tb_axl_bank_ecc_*``) arm a
+       single-bit data injection (``at_setway`` drawn at random) and make a merge-buffer drain
+       meet, in its own cycle, a write merge or an atomic's line at S5, an atomic's word at S6, a
+       drop of its entry by an INVAL or an eviction at S5, and an INVAL of its way at S4, each
+       from an idle bank with directed requests; they check that the drain leaves the injection
+       armed, where it fires next, the stored codeword and the next read's record. Not tested:
+       these coincidences with a double-bit injection, with ``CLEAN_INVAL`` or an invalidation
+       by set and way, under random traffic, or at the top level. The assertion
+       ``a_inj_drain_leaves`` covers the write and drop cases but not the invalidation at S4
+       (only ``inj_drain`` ``DrInval`` catches a fault there). The cases depend on the bank's
+       cycle timing from an idle bank: a pipeline timing change makes them fail (each checks
+       that its coincidence happened) until the sequences are tuned again; a case that misses
+       its coincidence leaves the injection armed, and later checks of the run add follow-on
+       errors. An injection armed at a set and way that is only ever
        invalidated stays armed until reset. S3 reports only the lowest way in error of a set,
        so an injected error in a higher way of a set that already holds an error can be
        rewritten unreported.

@@ -1151,7 +1151,13 @@ Bank ECC (``tb_axl_bank_ecc_*``, ``dv/unit/bank/tb_axl_bank_ecc_body.sv``)
   gives exactly its two records, and the planted errors are removed); ``inj`` (single and
   double data-bit injection at a set and way with one ``inj_done_o`` pulse each, the
   corrected or poisoned word and its record; a tag-bit injection; a command for another bank
-  ignored); ``scrub``; ``scrub_traffic``; ``scrub_progress`` (the scrubber's walk seen through
+  ignored); ``inj_drain`` (a single-bit data injection armed, at a set and way or not, drawn
+  at random, and a merge-buffer drain of its line's entry that meets, in its own cycle, a write
+  merge or an atomic's line at S5, an atomic's word at S6, a drop of the entry by an INVAL or an
+  eviction at S5, or an INVAL of its way at S4: the drain leaves the injection armed, which
+  fires at the entry's next drain or at the way's next install, with the stored codeword and the
+  next read's record checked; each case fails when its coincidence does not happen);
+  ``scrub``; ``scrub_traffic``; ``scrub_progress`` (the scrubber's walk seen through
   its records only: clean lines placed by partition way masks at the first and last set at both
   ends of the ways and at the set of each single set-index bit, a single-bit data error
   planted in each; one pass at interval 2 must report each once, in walk order of {set, way}
