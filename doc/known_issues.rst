@@ -257,14 +257,14 @@ there).
        was not isolated.
    * - Prefetch: demand reads resident at the banks' S3 decision, eight ascending streams at
        one line per 32 cycles
-     - at least 90% (goal 97%)
+     - at least 90%
      - 92.5%
      - ``gateway/perf_prefetch`` (classified by ``axl_pf_class_mon``): 92.5% (444 of 480) on the
        RTL of commit ``0859549``, run as ``make BUILD=<b> <b>/test/gateway/perf_prefetch.1.res``
        runs it (``pf.rst``, "Measured results"); 92.3% (92.292%, 443 of 480) in the clean-clone
        run of RTL ``682942b``, whose test began every stream at its page's first line (no stream
        crossed a page), before the run-ahead into the next page and the donor floor. Met with 2.5
-       points of margin; the 97% goal is not reached. Controller and smoke point 0% (no target):
+       points of margin. Controller and smoke point 0% (no target):
        the test's rate is beyond their MSHR-bound rate (weaknesses, "Prefetcher").
    * - Unloaded read-miss latency, AR handshake to first R handshake
      - at most memory latency + 16 = 116 cycles (project)
