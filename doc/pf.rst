@@ -9,7 +9,8 @@ streams (up to ``MaxStride`` = 8 lines) from the training events of every bank, 
 stream also in the page after it, "Page and window rule"), gives every stream
 its own depth that starts from the observed gap between its first events and adapts to in-flight
 hits under the global line budget, sends a bank only as many prefetches as its MSHRs beyond the
-reserve allow (exact per-bank credits), and issues a line again when the bank drops it.
+reserve allow (exact per-bank credits), and issues a line again when the bank drops it (at most
+``MaxReissue`` = 3 times; then the line is abandoned, a prefetch being a hint).
 
 .. contents::
    :local:
@@ -98,7 +99,8 @@ Interface
      - ``pf_enable``, ``pf_part_enable``, ``pf_max_depth``, ``pf_budget``, ``pf_streams``,
        ``pf_mshr_reserve`` (section "Register fields"); ``hash_mask`` (bank of a line, for the
        credits); ``spm_base`` (scratchpad window, never prefetched); the other fields are not
-       read
+       read. Every field read is registered in the unit before any logic uses it (section
+       "Register values in use")
    * - ``evt_valid_i[NumBanks]``, ``evt_i[NumBanks]`` (``axl_pf_event_t``)
      - in
      - training event strobe of each bank, no backpressure
@@ -160,17 +162,41 @@ Two age matrices (``axl_pf_age``, ``N (N - 1) / 2`` flops each)
   for the choice of the donor of depth (below).
 
 Budget slots
-  ``slot_free_q[PfBudget]`` (reset all free), per slot the entry that issued it, its line and
-  its bank, and ``retry_q`` (the bank dropped the slot's prefetch and the slot waits to issue it
-  again). A slot is the request tag and stays busy from issue until the bank's answer without
-  ``pf_drop``; only slots below ``B`` are taken, so at most ``B`` prefetches are in flight or
-  waiting to be issued again (assertions ``a_budget``, ``a_budget_in_use``); after ``pf_budget``
-  is lowered, prefetches already in flight in slots at or above the new ``B`` still complete.
-  ``inflight_q[NumStreams]`` counts the busy slots of each entry.
+  ``slot_free_q[PfBudget]`` (reset all free), per slot the entry that issued it, its line, its
+  bank, partition and hint, and the control bits (reset clear):
+
+  - ``retry_q``: the bank dropped the slot's prefetch and the slot waits to issue it again;
+  - ``slot_try_q`` (2 bits): re-issues of the slot's line so far, 0 to ``MaxReissue``;
+  - ``slot_det_q`` (detached): the slot was issued before the unit was last off ("Dropped
+    prefetches"); it belongs to no entry and its answer only frees it;
+  - ``slot_blk_q``: registered each cycle, the slot's line is in the scratchpad window in use
+    or its partition's ``pf_part_enable`` bit is clear: a waiting slot with it set is released,
+    never issued again.
+
+  A slot is the request tag and stays busy from issue until the bank's answer that frees it (an
+  answer without ``pf_drop``, or with it after the last re-issue, or to a detached slot) or
+  until it is released while waiting. Only slots below ``B`` are taken, and a change of ``B``
+  detaches every busy slot, so every busy slot that is not detached is below ``B``: at most ``B``
+  prefetches of the entries are in flight or waiting to be issued again (assertions
+  ``a_budget``, ``a_budget_in_use``); after ``pf_budget`` is lowered, prefetches already in
+  flight in slots at or above the new ``B`` still complete, detached. ``inflight_q[NumStreams]``
+  counts the busy slots of each entry that are not detached.
+
+Register values in use
+  Registered once from ``csr_i`` in ``axl_pf`` (``p_csr``): ``pf_enable``, ``pf_part_enable``,
+  ``pf_mshr_reserve``, the limited ``pf_max_depth``, ``pf_budget`` and ``pf_streams``, the
+  scratchpad window bits ``spm_base[39:log2 CacheBytes]`` (``spm_in_q``) and ``hash_mask``
+  (``hash_q``). The window in use, ``spm_q`` in the issue unit, takes ``spm_in_q`` only in a
+  cycle when the request spill register is empty; while the two differ no request enters the
+  spill register, so the window in use never changes while a request waits at the port.
+  ``cfg_blk_q``: set for one cycle after ``spm_q``, ``hash_q`` or the registered
+  ``pf_part_enable`` takes a new value (the I1 registers were computed from the old one); no
+  request, new or re-issued, enters the spill register in that cycle.
 
 Credit state
   ``out_q[NumBanks]``: prefetches sent to each bank and not yet answered (issued minus
-  answered, a re-issue counted again); ``mshr_free_q`` (``mshr_free_i`` registered).
+  answered, a re-issue counted again; at most ``NumMshr``); ``mshr_free_q`` (``mshr_free_i``
+  registered).
 
 Pipeline
 --------
@@ -183,12 +209,17 @@ Pipeline
      - Work
    * - intake
      - each bank's event enters its two-entry fall-through FIFO; a round-robin arbiter over the
-       FIFO heads loads the output register, which splits the line into page and offset and
-       forms ``page - 1`` for the page-crossing compare. One event per cycle leaves.
+       FIFO heads loads the output register, which splits the line into page and offset. No
+       arithmetic on the page here (the path starts at the unit's input ports). One event per
+       cycle leaves.
    * - M
      - the event is compared with every entry at once: same page (``same``), or a confirmed
        ascending entry whose ``last`` is in the last ``MaxStride`` lines of the previous page
-       while the event is in the first ``MaxStride`` lines of its page (``cont``). The entry that
+       while the event is in the first ``MaxStride`` lines of its page (``cont``). The
+       previous-page test is ``page + 1 == evt.page`` without an adder: for every bit ``i``,
+       ``page[i] ^ evt.page[i]`` equals the AND of ``page[i-1:0]`` (1 for ``i = 0``), the
+       prefix AND coming from the entry's flops; an entry in the last page (``page`` all ones)
+       continues into no page. The entry that
        U writes in this cycle is forwarded (its table value is stale). Action: SAME, else CONT,
        else ALLOC for a demand miss (victim: lowest invalid entry below ``pf_streams``, else the
        least recently updated entry below ``pf_streams``), else nothing (a hit event without a
@@ -200,16 +231,24 @@ Pipeline
        budget rules below, and writes the entry (and the donor's depth) at the clock edge.
    * - I1
      - per entry, registered: eligible (rule below), and the bank of the next line (the crossbar
-       hash of the next line ``{page + crossed, next}``; the 28-bit increment is in I1, from the
-       table's flops, beside the run-ahead product).
+       hash, with ``hash_q``, of the next line ``{page + crossed, next}``); per slot, registered:
+       ``slot_blk_q``. The 28-bit increment ``page + crossed`` is computed from the table's
+       flops, beside the run-ahead product, and feeds only I1's registers and, through the
+       grant's select, the data registers of I2 (the request's line, the slot's line): no
+       control decision of I2 reads it.
    * - I2
-     - a slot waiting to issue its line again whose bank has a credit (rule below) goes first,
-       lowest slot index first. Otherwise the candidates are the eligible entries that U does
-       not write now, did not write in the last cycle and did not issue in the last cycle (their
-       I1 result may be stale), and whose next line's bank has a credit; a round-robin arbiter
-       picks one, the lowest free slot below ``B`` (``axl_prio_enc``) becomes its tag, and the
-       entry's ``next`` advances by ``stride`` (with ``crossed`` and ``done``: "Page and window
-       rule"). The request enters the spill register.
+     - nothing enters the spill register while ``cfg_blk_q`` is set or ``spm_in_q`` differs
+       from ``spm_q``. A waiting slot that is not blocked (``slot_blk_q`` clear) and whose bank
+       (the slot's registered bank) has a credit (rule below) goes first, lowest slot index
+       first (``axl_prio_enc`` ``u_retry``). Otherwise the candidates are the eligible entries
+       that U does not write now, did not write in the last cycle and did not issue in the last
+       cycle (their I1 result may be stale), and whose next line's bank (``bank_q``, from I1)
+       has a credit; a round-robin arbiter picks one, the lowest free slot below ``B``
+       (``axl_prio_enc``) becomes its tag, and the entry's ``next`` advances by ``stride``
+       (with ``crossed`` and ``done``: "Page and window rule"). The request enters the spill
+       register; the bank counted for it (``out_q``) and kept in the slot is ``bank_q`` of the
+       winner. In a cycle without a response, a waiting slot that is blocked is released
+       (a second priority encoder, ``u_rel``, lowest index first).
    * - out
      - ``axl_spill_reg`` of the fields that vary (``axl_pf_req_t``: line address, slot tag,
        partition, hint; 45 bits per entry): ``req_valid_o`` from a flop, one request per cycle.
@@ -224,9 +263,11 @@ most every other cycle. A response releases its slot (or marks it for a re-issue
 decrements its bank's ``out_q`` one cycle after it arrives.
 
 Eligibility (I1)
-  An entry may issue its next line when it is valid, not ``done``, its partition's
-  ``pf_part_enable`` bit is set, the page of that line (``page + crossed``) is outside the
-  scratchpad window, and the line is within its run-ahead: ``(next + 64 * crossed - last) *
+  An entry may issue its next line when it is valid, not ``done``, not held, its partition's
+  ``pf_part_enable`` bit (registered) is set, the page of that line (``page + crossed``) does
+  not pass the top of the address space (no carry out of the increment: an entry in the last
+  page never issues into the page after, which would be page 0) and is outside the scratchpad
+  window in use (``spm_q``), and the line is within its run-ahead: ``(next + 64 * crossed - last) *
   sign(stride)`` is at most ``depth * |stride|`` lines (confirmed entries), or ``next`` is
   ``last + 1`` in the same page (entries not confirmed: the one line after the first event, see
   training). The distance counts lines from the demand pointer, across the page boundary for a
@@ -309,13 +350,20 @@ Page and window rule
   the next physical page, has prefetched up to ``depth`` lines of the page after for nothing
   (at most ``MaxDepth`` lines, with the stream's partition and hint).
 
-  No prefetch is ever issued into the scratchpad window (``addr[39:log2 CacheBytes] ==
-  spm_base[39:log2 CacheBytes]``, the front end's decode). The check applies to the page of
-  the line that is prefetched (``page + crossed``), not the page the stream trained in: in I1
-  for eligibility, again in I2 on the winner's line with ``spm_base`` as it is then, and on
-  every waiting re-issue's line (assertion ``a_no_spm`` on every request), whatever
-  ``spm_base`` was when the stream trained. A stream whose page after is in the window stops
-  at its page end.
+  No prefetch is ever issued into the scratchpad window in use (``addr[39:log2 CacheBytes] ==
+  spm_q``, the front end's decode of ``spm_base``). The check applies to the page of the line
+  that is prefetched (``page + crossed``), not the page the stream trained in, whatever
+  ``spm_base`` was when the stream trained: in I1 for eligibility, and per slot for a re-issue
+  (``slot_blk_q``). Both are registers one cycle old; they hold for the issue because the line
+  of a candidate has not changed since I1 (I2's exclusions), ``spm_q`` changes only while no
+  request is in or entering the spill register, and nothing is issued in the cycle after it
+  changes (``cfg_blk_q``). So every request that leaves the port is outside ``spm_q`` as it is
+  at the handshake (assertion ``a_no_spm``). A stream whose page after is in the window stops
+  at its page end; a waiting slot whose line the window has come to cover is released.
+
+  No prefetch passes the top of the address space: a confirmed ascending stream in the last
+  page (``page`` all ones) may set ``crossed`` but is then not eligible, and no CONT leads out
+  of that page (assertion ``a_issue_page`` compares pages without wrapping).
 
 Descending streams across a page
   Not followed: a descending stream stops at its page's first line (``done``) and trains again
@@ -343,8 +391,8 @@ Depth and budget rules (U)
 
 - A new stream takes one line of budget (``MaxDepth`` with the aggressive hint) from the free
   budget, to which the replaced stream's depth has just returned; if less is there it takes
-  what is there; if nothing is there it takes one line from the donor. Its ``need`` is that
-  target (1, or ``MaxDepth``).
+  all that is there and one line from the donor (when a donor has one; with nothing there that
+  line is all it gets). Its ``need`` is that target (1, or ``MaxDepth``).
 - Start depth, at confirmation: ``want = min(MaxDepth, 1 + floor(PfLat / gap))``, where ``gap``
   is the entry's ``age`` (cycles from its first event to the confirming one, at least 1) and
   ``PfLat = 160`` cycles: the specification's 100-cycle memory plus about 60 cycles of request,
@@ -353,8 +401,11 @@ Depth and budget rules (U)
   divider: ``1 + floor(PfLat / gap)`` is one plus the number of constants ``floor(PfLat / j)``,
   ``j = 1 .. MaxDepth - 1``, at or above ``gap`` (a thermometer of 8-bit compares). The stream
   moves to ``want`` with lines from the free budget, as far as they go (and returns lines above
-  ``want`` to it); with nothing free and less than ``want`` it takes one line from the donor.
-  ``need`` becomes ``want``, whatever the stream got.
+  ``want`` to it); when they do not reach ``want`` (the free budget is then all taken, nothing
+  is left free) it also takes one line from the donor. ``need`` becomes ``want``, whatever the
+  stream got. So a new or confirmed stream (a "set") steals exactly when its own depth plus the
+  free budget is below its target and a donor has a line: the same rule as an existing stream
+  that asks for a line with nothing free.
 - In-flight hit: a demand access merged into a prefetch's MSHR on a line ahead of ``last`` (or on
   a page crossing) raises the stream's depth by one, up to ``MaxDepth``, whether the stream is
   held by its depth, by a missing credit or by a missing slot. Later accesses to the same line
@@ -378,7 +429,8 @@ Depth and budget rules (U)
   from a donor above its floor, or nothing, and asks again at its next events; streams that
   have ended (no line in flight) give down to one line.
 - ``pf_enable`` low, or a change of ``pf_budget``, ``pf_max_depth`` or ``pf_streams``, returns
-  the whole budget to ``free_q`` (as the new ``B``) and clears the table.
+  the whole budget to ``free_q`` (as the new ``B``) and clears the table; the slots of the
+  cleared entries are released or detached ("Dropped prefetches").
 
 Depth limits the run-ahead only; lines behind the demand pointer (in-flight hits) are still in
 flight and hold their slots. The global limit is the slot pool: never more than ``B`` prefetches
@@ -388,7 +440,9 @@ Credit rule (I2)
 ----------------
 
 Per bank ``k`` the unit counts ``out_q[k]``: prefetches it sent to bank ``k`` and that the bank
-has not answered yet. A prefetch (new or re-issued) goes to bank ``k`` only when both hold:
+has not answered yet. The bank of a new line is ``bank_q`` of its entry (I1), that of a re-issue
+the slot's bank kept at the first issue; the answer decrements the slot's bank. A prefetch (new
+or re-issued) goes to bank ``k`` only when both hold:
 
 - ``out_q[k] < NumMshr - pf_mshr_reserve``: the prefetches outstanding at a bank never exceed
   the MSHRs that the reserve leaves to prefetches, however many of them are still on their way;
@@ -406,12 +460,34 @@ would stop all prefetches (the register block refuses such a write: register doc
 rules and errors"); a reserve of 0 lets prefetches use every MSHR.
 
 Dropped prefetches
-  An answer with ``rsp.pf_drop = 1`` frees the credit (``out_q[k]`` falls) but not the slot: the
-  slot keeps its line and its bank and waits (``retry_q``) until its bank has a credit again,
-  then the line is issued again under the same tag, ahead of new lines. The stream's pointers do
-  not move back, so the line is prefetched again without issuing any other line twice. While the
-  prefetcher is off (``pf_enable`` low or a register change, above) waiting slots are released
-  instead, one per cycle, in cycles without a response.
+  An answer with ``rsp.pf_drop = 1`` frees the credit (``out_q[k]`` falls). The bank drops a
+  prefetch at its MSHR reserve, but also for good: no victim way, or every way of the partition
+  given to the scratchpad. So a line is issued again a bounded number of times:
+
+  - an answer with ``pf_drop`` to a slot that is not detached and whose line has been re-issued
+    fewer than ``MaxReissue`` = 3 times (``slot_try_q``) keeps the slot: it keeps its line and
+    bank and waits (``retry_q``);
+  - such an answer after the ``MaxReissue``-th re-issue frees the slot, and the line is
+    abandoned (the stream does not move back; the demand misses on it, as without a prefetch);
+    a line is therefore issued at most ``1 + MaxReissue`` times (assertion ``a_reissue_bound``).
+
+  A waiting slot is issued again under the same tag, ahead of new lines, when its bank has a
+  credit, the unit is on, its line is outside the window in use and its partition's
+  ``pf_part_enable`` bit is set (``slot_blk_q`` clear); a re-issue obeys the credit rule and the
+  issue blocks (above) as a new line does. A waiting slot whose line is in the window, or whose
+  partition is disabled, is released instead (one per cycle, in cycles without a response: the
+  answer takes the slot-release port then): its entry's lines in flight count falls, so no
+  entry stays busy, or held, for a line that will never go. The stream's pointers do not move
+  back, so the line is prefetched again without issuing any other line twice.
+
+  While the prefetcher is off (``pf_enable`` low, or the one cycle after a change of
+  ``pf_budget``, ``pf_max_depth`` or ``pf_streams``) the table is cleared and, in every such
+  cycle, all waiting slots are released at once and every busy slot is detached
+  (``slot_det_q``); the lines in flight counts of all entries return to zero. A detached slot
+  counts for no entry: its answer frees it whatever ``pf_drop`` says (no re-issue for a cleared
+  stream, nor in a slot at or above a lowered ``B``) and changes no entry's count, so an entry
+  reused after the clear starts with no line in flight. Issuing into a slot clears its detached
+  bit and its re-issue count.
 
 Register fields
 ---------------
@@ -426,7 +502,8 @@ Register fields
      - off: the table is cleared, issue stops; requests already issued are still answered
    * - ``pf_part_enable[p]``
      - clear: events of partition ``p`` are discarded at intake (neither train nor raise depth),
-       and an entry of partition ``p`` issues nothing
+       an entry of partition ``p`` issues nothing, and a waiting slot of partition ``p`` is
+       released instead of issued again
    * - ``pf_max_depth``
      - ``MaxDepth`` in use: ``min(pf_max_depth, PfBudget, 32)``, at least 1
    * - ``pf_budget``
@@ -438,10 +515,14 @@ Register fields
      - MSHRs per bank left to demand misses (credit rule); reset value ``NumMshr / 16``, at
        least 1 (section "Lines in flight at the start")
 
-The register values are registered once here; a change of ``pf_max_depth``, ``pf_budget`` or
+The register values are registered once here (``p_csr``, "Register values in use"); no path
+runs from ``csr_i`` to any register but those. A change of ``pf_max_depth``, ``pf_budget`` or
 ``pf_streams`` clears the table in the cycle after it is seen (as ``pf_enable`` low), so that the
-budget invariant holds for the new ``B``. ``pf_part_enable`` and ``pf_mshr_reserve`` act from
-the cycle after they change, without a clear.
+budget invariant holds for the new ``B``. ``pf_part_enable``, ``hash_mask`` and ``spm_base`` act
+without a clear: the registered value is used from the cycle after the change (``spm_base``: once
+the spill register is empty), and in its first cycle nothing is issued (``cfg_blk_q``), so that
+no issue reads an I1 register computed from the old value. ``pf_mshr_reserve`` acts from the
+cycle after it changes.
 
 Hazards
 -------
@@ -454,8 +535,10 @@ Hazards
   lines in flight again and moves a line only if it still has one above its floor (assertion
   ``a_steal_floor``).
 - Issue and update: I1's eligibility is one cycle old. Entries that U writes now or wrote last
-  cycle, and the entry issued last cycle, are not candidates (assertion ``a_issue_busy``); other
-  changes to an entry (a response freeing a slot) only make it more eligible. A hold set by U is
+  cycle, and the entry issued last cycle, are not candidates, so every field that I1 read of the
+  issuing entry is what it was in I1's cycle (assertion ``a_issue_fresh``); other changes to an
+  entry (a response freeing a slot) only make it more eligible. A register value that I1 read
+  (window, hash, partition enables) is fresh by ``cfg_blk_q``. A hold set by U is
   in I1's eligibility from the cycle after U, while the entry is still excluded as written last
   cycle (assertion ``a_issue_held``).
 - ``next``, ``crossed`` and ``done`` are advanced by issue and may be set by U in the same cycle
@@ -464,6 +547,9 @@ Hazards
   selects it. A CONT reads ``crossed`` and ``done`` after the last issue of the entry has landed
   (U reads the table as it is now).
 - A re-issue takes no stream pointer and no new slot, so it never meets an update of the table.
+- Slot writes in one cycle: a new issue takes a free slot, a re-issue a waiting one, an answer
+  names a busy slot that is not waiting, a release a waiting slot in a cycle without an answer,
+  the off cycle releases waiting slots only; so no two of them name one slot.
 
 Backpressure, queues, reset
 ---------------------------
@@ -482,7 +568,8 @@ Backpressure, queues, reset
      - held while M holds its event
    * - request spill register
      - 2
-     - I2 does not issue while the skid entry is full
+     - I2 does not issue while the skid entry is full (nor while a new window waits for it to
+       empty)
    * - budget slots
      - ``B``
      - I2 does not issue a new line without a free slot below ``B``
@@ -491,19 +578,21 @@ Backpressure, queues, reset
      - I2 issues nothing to that bank (new or re-issued)
 
 Responses are always accepted. Reset clears the table, the free budget (to ``PfBudget``), the
-slots (all free, none waiting), the counts, the credits and both age matrices (lower index older).
-Datapath registers (page, part, hint, the U event, slot ownership, the I1 bank) are written under
-enables and not reset.
+slots (all free, none waiting, none detached or blocked, re-issue counts zero), the counts, the
+credits, the registered register values (the limits to their largest, ``spm_in_q``, ``spm_q`` and
+``hash_q`` to zero, ``cfg_blk_q`` clear) and both age matrices (lower index older). Datapath
+registers (page, part, hint, the U event, slot ownership, line, bank, partition and hint, the I1
+bank) are written under enables and not reset.
 
 Assertions
 ----------
 
 Per module, with the macros of ``axl_assert.svh``:
 
-- ``axl_pf``: request handshake stability, request op, source, tag range and line alignment,
-  ``rsp_ready_o`` high, known valids, known event payload when valid, ``pmu_pf_issued_o`` only in
-  the cycle after a request handshake; never a request into the scratchpad window (``a_no_spm``); parameter
-  checks.
+- ``axl_pf``: request handshake stability (``a_req_stable``, here only), request op, source, tag
+  range and line alignment, ``rsp_ready_o`` high, known valids, known event payload when valid,
+  ``pmu_pf_issued_o`` high exactly in the cycles after a request handshake (``a_pmu_issued``, one
+  assertion); parameter checks.
 - ``axl_pf_evt``: arbiter grant one-hot, output stability, drop only with a full FIFO, known
   outputs.
 - ``axl_pf_train``: budget kept (``free_q`` + depths = ``B``), no two entries of one page,
@@ -520,17 +609,26 @@ Per module, with the macros of ``axl_assert.svh``:
   (``a_steal_floor``), ``need`` of a new or confirmed stream from ``MinDepth`` to ``MaxDepth``
   in use (``a_need_range``), the lines of free budget, destination and donor kept by every
   update, no depth above ``MaxDepth`` in use.
-- ``axl_pf_issue``: busy slots never above ``B`` and equal to the lines in flight of the entries,
-  credits (``out_q[k]`` at most ``NumMshr``; an issue to bank ``k`` only under the credit rule;
-  the sum of ``out_q`` equals the busy slots not waiting for a re-issue), response tag in range
-  and only for a busy slot that is not waiting (a slot is never freed twice), response source
-  and op, no line issued twice while in flight by one stream, no issue beyond the run-ahead
+- ``axl_pf_issue``: budget (``a_budget``: every busy slot at or above ``budget_i`` is
+  detached; ``a_budget_in_use``: a new issue takes a slot below ``budget_i``), busy slots that
+  are not detached equal to the lines in flight of the entries (``a_slot_count``), waiting slots
+  busy and not detached, credits (``a_credit_bound``: ``out_q[k]`` at most ``NumMshr`` for every
+  bank; an issue to bank ``k`` only under the credit rule; the sum of ``out_q`` equals the busy
+  slots not waiting for a re-issue), the bank counted for a new issue equal to the crossbar hash
+  of the issued line under ``hash_q`` (``a_issue_bank``), response tag in range and only for a
+  busy slot that is not waiting (a slot is never freed twice), response source and op, no line
+  issued more than ``1 + MaxReissue`` times (``a_reissue_bound``), no waiting slot while off,
+  no line issued twice while in flight by one stream, no issue beyond the run-ahead
   (``a_issue_reach``: the issued line, as a whole line address less the demand line ``{page,
   last}``, is 1 to ``depth * |stride|`` lines ahead in the stream's direction, exactly 1 for a
-  stream that is not confirmed), no issue from a busy or ``done`` entry, no issue outside the
-  stream's page or, for a confirmed ascending stream, the page after it (``a_issue_page``), no
-  request into the scratchpad window (``a_no_spm``), grant one-hot, request handshake
-  stability, known request.
+  stream that is not confirmed), no issue from a ``done`` entry, no issue outside the stream's
+  page or, for a confirmed ascending stream, the page after it, pages compared as whole numbers
+  so that no issue wraps past the top of the address space (``a_issue_page``), the issuing
+  entry's fields unchanged since the cycle before (``a_issue_fresh``: valid, confirmation,
+  page, pointers, stride, depth, partition and hint), no issue while ``cfg_blk_q`` or a window
+  change waits, no request into the window at the port (``a_no_spm``: ``req_o.addr`` at every
+  handshake of ``req_valid_o`` and ``req_ready_i`` is outside ``spm_q``), no re-issue of a
+  slot of a disabled partition, grant one-hot, known request.
 - ``axl_pf_age``: oldest one-hot, an oldest exists among candidates, the oldest is a candidate.
 
 What was run
