@@ -189,9 +189,10 @@ Register values in use
   (``hash_q``). The window in use, ``spm_q`` in the issue unit, takes ``spm_in_q`` only in a
   cycle when the request spill register is empty; while the two differ no request enters the
   spill register, so the window in use never changes while a request waits at the port.
-  ``cfg_blk_q``: set for one cycle after ``spm_q``, ``hash_q`` or the registered
-  ``pf_part_enable`` takes a new value (the I1 registers were computed from the old one); no
-  request, new or re-issued, enters the spill register in that cycle.
+  The issue block: ``cfg_new_q`` (``axl_pf``) is set for one cycle after ``hash_q`` or the
+  registered ``pf_part_enable`` takes a new value, ``spm_new_q`` (issue unit) for one cycle
+  after ``spm_q`` does (the I1 registers were computed from the old value); no request, new or
+  re-issued, enters the spill register in such a cycle.
 
 Credit state
   ``out_q[NumBanks]``: prefetches sent to each bank and not yet answered (issued minus
@@ -237,8 +238,8 @@ Pipeline
        grant's select, the data registers of I2 (the request's line, the slot's line): no
        control decision of I2 reads it.
    * - I2
-     - nothing enters the spill register while ``cfg_blk_q`` is set or ``spm_in_q`` differs
-       from ``spm_q``. A waiting slot that is not blocked (``slot_blk_q`` clear) and whose bank
+     - nothing enters the spill register while ``cfg_new_q`` or ``spm_new_q`` is set or
+       ``spm_in_q`` differs from ``spm_q``. A waiting slot that is not blocked (``slot_blk_q`` clear) and whose bank
        (the slot's registered bank) has a credit (rule below) goes first, lowest slot index
        first (``axl_prio_enc`` ``u_retry``). Otherwise the candidates are the eligible entries
        that U does not write now, did not write in the last cycle and did not issue in the last
@@ -357,7 +358,7 @@ Page and window rule
   (``slot_blk_q``). Both are registers one cycle old; they hold for the issue because the line
   of a candidate has not changed since I1 (I2's exclusions), ``spm_q`` changes only while no
   request is in or entering the spill register, and nothing is issued in the cycle after it
-  changes (``cfg_blk_q``). So every request that leaves the port is outside ``spm_q`` as it is
+  changes (``spm_new_q``). So every request that leaves the port is outside ``spm_q`` as it is
   at the handshake (assertion ``a_no_spm``). A stream whose page after is in the window stops
   at its page end; a waiting slot whose line the window has come to cover is released.
 
@@ -520,7 +521,8 @@ runs from ``csr_i`` to any register but those. A change of ``pf_max_depth``, ``p
 ``pf_streams`` clears the table in the cycle after it is seen (as ``pf_enable`` low), so that the
 budget invariant holds for the new ``B``. ``pf_part_enable``, ``hash_mask`` and ``spm_base`` act
 without a clear: the registered value is used from the cycle after the change (``spm_base``: once
-the spill register is empty), and in its first cycle nothing is issued (``cfg_blk_q``), so that
+the spill register is empty), and in its first cycle nothing is issued (``cfg_new_q``,
+``spm_new_q``), so that
 no issue reads an I1 register computed from the old value. ``pf_mshr_reserve`` acts from the
 cycle after it changes.
 
@@ -538,7 +540,8 @@ Hazards
   cycle, and the entry issued last cycle, are not candidates, so every field that I1 read of the
   issuing entry is what it was in I1's cycle (assertion ``a_issue_fresh``); other changes to an
   entry (a response freeing a slot) only make it more eligible. A register value that I1 read
-  (window, hash, partition enables) is fresh by ``cfg_blk_q``. A hold set by U is
+  (window, hash, partition enables) is fresh by the issue block (assertion ``a_issue_cfg``). A
+  hold set by U is
   in I1's eligibility from the cycle after U, while the entry is still excluded as written last
   cycle (assertion ``a_issue_held``).
 - ``next``, ``crossed`` and ``done`` are advanced by issue and may be set by U in the same cycle
@@ -580,7 +583,7 @@ Backpressure, queues, reset
 Responses are always accepted. Reset clears the table, the free budget (to ``PfBudget``), the
 slots (all free, none waiting, none detached or blocked, re-issue counts zero), the counts, the
 credits, the registered register values (the limits to their largest, ``spm_in_q``, ``spm_q`` and
-``hash_q`` to zero, ``cfg_blk_q`` clear) and both age matrices (lower index older). Datapath
+``hash_q`` to zero, ``cfg_new_q`` and ``spm_new_q`` clear) and both age matrices (lower index older). Datapath
 registers (page, part, hint, the U event, slot ownership, line, bank, partition and hint, the I1
 bank) are written under enables and not reset.
 
@@ -625,8 +628,9 @@ Per module, with the macros of ``axl_assert.svh``:
   page or, for a confirmed ascending stream, the page after it, pages compared as whole numbers
   so that no issue wraps past the top of the address space (``a_issue_page``), the issuing
   entry's fields unchanged since the cycle before (``a_issue_fresh``: valid, confirmation,
-  page, pointers, stride, depth, partition and hint), no issue while ``cfg_blk_q`` or a window
-  change waits, no request into the window at the port (``a_no_spm``: ``req_o.addr`` at every
+  page, pointers, stride, depth, partition and hint), the window in use, ``hash_q`` and the
+  partition enables unchanged since the cycle before at every issue (``a_issue_cfg``), every
+  waiting slot released after an off cycle (``a_off_released``), no request into the window at the port (``a_no_spm``: ``req_o.addr`` at every
   handshake of ``req_valid_o`` and ``req_ready_i`` is outside ``spm_q``), no re-issue of a
   slot of a disabled partition, grant one-hot, known request.
 - ``axl_pf_age``: oldest one-hot, an oldest exists among candidates, the oldest is a candidate.
