@@ -3,12 +3,12 @@
 //
 // A new stream takes one line (the largest depth with the aggressive hint), a confirmed one its
 // start depth, 1 + floor(PfLat / gap) from the gap between its first two events: from the free
-// budget, to which the entry's own depth has returned, or what is there; with nothing there it
-// takes one line from the donor. The target is kept as the entry's need. An existing stream
-// gains one line on an in-flight hit (or when it holds less than its need): from the free
-// budget, else from the donor. A donor gives only a line above its own need, or above MinDepth
-// once it has no line in flight. The outputs are the entry's new depth and need, the new free
-// budget and the donor's new depth, which U writes at its edge.
+// budget, to which the entry's own depth has returned, or what is there; when that falls short
+// of the target it also takes one line from the donor. The target is kept as the entry's need.
+// An existing stream gains one line on an in-flight hit (or when it holds less than its need):
+// from the free budget, else from the donor. A donor gives only a line above its own need, or
+// above MinDepth once it has no line in flight. The outputs are the entry's new depth and need,
+// the new free budget and the donor's new depth, which U writes at its edge.
 // Latency: combinational, from U's registers and the table. No handshake; clk_i and rst_ni
 // clock the assertions only.
 `include "axl_assert.svh"
@@ -82,17 +82,20 @@ module axl_pf_depth (
     donor_ok    = donor_any_i && (donor_depth_i > donor_floor);
     want_one    = (raise_i && (dest_depth_i < max_depth_i)) || (dest_depth_i < dest_need_i);
     take_free   = !set && want_one && (free_i != '0);
-    steal_o     = donor_ok && (set ? (avail == '0) : (want_one && (free_i == '0)));
+    // A set that the free budget cannot cover takes all of it and one line from the donor: the
+    // same rule as an existing stream that asks for a line with nothing free.
+    steal_o     = donor_ok && (set ? !set_fits : (want_one && (free_i == '0)));
     need_o      = set ? set_need : dest_need_i;
     if (set) begin
-      depth_o = set_fits ? set_need : (avail | DepthW'(steal_o));
+      // Without the fit, avail < set_need <= max_depth_i: the donor's line cannot overshoot.
+      depth_o = set_fits ? set_need : (avail + DepthW'(steal_o));
       free_o  = set_fits ? (avail - set_need) : '0;
     end else begin
       depth_o = dest_depth_i + DepthW'(take_free || steal_o);
       free_o  = free_i - DepthW'(take_free);
     end
     donor_depth_o = donor_depth_i - DepthW'(steal_o);
-    short_o = set ? !set_fits : (want_one && !take_free && !steal_o);
+    short_o = set ? (depth_o < set_need) : (want_one && !take_free && !steal_o);
   end
 
   // ---------------------------------------------------------------------------------------------
