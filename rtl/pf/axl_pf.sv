@@ -8,8 +8,9 @@
 // update (U) of the stream table (axl_pf_train), then eligibility (I1), line and budget-slot
 // choice under per-bank credits (I2) and the request spill register (axl_pf_issue). Latency: a
 // bank event reaches U two cycles after pf_evt_valid_o, the table is written at the end of U,
-// and a line it makes eligible is on req_valid_o three cycles later. Register fields are
-// registered here first (one cycle).
+// and a line it makes eligible is on req_valid_o three cycles later. Every register field read
+// (the pf_* fields, spm_base, hash_mask) is registered here before any logic uses it; a change of
+// spm_base, hash_mask or pf_part_enable blocks issue for one cycle.
 // Handshakes: evt_valid_i are strobes without backpressure (an event that finds its bank's FIFO
 // full is dropped); req valid/ready (req_valid_o from a flop); rsp valid/ready with rsp_ready_o
 // always high: every prefetch request holds a budget slot, the request tag, until the bank
@@ -54,12 +55,18 @@ module axl_pf #(
   localparam int unsigned NumStreams = Cfg.NumStreams;
 
   localparam int unsigned MaxDepth = (Cfg.PfBudget < MaxDepthCap) ? Cfg.PfBudget : MaxDepthCap;
-  localparam int unsigned StreamCntW = 5;  // csr pf_streams width
+  localparam int unsigned StreamCntW = CsrStreamsW;
+  localparam int unsigned WinLog = $clog2(Cfg.CacheBytes);  // scratchpad window size, log2
+  localparam int unsigned WinW = AddrW - WinLog;  // window base bits compared
 
   // ---------------------------------------------------------------------------------------------
-  // Register fields in use, registered once. A change of the budget, the largest depth or the
-  // streams in use clears the table for one cycle, so that the budget invariant holds for the
-  // new values.
+  // Register fields in use, registered once: no path runs from csr_i past these flops (the
+  // port's input delay leaves no room for logic behind it). A change of the budget, the largest
+  // depth or the streams in use clears the table for one cycle, so that the budget invariant
+  // holds for the new values. A change of the bank hash or the partition enables is flagged
+  // (cfg_new_q) so that the issue unit issues nothing in the cycle whose I1 registers were
+  // computed from the old value; the issue unit does the same for the scratchpad window, which
+  // it takes from spm_in_q once its request register is empty.
   // ---------------------------------------------------------------------------------------------
   logic [     DepthW-1:0] max_depth_d;  // min(pf_max_depth, MaxDepth), at least 1
   logic [     DepthW-1:0] max_depth_q;
@@ -72,6 +79,8 @@ module axl_pf #(
   logic                   change_q;  // a value changed at the last edge
   logic [   MaxParts-1:0] part_en_q;
   logic [CsrReserveW-1:0] reserve_q;
+  logic [       WinW-1:0] spm_in_q;  // scratchpad window base, registered
+  logic                   cfg_new_q;  // hash_q or part_en_q changed at the last edge
   logic                   en;  // prefetcher enabled
 
   always_comb begin : p_csr_limits
@@ -83,6 +92,9 @@ module axl_pf #(
         ((csr_i.pf_streams == '0) ? StreamCntW'(1) : csr_i.pf_streams);
   end
 
+  // The bank hash, registered; a change of it or of the partition enables sets cfg_new_q.
+  logic [1:0][HashMaskW-1:0] hash_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_csr
     if (!rst_ni) begin
       max_depth_q <= DepthW'(MaxDepth);
@@ -92,6 +104,9 @@ module axl_pf #(
       change_q    <= 1'b0;
       part_en_q   <= '0;
       reserve_q   <= '0;
+      spm_in_q    <= '0;
+      hash_q      <= '0;
+      cfg_new_q   <= 1'b0;
     end else begin
       max_depth_q <= max_depth_d;
       budget_q <= budget_d;
@@ -101,6 +116,9 @@ module axl_pf #(
           (streams_d != streams_q);
       part_en_q <= csr_i.pf_part_enable;
       reserve_q <= csr_i.pf_mshr_reserve;
+      spm_in_q <= csr_i.spm_base[AddrW-1:WinLog];
+      hash_q <= csr_i.hash_mask;
+      cfg_new_q <= (csr_i.hash_mask != hash_q) || (csr_i.pf_part_enable != part_en_q);
     end
   end
 
@@ -174,8 +192,9 @@ module axl_pf #(
       .rst_ni     (rst_ni),
       .test_mode_i(test_mode_i),
       .en_i       (en),
-      .hash_mask_i(csr_i.hash_mask),
-      .spm_base_i (csr_i.spm_base),
+      .hash_mask_i(hash_q),
+      .spm_win_i  (spm_in_q),
+      .cfg_new_i  (cfg_new_q),
       .part_en_i  (part_en_q),
       .reserve_i  (reserve_q),
       .budget_i   (budget_q),
@@ -223,15 +242,18 @@ module axl_pf #(
 
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
+  // Request handshake stability, for the port (the issue unit's spill register drives it).
   `AXL_ASSERT_HANDSHAKE(a_req_stable, req_valid_o, req_ready_i, req_o)
   `AXL_ASSERT(a_req_op, req_valid_o |-> (req_o.op == AXL_OP_PREFETCH) && req_o.alloc)
   `AXL_ASSERT(a_req_src, req_valid_o |-> (req_o.src == AXL_SRC_PF))
   `AXL_ASSERT(a_req_tag, req_valid_o |-> (32'(req_o.tag) < Cfg.PfBudget))
   `AXL_ASSERT(a_req_line, req_valid_o |-> (req_o.addr[OffW-1:0] == '0))
   `AXL_ASSERT(a_rsp_ready, rsp_ready_o)
-  `AXL_ASSERT(a_pmu_issued, (req_valid_o && req_ready_i) |=> pmu_pf_issued_o)
-  `AXL_ASSERT(a_pmu_issued_only, !(req_valid_o && req_ready_i) |=> !pmu_pf_issued_o)
+  // One strobe per handshake, in the cycle after it, and none otherwise: the register block's
+  // count equals the requests taken.
+  `AXL_ASSERT(a_pmu_issued, 1'b1 |=> (pmu_pf_issued_o == $past(req_valid_o && req_ready_i)))
   `AXL_ASSERT_KNOWN(a_known_req_valid, req_valid_o)
+  `AXL_ASSERT_KNOWN(a_known_req, req_valid_o ? req_o : '0)
   `AXL_ASSERT_KNOWN(a_known_rsp_ready, rsp_ready_o)
   `AXL_ASSERT_KNOWN(a_known_evt_valid, evt_valid_i)
   `AXL_ASSERT_KNOWN(a_known_rsp_valid, rsp_valid_i)

@@ -3,11 +3,11 @@
 // Each bank's event (no backpressure) enters a two-entry fall-through FIFO when the prefetcher
 // is enabled, its hint is not AXL_PF_NONE, its partition is enabled and its kind is not
 // reserved; an event that finds its FIFO full is dropped and flagged on drop_o. A round-robin
-// arbiter over the FIFO heads loads the output register, which splits the line into page and offset
-// and computes page - 1 for the page-crossing match. Latency: an event is in out_o the cycle after
-// it arrives when its FIFO is empty and the output register is free. Handshake:
-// out_valid_o/out_ready_i, valid/ready; out_valid_o comes from a flop. en_i low flushes the FIFOs
-// and the register.
+// arbiter over the FIFO heads loads the output register, which splits the line into page and
+// offset; there is no arithmetic on the page here, since the path starts at the unit's input
+// ports. Latency: an event is in out_o the cycle after it arrives when its FIFO is empty and the
+// output register is free. Handshake: out_valid_o/out_ready_i, valid/ready; out_valid_o comes
+// from a flop. en_i low flushes the FIFOs and the register.
 `include "axl_assert.svh"
 
 module axl_pf_evt #(
@@ -34,7 +34,6 @@ module axl_pf_evt #(
 
   localparam int unsigned EvtW = $bits(axl_pf_event_t);
   localparam int unsigned BankIdxW = idx_w(NumBanks);
-  localparam logic [PageW-1:0] PageOne = 1;
 
   // ---------------------------------------------------------------------------------------------
   // Filter and per-bank FIFOs
@@ -106,13 +105,11 @@ module axl_pf_evt #(
   assign sel      = fifo_out[gnt_idx];
 
   always_comb begin : p_out_d
-    out_d.kind     = sel.kind;
-    out_d.page     = sel.line[LineAddrW-1:PageOffW];
-    out_d.page_m1  = sel.line[LineAddrW-1:PageOffW] - PageOne;
-    out_d.has_prev = (sel.line[LineAddrW-1:PageOffW] != '0);
-    out_d.off      = sel.line[PageOffW-1:0];
-    out_d.part     = sel.part;
-    out_d.hint     = (sel.pf_hint == AXL_PF_AGGRESSIVE) ? AXL_PF_AGGRESSIVE : AXL_PF_NORMAL;
+    out_d.kind = sel.kind;
+    out_d.page = sel.line[LineAddrW-1:PageOffW];
+    out_d.off  = sel.line[PageOffW-1:0];
+    out_d.part = sel.part;
+    out_d.hint = (sel.pf_hint == AXL_PF_AGGRESSIVE) ? AXL_PF_AGGRESSIVE : AXL_PF_NORMAL;
   end
 
   always_comb begin : p_out_valid

@@ -27,7 +27,13 @@ package axl_pf_pkg;
   // 1 + floor(PfLat / g) lines of depth.
   localparam int unsigned PfLat = 160;
   localparam int unsigned AgeW = 8;  // cycles since a stream's first event, saturating
-  localparam int unsigned CsrReserveW = 5;  // csr pf_mshr_reserve width
+  localparam axl_csr_t CsrZero = '0;  // gives the widths of the register fields read here
+  localparam int unsigned CsrReserveW = $bits(CsrZero.pf_mshr_reserve);  // pf_mshr_reserve
+  localparam int unsigned CsrStreamsW = $bits(CsrZero.pf_streams);  // pf_streams
+  // A dropped line is issued again at most this often, then abandoned: the bank also drops for
+  // good (no victim way, or the partition's ways all given to the scratchpad).
+  localparam int unsigned MaxReissue = 3;
+  localparam int unsigned ReissueW = 2;  // re-issue count of a slot, 0 to MaxReissue
 
   // One entry of the stream table.
   typedef struct packed {
@@ -47,13 +53,12 @@ package axl_pf_pkg;
     axl_pf_hint_e        hint;     // AXL_PF_NORMAL or AXL_PF_AGGRESSIVE
   } axl_pf_stream_t;
 
-  // A training event after the intake stage: line split into page and offset, page - 1 ready
-  // for the page-crossing compare, hint normalized (reserved -> normal).
+  // A training event after the intake stage: line split into page and offset, hint normalized
+  // (reserved -> normal). No arithmetic on the page: the match stage tests page + 1 without an
+  // adder.
   typedef struct packed {
     axl_pf_event_e       kind;
     logic [PageW-1:0]    page;
-    logic [PageW-1:0]    page_m1;   // page - 1
-    logic                has_prev;  // page is not 0, page_m1 is meaningful
     logic [PageOffW-1:0] off;
     logic [PartW-1:0]    part;
     axl_pf_hint_e        hint;

@@ -86,6 +86,19 @@ module axl_pf_train #(
     return axl_pf_stream_t'(r);
   endfunction
 
+  // Page b follows page a (b == a + 1), without an adder: bit i of a + 1 is a[i] flipped by the
+  // AND of a's lower bits, so a ^ b must equal that prefix AND. The prefix comes from a alone (a
+  // table or U register), beside the event's arrival. The last page (a all ones) has no page
+  // after it: a + 1 would wrap to page 0.
+  function automatic logic page_follows(logic [PageW-1:0] a, logic [PageW-1:0] b);
+    logic [PageW-1:0] carry;  // carry[i]: a[i-1:0] all ones
+    carry[0] = 1'b1;
+    for (int unsigned i = 1; i < PageW; i++) begin
+      carry[i] = carry[i-1] && a[i-1];
+    end
+    return ((a ^ b) == carry) && !(&a);
+  endfunction
+
   // Lowest set bit as a one-hot vector.
   function automatic logic [NumStreams-1:0] first_one(logic [NumStreams-1:0] v);
     logic [NumStreams-1:0] seen;
@@ -106,10 +119,7 @@ module axl_pf_train #(
   axl_pf_act_e                  u_act_q;
   logic        [NumStreams-1:0] u_dest_q;  // one-hot destination entry
   logic        [NumStreams-1:0] u_lrh_q;  // one-hot entry that may give depth, or zero
-  // page_m1 and has_prev serve the match in M only; U keeps the whole event for simplicity.
-  /* verilator lint_off UNUSEDSIGNAL */
   axl_pf_evt_t                  u_evt_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // =============================================================================================
   // M: match, forwarding, victim and donor choice
@@ -121,6 +131,7 @@ module axl_pf_train #(
   logic        [NumStreams-1:0] cont_eff;
   logic                         fwd_same;  // the event is in the page U's entry will hold
   logic                         hold_cont;  // the event may continue the stream U is changing
+  logic                         u_follows;  // the event's page is the one after U's event page
   logic        [NumStreams-1:0] inv_cand;  // invalid entries U does not write
   logic        [NumStreams-1:0] lru_cand;
   logic        [NumStreams-1:0] lru_oldest;
@@ -135,17 +146,17 @@ module axl_pf_train #(
   logic                         m_take;  // event leaves M (into U, or discarded without action)
 
   for (genvar s = 0; s < NumStreams; s++) begin : gen_match
+    logic follows;  // the event's page is the one after the entry's page
+    assign follows = page_follows(tab_q[s].page, evt_i.page);
     assign same_vec[s] = tab_q[s].valid && (tab_q[s].page == evt_i.page);
     assign cont_vec[s] = tab_q[s].valid && tab_q[s].conf && !tab_q[s].stride[StrideW-1] &&
-        evt_i.has_prev &&
-        (tab_q[s].page == evt_i.page_m1) &&
-        (32'(tab_q[s].last) >= PageLines - CrossWin) && (32'(evt_i.off) < CrossWin);
+        follows && (32'(tab_q[s].last) >= PageLines - CrossWin) && (32'(evt_i.off) < CrossWin);
   end
 
   assign u_mask = u_valid_q ? u_dest_q : '0;
   assign fwd_same = u_valid_q && (u_evt_q.page == evt_i.page);
-  assign hold_cont = u_valid_q && evt_i.has_prev && (u_evt_q.page == evt_i.page_m1) &&
-      (32'(evt_i.off) < CrossWin);
+  assign u_follows = page_follows(u_evt_q.page, evt_i.page);
+  assign hold_cont = u_valid_q && u_follows && (32'(evt_i.off) < CrossWin);
   assign same_eff = fwd_same ? u_dest_q : (same_vec & ~u_mask);
   assign cont_eff = cont_vec & ~u_mask;
 
@@ -610,9 +621,21 @@ module axl_pf_train #(
   `AXL_ELAB_CHECK(gen_chk_dist, (1 << (DistW - 1)) >= PageLines + MaxStride, "DistW too narrow")
 
 `ifndef AXL_ASSERT_OFF
-  logic [31:0] depth_total;  // free budget plus every valid entry's depth
-  logic        pages_unique;  // no two valid entries hold one page
-  logic        entries_ok;  // pointer and depth bounds of every valid entry
+  logic [          31:0] depth_total;  // free budget plus every valid entry's depth
+  logic                  pages_unique;  // no two valid entries hold one page
+  logic                  entries_ok;  // pointer and depth bounds of every valid entry
+  logic [NumStreams-1:0] written_q;  // entries U wrote in the cycle before (own copy)
+
+  // The issue unit's I1 result of an entry is one cycle old: an entry that U writes now (the two
+  // writes would meet at the edge) or wrote in the cycle before (I1 read it before the write)
+  // must not issue. Checked here against this unit's own record of its writes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_written
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      written_q <= busy_o;
+    end
+  end
 
   always_comb begin : p_chk
     depth_total  = 32'(free_q);
@@ -664,7 +687,7 @@ module axl_pf_train #(
   `AXL_ASSERT_NEVER(a_lrh_is_dest, u_valid_q && ((u_lrh_q & u_dest_q) != '0))
   `AXL_ASSERT(a_depth_in_range, u_valid_q && !u_alloc |-> (cur.depth <= max_depth_i))
   `AXL_ASSERT_ONEHOT0(a_issue_onehot, issue_i)
-  `AXL_ASSERT_NEVER(a_issue_busy, (issue_i & busy_o) != '0)
+  `AXL_ASSERT_NEVER(a_issue_busy, (issue_i & (busy_o | written_q)) != '0)
   `AXL_ASSERT_NEVER(a_issue_held, (issue_i & hold_q) != '0)
   `AXL_ASSERT_NEVER(a_issue_invalid, (issue_i & ~(valid_q & ~done_q)) != '0)
   `AXL_ASSERT(a_evt_stable,
