@@ -239,15 +239,15 @@ Pipeline
        control decision of I2 reads it.
    * - I2
      - nothing enters the spill register while ``cfg_new_q`` or ``spm_new_q`` is set or
-       ``spm_in_q`` differs from ``spm_q``. A waiting slot that is not blocked (``slot_blk_q`` clear) and whose bank
-       (the slot's registered bank) has a credit (rule below) goes first, lowest slot index
-       first (``axl_prio_enc`` ``u_retry``). Otherwise the candidates are the eligible entries
-       that U does not write now, did not write in the last cycle and did not issue in the last
-       cycle (their I1 result may be stale), and whose next line's bank (``bank_q``, from I1)
-       has a credit; a round-robin arbiter picks one, the lowest free slot below ``B``
-       (``axl_prio_enc``) becomes its tag, and the entry's ``next`` advances by ``stride``
-       (with ``crossed`` and ``done``: "Page and window rule"). The request enters the spill
-       register; the bank counted for it (``out_q``) and kept in the slot is ``bank_q`` of the
+       ``spm_in_q`` differs from ``spm_q``. A waiting slot that is not blocked (``slot_blk_q``
+       clear) and whose bank (the slot's registered bank) has a credit (rule below) goes first,
+       lowest slot index first (``axl_prio_enc`` ``u_retry``). Otherwise the candidates are the
+       eligible entries that U does not write now, did not write in the last cycle and did not issue
+       in the last cycle (their I1 result may be stale), and whose next line's bank (``bank_q``,
+       from I1) has a credit; a round-robin arbiter picks one, the lowest free slot below ``B``
+       (``axl_prio_enc``) becomes its tag, and the entry's ``next`` advances by ``stride`` (with
+       ``crossed`` and ``done``: "Page and window rule"). The request enters the spill register; the
+       bank counted for it (``out_q``) and kept in the slot is ``bank_q`` of the
        winner. In a cycle without a response, a waiting slot that is blocked is released
        (a second priority encoder, ``u_rel``, lowest index first).
    * - out
@@ -583,9 +583,9 @@ Backpressure, queues, reset
 Responses are always accepted. Reset clears the table, the free budget (to ``PfBudget``), the
 slots (all free, none waiting, none detached or blocked, re-issue counts zero), the counts, the
 credits, the registered register values (the limits to their largest, ``spm_in_q``, ``spm_q`` and
-``hash_q`` to zero, ``cfg_new_q`` and ``spm_new_q`` clear) and both age matrices (lower index older). Datapath
-registers (page, part, hint, the U event, slot ownership, line, bank, partition and hint, the I1
-bank) are written under enables and not reset.
+``hash_q`` to zero, ``cfg_new_q`` and ``spm_new_q`` clear) and both age matrices (lower index
+older). Datapath registers (page, part, hint, the U event, slot ownership, line, bank, partition and
+hint, the I1 bank) are written under enables and not reset.
 
 Assertions
 ----------
@@ -603,7 +603,8 @@ Per module, with the macros of ``axl_assert.svh``:
   use, ``need`` at least 1; a confirmed pointer ahead of ``last``, across the page for ``crossed``; ``crossed`` only on a
   confirmed ascending entry, and a ``done`` confirmed ascending entry has ``crossed``), no entry
   at or above ``pf_streams`` allocated, one-hot match, destination, donor and issue vectors,
-  donor never the destination, no issue from a busy, held, invalid or ``done`` entry; cover
+  donor never the destination, no issue from a busy (written by U now or in the cycle before,
+  by this unit's own record), held, invalid or ``done`` entry; cover
   points for allocation, replacement, confirmation of an ascending, a
   descending and a strided stream, page crossing (CONT, a CONT whose prefetch pointer had
   already crossed, and a prefetch pointer crossing into the page after), retraining, depth
@@ -629,10 +630,10 @@ Per module, with the macros of ``axl_assert.svh``:
   so that no issue wraps past the top of the address space (``a_issue_page``), the issuing
   entry's fields unchanged since the cycle before (``a_issue_fresh``: valid, confirmation,
   page, pointers, stride, depth, partition and hint), the window in use, ``hash_q`` and the
-  partition enables unchanged since the cycle before at every issue (``a_issue_cfg``), every
-  waiting slot released after an off cycle (``a_off_released``), no request into the window at the port (``a_no_spm``: ``req_o.addr`` at every
-  handshake of ``req_valid_o`` and ``req_ready_i`` is outside ``spm_q``), no re-issue of a
-  slot of a disabled partition, grant one-hot, known request.
+  partition enables unchanged since the cycle before at every issue (``a_issue_cfg``), every waiting
+  slot released after an off cycle (``a_off_released``), no request into the window at the port
+  (``a_no_spm``: ``req_o.addr`` at every handshake of ``req_valid_o`` and ``req_ready_i`` is outside
+  ``spm_q``), no re-issue of a slot of a disabled partition, grant one-hot, known request.
 - ``axl_pf_age``: oldest one-hot, an oldest exists among candidates, the oldest is a candidate.
 
 What was run
@@ -649,10 +650,28 @@ What was run
   ("Measured results"). Controller and the smoke point were not run at the top level on the
   donor floor (``need``); on the RTL before it, Controller ``smoke`` 1 and ``perf_prefetch`` 1
   passed (0 of 120 resident, no target there).
-- Mutant row ``m24`` (``dv/scripts/mutants.sh dv/mutants/mutants.tsv <b>/mutants m24``): killed.
-- Figures of the prefetcher described here are in "Measured results" below, each with the make
-  target that produced it. Nothing else in this document has been measured; timing has not
-  been run on this RTL.
+- Mutant row ``m24`` (``dv/scripts/mutants.sh dv/mutants/mutants.tsv <b>/mutants m24``): killed
+  (on the RTL before the registered window and the slot rules; not run again).
+- On this RTL (registered window and hash, issue block, slot rules of "Dropped prefetches", the
+  CONT compare without an adder, the donor line on a set): ``make BUILD=<b>
+  <b>/lint/unit/axl_pf.ok <b>/lint/controller/axl_l2c.ok <b>/lint/gateway/axl_l2c.ok
+  <b>/lint/wrap/pf.ok lint-format``: clean. Unit tests ``tb_axl_pf_gw``, ``tb_axl_pf_ctl``,
+  ``tb_axl_pf_smoke``, seeds 1 and 2: pass. Gateway ``perf_prefetch`` 1, ``perf_prefetch_cross``
+  1 to 3, ``pf_age`` 1 and Controller ``pmu_events`` 1 (each ``make BUILD=<b>
+  <b>/test/<cfg>/<test>.<seed>.res``, prefetcher assertions on, none failed): the figures of
+  "Measured results" ("This RTL") again, read for read: ``perf_prefetch`` 444 of 480 resident
+  (92.5%), ``perf_prefetch_cross`` 435, 436 and 427 of 480 (90.6%, 90.8%, 89.0%: seed 3 still
+  misses the target); ``pf_age`` and ``pmu_events`` pass. Seeds 4 to 8, ``pf_table`` and
+  ``random`` were not run again. The unit tests have no case of a line dropped more than once,
+  of a register change with a waiting slot, of a window change with a request at the port or of
+  a stream in the last page, so those rules have been run only as far as the assertions saw them.
+- New assertions shown to fail on a fault in a copy of the RTL (``tb_axl_pf_gw`` seed 1):
+  ``a_no_spm`` (window compare removed from the eligibility), ``a_issue_fresh`` (the entry issued
+  in the cycle before left among the candidates; ``a_issue_reach`` fires on it first and was
+  removed in that copy), ``a_issue_bank`` (I1's bank hashed without ``hash_q``).
+- Timing: "Synthesis" below. Figures of the prefetcher described here are in "Measured results"
+  and "Synthesis", each with the make target that produced it; nothing else in this document has
+  been measured.
 
 Prefetch target analysis
 ------------------------
@@ -831,22 +850,46 @@ drops and demand misses in the banks. Without the lead and at the
 reserve of 4, every bank stayed at its 12 credits from about 110 to 500 cycles after the
 streams started ("Lines in flight at the start").
 
-Synthesis of the request output register (Gateway, stock synthesis step and OpenSTA at the slow
-corner, 2 ns clock, settings in ``synthesis.rst``), before and after the output register held only
-``axl_pf_req_t`` (45 bits per entry) instead of the whole 736-bit ``axl_req_t``:
+Synthesis
+---------
 
-- ``make synth-units SYNTH_UNITS=pf NUM_CORES=2`` (hierarchy flattened): 41,090 cells, 5,236
-  flops, 5,553 um2, worst setup slack +123.5 ps (``csr_i`` into ``u_issue.inflight_q``, an input
-  path with the flow's 400 ps input delay), register to register +407.3 ps, before; 40,987 cells,
-  5,236 flops, 5,553 um2, +115.4 ps (the same kind of path), +415.4 ps, after. Flattened, the
-  synthesis already dropped the constant fields of the register, so the figures barely move.
-- The same unit with hierarchy kept (a flow configuration with ``SYNTH_HIERARCHICAL = 1`` on a copy,
-  outside the repository, as the whole-top ``make synth`` keeps it): the prefetcher 48,569 cells,
-  6,585 flops, 6,541 um2 before (its output register ``u_issue.u_out`` alone 6,391 cells and 1,474
-  flops), 42,275 cells, 5,203 flops, 5,672 um2 after: 1,382 flops (2 x (736 - 45)) and 6,294
-  cells fewer. Both runs have negative register-to-register slack inside the training unit
-  (``u_train.u_valid_q`` into ``u_train.table_o``, 22 logic levels: -38.3 ps before, -85.7 ps
-  after; that logic is unchanged), which the flattened runs do not show; see "Known limitations".
+``make BUILD=<b> synth-units SYNTH_UNITS=pf NUM_CORES=1 SYNTH_JOBS=1`` (Gateway, the stock
+synthesis step with hierarchy flattened, then OpenSTA: setup at the slow corner, hold at the
+fast corner, 2 ns clock; every port of the unit faces another unit and has the constraints'
+1,000 ps input or output delay, ``req_valid_o``, ``req_o``, ``req_ready_i`` and ``rsp_ready_o``
+1,400 ps; settings in ``synthesis.rst``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells, flops, area
+     - Worst setup slack (path, logic levels)
+     - Register to register
+     - Hold
+   * - before the registered window (the register fields ``spm_base`` and ``hash_mask`` read
+       from ``csr_i`` in I1 and I2, the window compared again in I2 and per slot before the
+       re-issue encoder, the issue bank hashed in I2, ``page - 1`` in the intake)
+     - 43,314, 5,365, 5,813 um2
+     - -514.8 ps (``csr_i[119]``, ``spm_base[22]``, into ``u_issue.inflight_q``, 22 levels);
+       3,405 failing endpoints, all from input ports, TNS -636,876 ps; the intake
+       (``evt_i[84]`` into ``u_evt.out_o``, 25 levels) -220.4 ps
+     - +371.7 ps (``reserve_q`` into ``u_issue.inflight_q``, 25 levels)
+     - +11.9 ps
+   * - this RTL
+     - 46,387, 5,698, 6,184 um2
+     - +302.3 ps (``evt_i[43]`` into ``u_evt.out_o``: FIFO, arbiter and select, 15 levels); no
+       failing endpoint; from ``csr_i`` the worst is +669.5 ps (into ``change_q``)
+     - +633.3 ps (``reserve_q`` into ``u_issue.out_q``: credit, re-issue encoder, issue and
+       count, 19 levels)
+     - +11.9 ps
+
+The flops added are mainly the registered window and hash, the window in use and the per-slot
+block, detached and re-issue count bits; the intake's ``page - 1`` and its copy in U are gone.
+The run with hierarchy
+kept (``SYNTH_HIERARCHICAL = 1``) was not repeated on this RTL; on earlier RTL it showed the
+training unit's update path (``u_train.u_valid_q`` into ``u_train.table_o``, 22 logic levels)
+38 to 86 ps short of the cycle, which the flattened runs do not show ("Known limitations").
 
 Known limitations
 -----------------
@@ -886,10 +929,16 @@ Known limitations
   demand pointer by one event.
 - The credit rule's second condition reads the bank's free count, which does not yet show
   prefetches on their way; such a prefetch may be dropped and is then issued again.
-- Timing at 500 MHz was measured only by the unit synthesis above (no layout). With hierarchy
-  kept the update path of the training unit (``u_train.u_valid_q`` into ``u_train.table_o``, 22
-  logic levels) misses the cycle by 38 to 86 ps; it meets it flattened. The longest paths by
-  inspection: in M, the 28-bit
-  page compare of 16 entries, the destination select and the age-matrix selection of the donor;
-  in I1, the run-ahead product ``depth * |stride|`` and the bank hash; in U, the 16-way select of
-  the entry, the start-depth thermometer, two 7-bit adds, a compare and the write select.
+- Timing at 500 MHz was measured only by the flattened unit synthesis above (no layout): +302.3
+  ps worst setup slack with the 1,000 ps port delays, +633.3 ps register to register. With
+  hierarchy kept, on earlier RTL, the update path of the training unit (``u_train.u_valid_q``
+  into ``u_train.table_o``, 22 logic levels) missed the cycle by 38 to 86 ps; not run on this
+  RTL. The longest paths: from the event ports, the intake FIFO's fall-through, the arbiter and
+  the select; register to register, the credit compare, the re-issue encoder and the issue
+  decision into the counts; in M, the 28-bit page compares of 16 entries and the destination
+  select; in U, the 16-way select of the entry, the start-depth thermometer and the write
+  select.
+- A line whose prefetch the bank drops ``1 + MaxReissue`` times is abandoned: under a long MSHR
+  shortage its demand then misses. In the runs above the figures did not change.
+- A new scratchpad window waits for the request register to empty before it is used (nothing
+  is issued meanwhile), so with ``req_ready_i`` held low the old window stays in use.
