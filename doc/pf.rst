@@ -613,8 +613,9 @@ Per module, with the macros of ``axl_assert.svh``:
   (``a_steal_floor``), ``need`` of a new or confirmed stream from ``MinDepth`` to ``MaxDepth``
   in use (``a_need_range``), the lines of free budget, destination and donor kept by every
   update, no depth above ``MaxDepth`` in use.
-- ``axl_pf_issue``: budget (``a_budget``: every busy slot at or above ``budget_i`` is
-  detached; ``a_budget_in_use``: a new issue takes a slot below ``budget_i``), busy slots that
+- ``axl_pf_issue``: budget (``a_budget``: while the unit is on, every busy slot at or above
+  ``budget_i`` is detached; a new ``budget_i`` takes effect at the edge that starts its off
+  cycle, and the slots above it are detached at that cycle's end; ``a_budget_in_use``: a new issue takes a slot below ``budget_i``), busy slots that
   are not detached equal to the lines in flight of the entries (``a_slot_count``), waiting slots
   busy and not detached, credits (``a_credit_bound``: ``out_q[k]`` at most ``NumMshr`` for every
   bank; an issue to bank ``k`` only under the credit rule; the sum of ``out_q`` equals the busy

@@ -596,7 +596,9 @@ module axl_pf_issue #(
 
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
-  `AXL_ASSERT_NEVER(a_budget, over_att)
+  // The budget changes at the edge that starts an off cycle; the slots above it are detached at
+  // that cycle's end, so the rule holds while the unit is on.
+  `AXL_ASSERT_NEVER(a_budget, en_i && over_att)
   `AXL_ASSERT(a_budget_in_use, issue_new |-> (32'(slot_idx) < 32'(budget_i)))
   `AXL_ASSERT(a_slot_count, busy_att == inflight_sum)
   `AXL_ASSERT(a_wait_busy, (retry_q & slot_free_q) == '0)
