@@ -181,18 +181,17 @@ Features not built
        at 13.5 GB resident on the shared 23 GB machine and was not run again. A machine with
        less free memory cannot run the Gateway elaboration.
    * - Integration SDC template
-     - ``syn/integration.sdc`` was written from the cell and register names of the RTL. It was
-       run once in OpenSTA (``sta``) on a hand-written hierarchical netlist with those instance
-       names and ASAP7 flops (not committed): every collection matched, the crossing paths got
-       the one-period data-path bound and no hold check, and a wrong instance path stopped it
-       with an error. It has not been run on a synthesized netlist of this release, so whether
-       its patterns match the names a given synthesis flow produces is not checked; a netlist
-       flattened by the flow needs the instance pins replaced by the SoC's nets. Run again with
-       the 20% defaults and the minimum delays on another hand-written netlist (not
-       committed): it read without error, and the input and output delays set on the
-       instance's hierarchical pins started or ended no path in OpenSTA 3.1.0, which gave no
-       warning; the I/O budgets of the template therefore constrain nothing in a flat SoC
-       timing run, where those paths are timed flop to flop.
+     - ``syn/integration.sdc`` was run in OpenSTA 3.1.0 on the register block's synthesized
+       netlist (RTL of commit ``b9ff956``, Controller), kept as one hierarchy level and
+       flattened into a top, and on a small design with the register block's crossings
+       synthesized with the hierarchy kept (scripts and netlists not committed): every crossing
+       endpoint between the two clocks was found and bound to one period of its capturing clock
+       at three clock ratios, and a wrong instance, cell or clock name stopped it with an error.
+       It has not been run on a whole synthesized top of this version. Its input and output
+       delays on the instance's hierarchical pins start or end no path in a flat SoC run
+       (``integration.rst``, "Constraints", says what the integrator times instead). OpenSTA
+       3.1.0 crashed when ``set_input_delay`` on a hierarchical pin followed a timing update in
+       the same session, so the template is sourced before any timing query.
    * - IP-XACT component
      - ``rtl/top/axl_l2c.xml`` is checked for being well formed and up to date with its sources
        (``make lint-regs``); it is not validated against the IEEE 1685-2014 schema (no schema on
@@ -530,6 +529,21 @@ Known weaknesses
        budgets: a combinational path from a unit input to a unit output there fails that
        unit's own timing (its two shares add up to the period or more) until its ports get
        shares as the crossbar's have.
+   * - Constraints, margins
+     - ``syn/constraints.sdc`` sets no clock uncertainty: no jitter or skew margin before
+       clock-tree synthesis, so pre-layout slack is optimistic and the layout's slack holds only
+       for an ideal clock source. The shares between units add up to exactly the period, with
+       nothing for the wire between them. Every port delay counts from the clock pin of the first
+       flop of its clock by name (``-reference_pin``), which may sit behind a clock gate, later
+       than most leaves of the tree; across a unit boundary the sender's -35 ps and the
+       receiver's 32 ps minimum delays leave 3 ps of hold margin for the skew between the two
+       units' trees. The raw reset pins (``rst_ni``, ``presetn_i``) are timed as ordinary
+       inputs in the unit and top-level runs (no false path, unlike ``syn/integration.sdc``).
+       No check fails when a new path between the two clocks bypasses the crossing cells:
+       ``syn/sta.tcl`` lists the crossing endpoints only, and the clock-pair bound would time
+       such a path as a handshake payload. The comments of ``syn/constraints.sdc`` still give
+       ``DFFHQNx1`` as the flow's flop for the minimum delays (the library's fastest flop, which
+       the flow does not map; ``synthesis.rst``, "Constraints", gives the flops it maps).
    * - Gate-level testbench top
      - ``dv/gl/axl_gl_tb_top.sv`` is a copy of ``dv/tb/axl_tb_top.sv`` with the netlist in place
        of the RTL, not generated from it; a change of the RTL testbench top that is not carried
@@ -621,9 +635,16 @@ Known weaknesses
        donor floor (``need``), when the needs of the valid streams add up to more than the
        budget a new stream starts below its need and climbs one line per event. A prefetch
        whose refill is answered with an error gives that error to a demand read merged into its
-       MSHR, as for any MSHR target. Timing of the start-depth thermometer, the run-ahead
-       product and the page increment at 500 MHz has not been measured on this RTL (no
-       ``make synth-units SYNTH_UNITS=pf`` run).
+       MSHR, as for any MSHR target. A line that the bank drops four times (one issue and the
+       three re-issues of ``pf.rst``) is abandoned and its demand then misses; the bound exists
+       because the bank also drops for lasting reasons (no victim way). A new scratchpad window
+       waits for the request register to empty, so with ``req_ready_i`` held low the old window
+       stays in use. A prefetcher with every way of a partition in the scratchpad cannot be
+       reached by legal register writes (``registers.rst`` refuses a ``SPM_WAYS`` that shares a
+       way with a ``PART_WAYSn``), so that drop reason is tested in the unit bench only.
+       ``pf.rst`` gives the release of a blocked waiting slot, the first cycle without a request
+       into a new window and the stop of issue after ``pf_enable`` falls as pipeline stages,
+       not cycle counts; the unit bench checks derived bounds (8, 2 and 4 cycles).
    * - Maintenance engine
      - A range of more lines than the cache is walked by set and way with a range compare in the
        bank at S3 (two 34-bit magnitude compares after the tag's ECC correction and the way
@@ -936,7 +957,9 @@ Known weaknesses
        replacement under ``pf_streams`` or a ``pf_max_depth`` below the configuration's
        maximum. Start depths are checked at gaps of 29, 45 and 100 cycles only, away from the
        steps of ``floor(160 / gap)`` (the age counted by the unit may differ from the bench's
-       gap by a cycle).
+       gap by a cycle). The end-of-run check that the ``pmu_pf_issued_o`` strobes equal the
+       request handshakes cannot fail alone (the per-cycle check fails first); no handshake
+       happens at the edge that releases reset.
    * - Bank unit tests
      - The exclusive checks and the wait-table bound are directed on a quiet bank; the random
        traffic sends no exclusive accesses and no SYNC, and its clean responses are checked
