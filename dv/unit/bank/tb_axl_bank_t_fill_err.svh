@@ -8,8 +8,10 @@
 // FailGap cycles apart: the critical beat SLVERR (every target SLVERR); the last beat DECERR
 // (the primary, answered from the critical beat before the error arrives, OKAY; the others
 // DECERR); the first beat SLVERR and the last DECERR (the primary SLVERR, the secondary targets
-// DECERR). No write-back follows,
-// and the next read of the line refills it and is answered OKAY.
+// DECERR). No write-back follows, and the next read of the line refills it and is answered OKAY.
+// Every case first cleans each way of its set by set and way, so that the allocation's victim is
+// invalid or clean and is not written back (S3 action ALLOC): the write-backs seen are the
+// failed fill's alone.
 // Case with pending bytes: a partial write allocates the line, a read joins as a secondary
 // target, every beat answers DECERR: the read gets DECERR, the write's bytes are written back
 // once with its strobes, and a read of the line refills it with those bytes.
@@ -30,6 +32,15 @@ task automatic t_fill_err();
     string what;
     quiet_profile();
     l = fresh_line(gen.set_of(gen.conflict[2][0]) + 13 + c, 140 + c);
+    // The allocation of `l` takes a victim way of its set, and a dirty victim is written back
+    // (S3 action ALLOC). Earlier checks may leave dirty lines in this set (the wait checks write
+    // lines of a set chosen from another pool's set), so every way of it is cleaned first: the
+    // victim is then invalid or clean, never written back, and every write-back after
+    // clear_logs() is the failed fill's.
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (csr.spm_ways[w]) continue;
+      one_req(mk_setway(AXL_OP_CLEAN, l, WayW'(w), 1'b0, '0), "failed refill: set clean");
+    end
     off = OffW'($urandom_range(LineBytes - 1));
     bm_gap_lo = FailGap;
     bm_gap_hi = FailGap;
