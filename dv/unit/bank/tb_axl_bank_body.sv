@@ -1421,25 +1421,47 @@ module tb_axl_bank_body #(
 
   // Random traffic for `n` requests, the profile changing every few hundred cycles.
   task automatic run_random(longint n, string what);
+    int unsigned left;  // cycles of the current profile still to run
+    int unsigned stall;  // channel stalled by it: 0 none, 1 rsp, 2 refill, 3 wb, 4 fill beats
+    int unsigned kept;  // percentage of the stalled channel before the stall
     gen_target = gen_issued + n;
     gen_on = 1'b1;
+    left = 0;
+    stall = 0;
+    kept = 0;
     while (gen_issued < gen_target) begin
-      int unsigned len;
       new_profile();
-      len = $urandom_range(800, 100);
+      left  = $urandom_range(800, 100);
+      stall = 0;
       // Short stalls of a whole channel: only in short profiles.
-      if (len < 200 && $urandom_range(2) == 0) begin
+      if (left < 200 && $urandom_range(2) == 0) begin
         case ($urandom_range(
             3
         ))
-          0: rsp_pct = 0;
-          1: refill_pct = 0;
-          2: wb_pct = 0;
-          default: bm_hold = 1'b1;
+          0: begin
+            stall   = 1;
+            kept    = rsp_pct;
+            rsp_pct = 0;
+          end
+          1: begin
+            stall = 2;
+            kept = refill_pct;
+            refill_pct = 0;
+          end
+          2: begin
+            stall  = 3;
+            kept   = wb_pct;
+            wb_pct = 0;
+          end
+          default: begin
+            stall   = 4;
+            bm_hold = 1'b1;
+          end
         endcase
       end
-      for (int unsigned c = 0; c < len && gen_issued < gen_target; c++) begin
+      while (left > 0 && gen_issued < gen_target) begin
         @(posedge clk);
+        left--;
         if (pend.num() > 0 && cycle - last_progress > StallLimit) begin
           fail($sformatf("deadlock in %s: no response for %0d cycles", what, StallLimit));
           dump_state();
@@ -1448,6 +1470,19 @@ module tb_axl_bank_body #(
       end
     end
     gen_on = 1'b0;
+    // A stall lasts for its profile only. The last profile ends when the requests run out, and
+    // the phase that follows keeps its percentages: the rest of a stall still runs (the requests
+    // in flight wait against it, fewer than 200 cycles), then the channel moves again, else a
+    // drain with, say, refill_ready never set would wait for an answer that cannot come.
+    if (stall != 0) begin
+      repeat (left) @(posedge clk);
+      case (stall)
+        1: rsp_pct = kept;
+        2: refill_pct = kept;
+        3: wb_pct = kept;
+        default: bm_hold = 1'b0;
+      endcase
+    end
   endtask
 
   function automatic int unsigned compare_memory(bit report);
