@@ -1959,7 +1959,10 @@ module tb_axl_bank_body #(
       quiet_profile();
       bm_first_lo = 400;
       bm_first_hi = 400;
-      y = fresh_line(sy, 1 + c);
+      // Rounds of these checks only: the sets of the directed checks derive from the hot sets
+      // with fixed offsets and may coincide, and a line that another check left resident would
+      // hit instead of waiting (the prefetch, exclusive and clean checks use rounds 0 to 4).
+      y = fresh_line(sy, 60 + c);
       case (c)
         0: begin
           what = "write to a line with a read miss in flight";

@@ -177,6 +177,9 @@ class tb_axl_bank_req_gen;
       default: s[$urandom_range(LineBytes-1)] = 1'b1;
     endcase
     if (s == '0) s[$urandom_range(LineBytes-1)] = 1'b1;
+    // Never the whole line (a run from byte 0 may cover it): a full-line write allocates without
+    // a refill, and the directed checks of merging and failed refills wait for that refill.
+    if (s == '1) s[LineBytes-1] = 1'b0;
     return s;
   endfunction
 
