@@ -33,13 +33,13 @@ task automatic t_fill_err();
     quiet_profile();
     l = fresh_line(gen.set_of(gen.conflict[2][0]) + 13 + c, 140 + c);
     // The allocation of `l` takes a victim way of its set, and a dirty victim is written back
-    // (S3 action ALLOC). Earlier checks may leave dirty lines in this set (the wait checks write
-    // lines of a set chosen from another pool's set), so every way of it is cleaned first: the
-    // victim is then invalid or clean, never written back, and every write-back after
-    // clear_logs() is the failed fill's.
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (csr.spm_ways[w]) continue;
-      one_req(mk_setway(AXL_OP_CLEAN, l, WayW'(w), 1'b0, '0), "failed refill: set clean");
+    // (S3 action ALLOC). Earlier checks may leave dirty lines in this set (the sets of the
+    // directed checks lie at fixed offsets from random hot sets and may coincide: the wait checks
+    // write lines of theirs), so every way of it is cleaned first: the victim is then invalid or
+    // clean, never written back, and every write-back after clear_logs() is the failed fill's.
+    for (int unsigned wy = 0; wy < Ways; wy++) begin
+      if (csr.spm_ways[wy]) continue;
+      one_req(mk_setway(AXL_OP_CLEAN, l, WayW'(wy), 1'b0, '0), "failed refill: set clean");
     end
     off = OffW'($urandom_range(LineBytes - 1));
     bm_gap_lo = FailGap;
