@@ -896,21 +896,17 @@ Known weaknesses
    * - Bank, error injection
      - An injection armed while the bank writes nothing stays armed; an ``at_setway`` injection
        whose (set, way) is never written again stays armed until the next command.
-   * - Bank unit benches, drain
-     - ``wait_answered`` (``tb_axl_bank_body.sv``) keeps the last random profile, which may be a
-       short stall of one channel: a drain that starts with ``refill_pct`` 0 never has its
-       refill request taken and reports "deadlock in drain before errors". Seen once on
-       ``unit/tb_axl_bank_smoke`` seed 2 (a copy of the bench printed ``refill_pct`` 0 at the
-       drain's start; a copy that sets the quiet profile before the drain passed every check);
-       that seed passes with the RTL as it is now, whose timing leads to another profile. A
-       stimulus fault, not an RTL one; the bench is not changed.
-   * - Bank unit bench, failed refill
-     - ``unit/tb_axl_bank_ctl`` seed 4 (not in the list, which runs seeds 1 and 2) fails the
-       failed-refill check "failed refill without pending bytes: critical beat SLVERR: 1
-       write-backs (0 of line 200002f67, 0 partial), expected 0", on this RTL and on the RTL
-       before the landed-word tag read alike; seeds 3 and 4 of ``unit/tb_axl_bank_gw`` and
-       ``unit/tb_axl_bank_smoke`` and seed 3 of Controller pass. Cause (bench or RTL) not
-       analysed.
+   * - Bank unit benches, directed checks
+     - The bank bench's directed checks put their sets at fixed offsets from random hot sets, so
+       on some seeds two checks share a set. The failed-refill cases (each cleans its set first:
+       the allocation's dirty victim is legally written back, which the old expectation of no
+       write-back missed on ``unit/tb_axl_bank_ctl`` seed 4, now in the list) and the wait checks
+       (their own rounds of lines) are protected; other pairs, such as the prefetch-drop and the
+       clean checks, could still meet on a seed not yet run. ``run_random`` lifts a
+       whole-channel stall of its last profile once the profile's length has run, so the drain
+       that follows no longer inherits it (the old bench deadlocked in "drain before errors" on
+       ``unit/tb_axl_bank_ctl`` seed 105 with ``+reqs=2000``). A 200-seed scan at
+       ``+reqs=2000`` ran on Controller only; Gateway and the smoke point ran seeds 1 to 6.
    * - Bank, parked atomics
      - An atomic miss that parks because every entry of the atomic miss table is taken wakes
        when one is free (wake reason ``amo``), no longer at every FILL; the repeated parks this
