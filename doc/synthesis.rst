@@ -156,29 +156,22 @@ macros: ``macro_rd`` from the macros' clock pins (their read data) to any endpoi
 Results of this version, Controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make BUILD=<dir> synth SYNTH_TOPS=controller NUM_CORES=2`` on the RTL of commit ``0859549`` with
-the present constraints (section "Constraints"), on an 8-core, 23 GB machine (4,154 s of
-synthesis): 189,502 cells (32,062 flops, 108 macros), 27,112 um2 of standard cells and 18,344 um2
-of macros; worst setup -274.9 ps (52 endpoints, TNS -5,673.1 ps), from
-``gen_mem[0].u_mem_mgr.u_fill.u_beat_data.q_o[133]`` into
-``gen_bank[0].u_bank/u_mshr/bbyp_valid_q`` (8 logic levels); macro read paths +194.9 ps; hold at
-the fast corner -9.2 ps (the input ``s_axi_arlen_i`` straight into the AR queue macro's
-``wdata_in`` under the 32 ps minimum input delay), register to register -2.3 ps. Per instance:
-bank 66,940 cells (-274.9 ps), port front ends 43,697 (+136.0 ps) and 44,145 (+245.5 ps), register
-block 9,884, crossbar 7,996, prefetcher 7,723, maintenance engine 3,969, memory-side manager 3,353
-(all positive). The target exits with an error, as it does on any negative setup slack. ``make
-gatesim-xreset`` on that netlist passed (18 control outputs known in each of 2,000 cycles after
-reset, Icarus run 146 s), and ``make gatesim-xreset-bug`` on it reported ``CAUGHT:
-s_axi_bvalid_o[0] unknown after reset``. The figures below in this section are of the RTL of
-commit ``036b452`` and the earlier constraints.
-
-``make BUILD=<dir> synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d
-syn/top``), 2026-12-20, on the RTL of commit ``036b452`` (the MSHR fill data and the write-back
-data in RAM, clock gates per register group, no per-byte gates). Flow settings of
-``syn/flow.mk``: hierarchy kept, hierarchical optimization (``SYNTH_OPT_HIER``), ``OPENROAD_CLKGATE``
-defined (the clock-gate wrapper becomes the platform's ``ICGx1_ASAP7_75t_R``). Yosys 20 min 53 s
-(0.69 GB peak) on the shared machine (load average 20 to 30), 1,294 s with OpenSTA at ``WC``
-(setup) and ``BC`` (hold). The target exits 1: the design has negative setup slack.
+``make BUILD=<dir> synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d syn/top``)
+on the RTL of commit ``fb0e79e`` with the present constraints (section "Constraints"), on an
+8-core, 23 GB machine beside four layouts (725 s of synthesis): 189,662 cells (32,139 flops, 108
+macros), 27,161 um2 of standard cells and 18,344 um2 of macros. Setup at ``WC``: met, worst
++136.2 ps, no failing endpoint, register to register, from the S3 tag word
+``gen_bank[0].u_bank/u_tag/s3_word_q[109]`` into the wait table's ``u_wait/ready_q[2]`` (30
+logic cells of 40); the next endpoints are of the same start (+144.1 to +155.8 ps, into the wait
+table and the request window's issue pointer ``u_front/iss_q``) and the front ends' AR inputs
+under the 400 ps input delay (+153.7 ps into ``u_rob/pred_valid_q``, +153.8 ps into an
+exclusive reservation's clock gate); macro read paths +168.7 ps (a data macro's ``rd_out`` into
+``u_wait/ready_q[0]``), macro write paths +502.0 ps. Hold at ``BC`` before layout: -9.0 ps (the
+input ``s_axi_arid_i[5]`` straight into the AR queue macro's ``wdata_in`` under the 32 ps
+minimum input delay), register to register -2.3 ps (the data macros' per-column address
+registers into ``addr_in``, the macro's 50 ps hold); 1,990 failing hold endpoints, TNS
+-3,582.3 ps, all in the bank and the front ends (every other unit at least +18.1 ps). The target
+exits 0.
 
 .. list-table::
    :header-rows: 1
@@ -195,140 +188,125 @@ defined (the clock-gate wrapper becomes the platform's ``ICGx1_ASAP7_75t_R``). Y
      - Failing endpoints
      - WNS hold, BC (ps)
    * - (top level)
-     - 1,791
+     - 1,795
      - 428
      - 0
      - 276
      - 0
-     - +536.0
+     - +582.0
      - 0.0
      - 0
-     - +446.9
+     - +11.9
    * - ``gen_bank[0].u_bank``
-     - 68,940
-     - 11,237
+     - 66,344
+     - 10,475
      - 67
-     - 9,862
+     - 9,421
      - 14,965
-     - -913.2
-     - -55,531.0
-     - 143
+     - +136.2
+     - 0.0
+     - 0
      - -2.3
    * - ``gen_mem[0].u_mem_mgr``
-     - 3,419
+     - 3,356
      - 837
      - 13
-     - 569
+     - 560
      - 1,071
-     - +1,145.9
+     - +1,064.2
      - 0.0
      - 0
-     - +29.2
+     - +18.1
    * - ``gen_port[0].u_fe``
-     - 55,413
-     - 8,330
+     - 43,764
+     - 7,296
      - 14
-     - 7,513
+     - 6,220
      - 1,154
-     - +244.8
+     - +153.8
      - 0.0
      - 0
-     - -1.9
+     - -9.0
    * - ``gen_port[1].u_fe``
-     - 55,041
-     - 8,330
+     - 44,097
+     - 7,296
      - 14
-     - 7,530
+     - 6,205
      - 1,154
-     - +113.5
+     - +153.7
      - 0.0
      - 0
-     - -1.9
+     - -9.0
    * - ``u_maint``
-     - 4,011
+     - 3,969
      - 689
      - 0
-     - 543
+     - 541
      - 0
-     - +1,265.8
+     - +1,239.4
      - 0.0
      - 0
      - +37.2
    * - ``u_pf``
-     - 7,155
-     - 837
+     - 8,488
+     - 910
      - 0
-     - 922
+     - 1,055
      - 0
-     - +774.7
+     - +642.9
      - 0.0
      - 0
-     - +37.2
+     - +33.9
    * - ``u_regs``
-     - 9,959
+     - 9,834
      - 1,438
      - 0
      - 1,308
      - 0
-     - +634.6
+     - +609.4
      - 0.0
      - 0
      - +30.8
    * - ``u_xbar``
-     - 14,549
-     - 4,602
+     - 8,015
+     - 2,770
      - 0
-     - 2,630
+     - 1,576
      - 0
-     - +1,051.5
+     - +1,265.8
      - 0.0
      - 0
      - +36.7
    * - total
-     - 220,278
-     - 36,728
+     - 189,662
+     - 32,139
      - 108
-     - 31,153
+     - 27,161
      - 18,344
-     - -913.2
-     - -55,533.8
-     - 143
-     - -2.3
+     - +136.2
+     - 0.0
+     - 0
+     - -9.0
 
-Worst paths:
+Against the sign-off targets (section "Sign-off targets"): 189,662 cells against at most 60,000
+(missed, 3.2 times); every unit instance at most 40,000 cells: the bank (66,344) and both front
+ends (43,764 and 44,097) are over, the others meet it; setup slack at least +200 ps on every
+register-to-register and macro path: missed (+136.2 ps register to register, +168.7 ps macro
+read); hold: not met before layout (-9.0 ps), left to the layout's hold repair.
 
-- setup, worst, register to register: from the memory-side manager's fill beat register
-  (``gen_mem[0].u_mem_mgr.u_fill.u_beat_data.q_o[133]``) into the MSHR's poison register
-  ``gen_bank[0].u_bank/u_mshr/ppoison_q[15]``, -913.2 ps, 5 logic cells of 7: the arrival of
-  2,889.7 ps is almost all one net, the refill beat's byte enable ``u_mshr/beat_be[56]``, driven
-  by one ``INVx1`` with 72 loads (325.7 fF, 2,090.7 ps, slew 4.6 ns), then 517.4 ps in the
-  ``AND3x1`` it drives. Synthesis does not buffer or resize (the layout flow's repair does);
-- the 143 failing endpoints are all of this kind: 128 write-mask pins ``wmask_in`` of the
-  MSHR's refill-beat RAM (``u_mshr/u_bram``, macro write path -377.6 ps), 8 of ``ppoison_q``
-  and 7 of ``arr_q``, each on a ``beat_be`` net; TNS -55,533.8 ps;
-- the next endpoints by their worst path: +216.0 ps (``fill_beat_valid_o`` of the fill
-  register into the replacement state's read register ``u_repl``), +237.1 ps and +239.3 ps
-  (the same start into the MSHR RAMs' enables and read addresses), +251.8 ps (the S3 tag word
-  ``u_tag/s3_word_q`` into the request window's issue pointer ``u_front/iss_q``); the front
-  ends' AR inputs into the bypass candidates (``u_rob/cand_slot_q``) +113.5 ps (port 1) and
-  +244.8 ps (port 0) under the 400 ps input delay;
-- macros: read data +501.2 ps (a data macro's ``rd_out`` into the error record queue of
-  ``u_evt``), write -377.6 ps (above); 88 clock-domain crossing endpoints as before;
-- hold at ``BC``: -2.3 ps, the data macros' per-column address registers straight into
-  ``addr_in`` (the macro's 50 ps hold); 1,858 failing hold endpoints, TNS -2,972.4 ps, in the
-  bank and the front ends (-1.9 ps); every other unit at least +29.2 ps.
+``make gatesim-xreset GL_NETLIST=<that run's 1_2_yosys.v>`` and ``make gatesim-xreset-bug`` on
+this netlist: section "Gate level" and the README give the result.
 
-Against the sign-off targets (section "Sign-off targets"): 220,278 cells against at most 60,000
-(missed, 3.7 times; 229,535 in the previous run on the RTL of commit ``48ff4be`` and 409,582 in
-the first attempt); every unit instance at most 40,000 cells: the bank (68,940) and both front
-ends (55,413 and 55,041) are over, the others meet it (crossbar 14,549, register block 9,959,
-prefetcher 7,155, maintenance engine 4,011, memory-side manager 3,419); setup slack at least 200
-ps on every register-to-register and macro path: missed, -913.2 ps (register to register and
-worst) and -377.6 ps (macro write), both on the MSHR's refill byte enables, +216.0 ps at the next
-endpoint (+167.1 ps in the previous run); hold at ``BC``: not met before layout (-2.3 ps). The
-largest parts: per front end about 55,000 cells (8,330 flops: the reorder buffer's slot
-attributes, ordering matrix and bypass candidates, the write assembler and response tables), the
-bank 68,940 (11,237 flops), the crossbar 14,549.
+The worst path moves between runs of nearly the same RTL. Synthesis maps without buffering or
+resizing (the layout flow's repair does that), and a net of high fanout left on a small driver
+decides the worst slack: on the RTL of commit ``0859549`` the run gave -274.9 ps (52 endpoints,
+from the memory-side manager's fill beat register into ``u_mshr/bbyp_valid_q``), on commit
+``79c4fad`` -922.1 ps (472 endpoints: the refill beat's byte enable ``u_mshr/beat_be``, one
+``INVx1`` with 72 loads, 2,090 ps on that net alone, into ``u_mshr/ppoison_q``), and on commit
+``036b452`` -913.2 ps on the same kind of net; the bank's RTL is the same in the first three of
+these runs (the prefetcher, the front end and the top level changed between them). The figures
+above are therefore those of one mapping; the bank's refill byte enables are a known fanout
+(``known_issues.rst``, "Timing").
 
 Results of this version, Gateway
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
