@@ -9,17 +9,29 @@
 // fallen, every dirtied line is read back (its data must have been written back by the drain)
 // and the DRAM holds each line's value; then the ways return (SPM_WAYS = 0) and the partitions
 // are restored. The race monitor counts each dirty line the drain pushes from a moving way
-// (cg_race spm_drain_dirty).
+// (cg_race spm_drain_dirty). The block has at least MinSets sets per bank, more where fewer
+// would leave fewer than MinPushes dirty lines in the moving ways (banks times half the ways
+// per set: 2 on the Controller, so all of its 64 sets), and at most every set of the bank.
 class axl_test_race_spm extends axl_test_feat_base;
 
-  localparam int NumSets = 8;  // sets of each bank filled with dirty lines
+  localparam int MinSets = 8;  // sets of each bank filled with dirty lines, at least
+  localparam int MinPushes = 128;  // dirty lines in the moving ways, at least (set count allowing)
+
+  int num_sets;  // sets of each bank filled with dirty lines
+  int bank_sets;  // sets per bank
 
   function new(axl_env_cfg cfg);
     super.new("race_spm", cfg);
   endfunction
 
   virtual function void configure();
-    cfg.min_reads = NumSets * int'(cfg.num_banks) * int'(cfg.num_ways) / 2;
+    int per_set;
+    bank_sets = int'(cfg.cache_bytes / (64 * cfg.num_banks * cfg.num_ways));
+    per_set   = int'(cfg.num_banks * cfg.num_ways / 2);
+    num_sets  = (MinPushes + per_set - 1) / per_set;
+    if (num_sets < MinSets) num_sets = MinSets;
+    if (num_sets > bank_sets) num_sets = bank_sets;
+    cfg.min_reads = num_sets * int'(cfg.num_banks) * int'(cfg.num_ways) / 2;
     cfg.watchdog_cycles = 1_000_000;
   endfunction
 
@@ -37,10 +49,11 @@ class axl_test_race_spm extends axl_test_feat_base;
     // The upper half of the ways moves.
     w_mask = all_ways() & ~16'((32'(1) << (cfg.num_ways / 2)) - 1);
     for (int b = 0; b < int'(cfg.num_banks); b++) begin
-      for (int s = 0; s < NumSets; s++) begin
-        lines_of_set(34'h0340_0000, b, 5 * s + 1, int'(cfg.num_ways), q);
+      // Sets 5 * s + 1 modulo the (power-of-two) set count: distinct for s below it.
+      for (int s = 0; s < num_sets; s++) begin
+        lines_of_set(34'h0340_0000, b, (5 * s + 1) % bank_sets, int'(cfg.num_ways), q);
         foreach (q[i]) dirty.push_back(q[i]);
-        lines_of_set(34'h0348_0000, b, 5 * s + 1, int'(cfg.num_ways), q);
+        lines_of_set(34'h0348_0000, b, (5 * s + 1) % bank_sets, int'(cfg.num_ways), q);
         foreach (q[i]) live.push_back(q[i]);
       end
     end
