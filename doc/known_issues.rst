@@ -1226,29 +1226,8 @@ Races below target
 
 The specification's five races with fewer than 100 hits in a shipped configuration
 (``make coverage``; ``dv/scripts/coverage.sh`` reads this section). A race below 100 hits on
-Gateway or Controller fails ``make coverage`` unless a row below names it
+Gateway or Controller fails ``make coverage`` unless a row of a table here names it
 (``<race> <configuration>`` in the first column); a row whose race reaches 100 fails too.
-Race 1 counts the bins ``victim_remiss`` and ``victim_remiss_wb`` together. The race tests
-(``races``, ``race_spm``, ``race_uncorr``) run a fixed number of iterations per seed; none was
-lengthened for the target yet. The figures below are those of the last full ``make coverage``
-(``coverage.rst``, "Measured figures"); the check itself has not yet run on a full
-``make test`` of both configurations. That run gave race 1 on Controller 43 hits of
-``victim_remiss`` and did not report ``victim_remiss_wb`` per configuration, so whether race 1
-reaches 100 there is not known: if it does not, ``make coverage`` fails on it until a row is
-added here.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Race
-     - Hits (all runs of the configuration) and reason
-   * - ``wb_uncorr gateway``
-     - 42 in the last full ``make coverage`` (``coverage.rst``, "Measured figures"; not run
-       again since): ``race_uncorr`` runs 40 lines per seed and one seed per configuration, and
-       no other test finds an uncorrectable error on a dirty victim.
-   * - ``wb_uncorr controller``
-     - 43: as ``wb_uncorr gateway``.
-   * - ``spm_drain_dirty controller``
-     - 20: ``race_spm`` fills the upper half of the ways (two of four on
-       Controller) in eight sets, so each run pushes at most 16 dirty lines in the drain.
+Race 1 counts the bins ``victim_remiss`` and ``victim_remiss_wb`` together. None at present:
+the race tests alone (``races``, ``race_spm``, ``race_uncorr``, seed 1) give every race at least
+100 hits on Gateway and Controller (``test_plan.rst``, "Races of the specification").

@@ -258,8 +258,9 @@ regular stimulus rather than a corner that one seed reaches.
        acceptance: on Controller a clean waits for one of the two write-back entries) is
        unacknowledged
    * - 4. Ways moved to scratchpad while they hold dirty lines
-     - ``race_spm``: the upper half of the ways filled with dirty lines in eight sets of every
-       bank, taken out of the partitions, then ``SPM_WAYS`` written with no software clean
+     - ``race_spm``: the upper half of the ways filled with dirty lines in at least eight sets
+       of every bank, more where fewer would leave under 128 dirty lines in the moving ways (all
+       64 sets on Controller, 16 on the smoke point), taken out of the partitions, then ``SPM_WAYS`` written with no software clean
        (the drain of the architecture's "Maintenance barrier and way-mask commands") while
        every port reads and writes the same sets; every dirtied line read back and compared
        in the DRAM
@@ -272,7 +273,10 @@ regular stimulus rather than a corner that one seed reaches.
        storage error injector, the set filled (batches of ``NumWays + 1`` reads) until the
        line's ``AXL_ERR_WB_UNCORR`` record is read from the error queue (the test fails
        without it), the line read back (SLVERR on the beats of word 0, OKAY and data
-       elsewhere: "Poison and error containment"). 40 lines per run.
+       elsewhere: "Poison and error containment"). 100 lines per run, four at a time, each in
+       its own set (four is the error record queue's depth, so no record is lost); on the
+       64-set configurations lines 64 to 99 are a second pass after a whole-cache
+       clean-and-invalidate.
      - ``wb_uncorr``: an error record of kind ``AXL_ERR_WB_UNCORR``
 
 The same monitor counts ``mshr_full`` (a request offered while no MSHR is free). Write-back
@@ -286,12 +290,12 @@ of every run as ``WAIT EVENTS`` lines; they are counts, not bins of ``cg_race``.
 poison, poison in the DRAM model and the scoreboard); ``race_uncorr`` uses the testbench's
 storage injector, not the register-based error injection (``axl_inj_t``).
 
-Counts of the race tests alone, seed 1, on the coverage builds of the three configurations
-(``dv/scripts/run_test.sh`` on the binaries that ``make BUILD=...
-build/.../test/<cfg>/obj/Vaxl_tb_top`` builds, not a full ``make test``; every run passed):
-``victim_remiss`` 106 (Gateway 92, smoke point 14, Controller 0), ``victim_remiss_wb`` 385,
-``merge_fill`` 360, ``clean_wr_hit`` 2,134, ``spm_drain_dirty`` 336 (256, 64, 16), ``wb_uncorr``
-120 (40 each); ``doc/coverage.rst`` gives the split per configuration.
+Counts of the race tests alone (``races``, ``race_spm``, ``race_uncorr``), seed 1, on the
+RTL of commit ``fb0e79e`` with the tests as now (``make BUILD=<dir>
+<dir>/test/<cfg>/<test>.1.res``, the ``RACE EVENTS`` lines of the logs and the runs' coverage
+data, not a full ``make coverage``): ``wb_uncorr`` 100 on each configuration;
+``spm_drain_dirty`` Gateway 256, Controller 128, smoke point 128; race 1 (``victim_remiss`` plus
+``victim_remiss_wb``) Gateway 456 + 274, Controller 42 + 78.
 
 Performance tests
 -----------------
