@@ -17,14 +17,13 @@
 //    line, and the refill answers SLVERR on word 1's beats with the written data elsewhere.
 //    Then a full-line write hit clears it: the read answers OKAY; once evicted, the DRAM image
 //    holds the full-line write's data (the write-back took place) with no word of the line
-//    poisoned, and the refill answers OKAY with the written data. This eviction reads fresh
-//    lines of the set one at a time, each miss installed before the next is sent: with every
-//    way valid, each install makes its way the most recently used and the next victim is the
-//    tree's least recently used way (bank document, "Replacement"), so 2 * Ways misses in a row
-//    evict the line. Sent all at once, as evict does, the misses of one set choose their victims
-//    among the ways no MSHR holds before any of them installs, and a line the tree holds recent
-//    can stay (seen on Gateway: 32 misses left the line of 16 ways resident, so the check read
-//    the poison of its earlier write-back).
+//    poisoned, and the refill answers OKAY with the written data.
+// Each eviction is made by evict, which reads lines of the set under one-way partition masks,
+// one way after the other, and fails the test unless the line's write-back appears on a
+// manager port. With every way allowed, misses of one set sent at once choose their victims
+// among the ways no MSHR holds before any of them installs, and a line the tree holds recent
+// can stay (seen on Gateway: 32 such misses left the line of 16 ways resident, so the check
+// read the poison of its earlier write-back).
 class axl_test_poison_evict extends axl_test_ras_base;
 
   localparam bit [33:0] Base = 34'h02d0_0000;
@@ -40,25 +39,6 @@ class axl_test_poison_evict extends axl_test_ras_base;
     cfg.min_reads = 8;
     cfg.watchdog_cycles = 600_000;
   endfunction
-
-  // Like evict, with lines of the set that the first eviction of `l` did not read (the group
-  // after the ones evict reads), so that every read misses, each read sent when the one before
-  // it has completed, so that `l` is evicted (see the header).
-  task evict_again(int p, bit [33:0] l);
-    bit [33:0] q[$];
-    axl_ref_map m;
-    int n;
-    m = env.ref_mem.map;
-    n = 2 * int'(cfg.num_ways);
-    lines_of_set(l + m.set_stride(), m.bank_of(l), m.set_of(l), 2 * n, q);
-    for (int i = n; i < 2 * n; i++) begin
-      axl_axi_txn t;
-      t = gen.line_read(p, q[i], 6'(16 + i % 8));
-      t.user = axuser;
-      do_txn(t);
-    end
-    env.wait_quiet();
-  endtask
 
   // The DRAM image of line `l` holds exactly the words of `exp` poisoned.
   function void check_image(bit [33:0] l, bit [7:0] exp, string what);
@@ -123,7 +103,7 @@ class axl_test_poison_evict extends axl_test_ras_base;
     read_expect(0, m, 8'h02, "refill after the write-back of the poisoned word");
     write_bytes(0, m, 0, 64);
     read_expect(0, m, 8'h00, "after a full-line write");
-    evict_again(0, m);
+    evict(0, m);
     ctrl.wait_cycles(200);
     if (check_dram_lines(
             m, m, "DRAM data after the eviction that follows the full-line write"

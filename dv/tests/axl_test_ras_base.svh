@@ -17,6 +17,12 @@ class axl_test_ras_base extends axl_test_feat_base;
   // INJ_STATUS bits
   localparam int unsigned InjPending = 0;
   localparam int unsigned InjDone = 1;
+  // Lines read by evict: from line 0x0F00_0000 (byte 0x3_C000_0000), a region no test uses
+  // otherwise, so that they miss; at most EvictTries reads per way; cycles allowed after the
+  // reads for the evicted line's write-back to appear on a manager port.
+  localparam bit [33:0] EvictBase = 34'h0F00_0000;
+  localparam int EvictTries = 4;
+  localparam longint EvictWbWait = 50_000;
 
   typedef struct {
     bit [2:0]  kind;      // axl_pkg::axl_err_kind_e
@@ -31,15 +37,26 @@ class axl_test_ras_base extends axl_test_feat_base;
   } err_rec_t;
 
   err_rec_t recs[$];  // records read from the queue
-  // AxUSER of every access made by write_bytes, read_expect, read_word and evict: {prefetch
-  // hint, partition ID} (architecture, "AxUSER"). A test whose injection is armed for the
+  // AxUSER of every access made by write_bytes, read_expect and read_word: {prefetch hint,
+  // partition ID} (architecture, "AxUSER"); evict reads in its partition, with the hint
+  // AXL_PF_NONE. A test whose injection is armed for the
   // bank's next data-array write uses the hint AXL_PF_NONE, so that no prefetch fill can take
   // the injection instead of the line under test.
   bit [4:0] axuser;
+  // evict: lines read so far from EvictBase (one per set_stride() block, so that every call
+  // reads lines no earlier call read), the current call, and what its samplers saw.
+  int unsigned evict_lines;
+  int unsigned evict_call;
+  bit evict_watch;
+  bit evict_rd_seen[bit [33:0]];
+  bit evict_wr_seen[bit [33:0]];
 
   function new(string test_name, axl_env_cfg env_cfg);
     super.new(test_name, env_cfg);
     axuser = 5'd0;
+    evict_lines = 0;
+    evict_call = 0;
+    evict_watch = 1'b0;
   endfunction
 
   // AxUSER with the hint AXL_PF_NONE, partition 0.
@@ -289,18 +306,115 @@ class axl_test_ras_base extends axl_test_feat_base;
                                    (34'(set) << m.bank_w) | 34'(bank));
   endfunction
 
-  // Reads lines of the bank and set of `l` until it has been evicted; returns once every
-  // access completed.
+  // Manager-port addresses seen while evict runs: the lines of every AR (a refill: the read
+  // that asked for it missed) and of every AW (a write-back) presented on any manager port.
+  // Sampled per call; a sampler ends at the first cycle its call is over.
+  // The manager-port index is wider than the two-entry interface array it selects.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task evict_sample(int m, int unsigned call);
+    virtual axl_axi_dram_if vif;
+    vif = cfg.mem_vif[m];
+    while (evict_call == call && evict_watch) begin
+      @(vif.sub_cb);
+      if (vif.sub_cb.ar_valid === 1'b1) evict_rd_seen[vif.sub_cb.ar_addr[39:6]] = 1'b1;
+      if (vif.sub_cb.aw_valid === 1'b1) evict_wr_seen[vif.sub_cb.aw_addr[39:6]] = 1'b1;
+    end
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Evicts line `l`, which must be resident and dirty (every caller's is), and checks that it
+  // left the cache: its write-back must appear on a manager port, or the test fails. A clean
+  // line leaves no trace on the memory side, so evict of a clean line fails too.
+  //
+  // Tree pseudo-LRU promises no eviction of a given line within a number of concurrent misses
+  // of its set (misses choose their victims at S3 among the ways no MSHR holds, before any of
+  // them installs), so the reads are not sent at once. Instead the partition of `axuser` is
+  // given one way at a time, every way that is not scratchpad (registers document, "Partition
+  // change", with the drain polled so that no allocation under the previous mask is in
+  // flight), and under each one-way mask a line of the set of `l` is read: its miss has that
+  // way as its only candidate (bank document, "Replacement") and replaces whatever line it
+  // holds. The read missed when its line's refill appears on a manager port; a read that hit
+  // replaced nothing, and the next line is read for that way, at most EvictTries per way. The
+  // lines come from a region no test accesses otherwise, each used once per test, with the
+  // prefetch hint AXL_PF_NONE. The partition mask is then restored and the drain polled.
   task evict(int p, bit [33:0] l);
     bit [33:0] q[$];
     axl_ref_map m;
+    bit [31:0] saved_ways;
+    bit [31:0] spm_ways;
+    bit [11:0] part_reg;
+    bit [4:0] user;
+    bit missed;
+    int k;
+    longint t0;
     m = env.ref_mem.map;
-    lines_of_set(l + m.set_stride(), m.bank_of(l), m.set_of(l), 2 * int'(cfg.num_ways), q);
-    foreach (q[i]) begin
-      axl_axi_txn t;
-      t = gen.line_read(p, q[i], 6'(16 + i % 8));
-      t.user = axuser;
-      submit(t);
+    part_reg = RegPartWays0 + 12'(4 * ((int'(axuser[2:0]) < int'(cfg.num_parts)) ?
+                                       int'(axuser[2:0]) : 0));
+    user = {2'(axl_pkg::AXL_PF_NONE), axuser[2:0]};
+    lines_of_set(EvictBase + 34'(evict_lines) * m.set_stride(), m.bank_of(l), m.set_of(l),
+                 EvictTries * int'(cfg.num_ways), q);
+    evict_lines += q.size();
+    reg_rd(part_reg, saved_ways);
+    reg_rd(RegSpmWays, spm_ways);
+    evict_call++;
+    evict_rd_seen.delete();
+    evict_wr_seen.delete();
+    evict_watch = 1'b1;
+    // One sampler per manager port, each with its own copy of the port index (a variable
+    // shared by the forked processes would give them all its last value).
+    foreach (env.dram[i]) begin
+      automatic int mi = i;
+      automatic int unsigned call = evict_call;
+      fork
+        evict_sample(mi, call);
+      join_none
+    end
+    k = 0;
+    for (int unsigned w = 0; w < cfg.num_ways; w++) begin
+      if (spm_ways[w]) continue;
+      reg_wr(part_reg, 32'(1) << w);
+      wait_drain();
+      missed = 1'b0;
+      for (int n = 0; n < EvictTries && !missed; n++) begin
+        axl_axi_txn t;
+        t = gen.line_read(p, q[k], 6'(16 + k % 8));
+        t.user = user;
+        do_txn(t);
+        missed = evict_rd_seen.exists(q[k]);
+        if (!missed) note($sformatf("evict of line %h: read of line %h hit, way %0d", l, q[k], w));
+        k++;
+      end
+      if (!missed) begin
+        fail($sformatf(
+             "evict of line %h: none of %0d reads under the one-way mask of way %0d missed",
+             l,
+             EvictTries,
+             w
+             ));
+      end
+    end
+    reg_wr(part_reg, saved_ways);
+    wait_drain();
+    t0 = ctrl.cycle;
+    while (!evict_wr_seen.exists(l) && ctrl.cycle - t0 < EvictWbWait) ctrl.wait_cycles(1);
+    evict_watch = 1'b0;
+    if (!evict_wr_seen.exists(l)) begin
+      fail($sformatf(
+           {
+             "evict of line %h (bank %0d set %0d): no write-back of the line on a manager port",
+             " after a miss in each of its set's ways and %0d cycles; it was not evicted"
+           },
+           l,
+           m.bank_of(
+               l
+           ),
+           m.set_of(
+               l
+           ),
+           EvictWbWait
+           ));
+    end else begin
+      note($sformatf("evict of line %h: written back, %0d reads", l, k));
     end
     env.wait_quiet();
   endtask
