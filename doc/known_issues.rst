@@ -608,11 +608,16 @@ Known weaknesses
        S's result), yet the read is accepted. Atomics that return data are checked strictly
        (two that return one old value fail).
    * - Test task ``evict``
-     - ``axl_test_ras_base::evict`` sends twice as many reads of a set as it has ways to push a
-       line out; tree pseudo-LRU under concurrent misses does not guarantee that the line goes,
-       so a test that relies on it may pass without the eviction it means to make.
-       ``maint_clean_wb`` had that fault on Gateway (16 ways) and now evicts under a one-way
-       ``PART_WAYS0``; the other users of ``evict`` were not checked.
+     - ``axl_test_ras_base::evict`` evicts a resident dirty line: for each way that is not
+       scratchpad, in turn, it gives the partition that way alone and reads a line of the set
+       from a region no test uses otherwise; it fails the test unless each read's refill
+       appears on a manager port (up to four lines per way) and the line's write-back appears on
+       a manager port afterwards. It cannot evict a clean line (no trace on the memory side; it
+       fails). Through the partition-mask rule it does not exercise eviction under concurrent
+       misses with every way allowed. ``mshr_reuse`` and ``evict_serial``, phase 3 (stale MSHR
+       entries), read twice the ways' lines one at a time and nothing checks that the batch's
+       lines left the cache: if they stay, the re-reads hit, the case is not reached and the
+       test still passes.
    * - Error-handling example
      - The platform hooks of ``sw/axl_l2c_err_example.c`` are plain functions in the example
        file, so a platform supplies its own only by editing it.
