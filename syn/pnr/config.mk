@@ -49,6 +49,10 @@ export CORE_UTILIZATION = 20
 export MACRO_PLACE_HALO = 5 5
 endif
 
+# The platform's fake macros have an abstract (LEF, Liberty) and no layout: the final GDS merge
+# leaves them empty, which the platform allows for fakeram.* only; fakeregfile.* is added.
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
+
 # The platform's grid leaves the fakeram macros' M4 power pins unconnected (syn/pnr/pdn.tcl).
 export PDN_TCL = $(AXL_ROOT)/syn/pnr/pdn.tcl
 
