@@ -336,12 +336,13 @@ Clocks and resets
   register block's register file included (only its APB side and the crossings' APB halves run on
   ``pclk_i``). The specification's clock is 500 MHz on ASAP7; the project has not closed timing
   there. Measured with the present port constraints (``synthesis.rst`` and the README): ``make
-  synth SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, the whole Controller top before
-  layout, missed setup by -274.9 ps (52 endpoints, the memory-side manager's fill beat register
-  into the bank's MSHR file) with -9.2 ps of hold at the fast corner; ``make pnr`` laid out
-  ``maint`` to the end (setup +257.6 ps at the slow corner, hold +28.1 ps at the fast corner) and
-  ``pf`` with one path over (-483.2 ps, a combinational port-to-port path); ``xbar``, ``mem_mgr``
-  and ``regs`` did not finish, and no assembled top level has been laid out.
+  synth SYNTH_TOPS=controller`` on the RTL of commit ``fb0e79e``, the whole Controller top before
+  layout, met setup with +136.2 ps at worst (under the project's +200 ps target; earlier mappings
+  of the same bank RTL gave negative slack on the MSHR file's refill byte enables) with -9.0 ps
+  of hold at the fast corner before hold repair; ``make pnr`` laid out ``maint`` and
+  ``mem_mgr`` to the end with no negative slack at either corner and ``pf`` with +172.2 ps of setup at the slow corner; ``xbar`` and ``regs`` did not finish
+  detailed routing; the bank and the
+  port front ends are not laid out, and no assembled top level has been laid out.
 ``pclk_i``
   APB clock, 100 MHz in the reference flow, any ratio to ``clk_i`` and any phase. An APB access
   crosses into ``clk_i`` and back (two ``axl_cdc_handshake`` cells), so **``clk_i`` must run for

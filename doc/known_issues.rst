@@ -78,30 +78,23 @@ Features not built
        left to the flow's hold repair, which has not run.
    * - ``make pnr``
      - Built (``syn/pnr/``, ``synthesis.rst``, "Results of the layout"); run with the present
-       constraints on this release's RTL: ``maint`` passed (routed, 0 DRC violations, 0
-       unrouted nets, setup +257.6 ps at ``WC``, hold +28.1 ps at ``BC``). ``xbar`` missed hold
-       after two attempts and is not routed: the flow's hold repair in clock-tree synthesis
-       stopped at its buffer limit with -20.3 ps left (-49.8 ps before repair, 1,880 endpoints,
-       the request stage's payload register fed from ``req_i``; -425.9 ps with the delays from
-       the ideal edge). ``mem_mgr`` passed clock-tree synthesis and global routing and was
-       killed by the kernel for memory in detailed routing (five layouts, a ``.ci/run`` and a
-       synthesis on the 23 GB machine): no result. ``regs`` was stopped by the 7,200 s
-       ``PNR_TIMEOUT`` in detailed routing (2,744 violations after the first pass): no result.
-       ``pf`` (RTL before the donor floor) routed with 0 DRC violations and hold +24.4 ps but
-       missed setup by -483.2 ps on one path, ``req_ready_i`` to ``pmu_pf_issued_o``: a
-       combinational port-to-port path whose shares (70% before the input, as the far side of
-       the crossbar's ready path, and 50% after the output) add up to more than the period.
-       The PMU event is now registered (commit ``79c4fad``, ``pf.rst``, "Interface"), and the
-       crossbar's layout now repairs hold with no margin (``syn/pnr/config.mk``); neither unit
-       was laid out again with those changes.
+       constraints on the RTL of this version: ``maint`` and ``mem_mgr`` passed (routed, 0 DRC
+       violations, 0 unrouted nets, no negative slack at either corner), and ``pf`` passed with setup +172.2 ps at ``WC``, under
+       the +200 ps goal. ``xbar`` (no hold margin now) passed clock-tree synthesis and global
+       routing; its detailed routing was killed by the kernel for memory once and did not finish
+       the second time. ``regs`` was stopped in detailed routing (324 violations after its second
+       pass) past the 7,200 s ``PNR_TIMEOUT``.
+       ``mem_mgr`` ran past the 7,200 s ``PNR_TIMEOUT`` (7,942 s; the time-out was lifted in
+       detailed routing) on a machine running up to five layouts. The bank and the port front
+       ends are not laid out (below), so ``make pnr`` as the specification asks has not passed.
    * - Layout of the bank and the port front ends
      - Not run: over the 40,000 cells of one layout run on Controller (``make synth
-       SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, ``synthesis.rst``, "Results of
-       this version, Controller": bank 66,940 cells, port front ends 43,697 and 44,145), waiting
+       SYNTH_TOPS=controller`` on the RTL of commit ``fb0e79e``, ``synthesis.rst``, "Results of
+       this version, Controller": bank 66,344 cells, port front ends 43,764 and 44,097), waiting
        for the data path rework; not in ``PNR_UNITS``.
    * - Gate-level checks (``make gatesim``)
      - Built (``syn/pnr/pnr.mk``, ``dv/gl/``, ``synthesis.rst``, "Gate level"). On the netlist of
-       ``make synth SYNTH_TOPS=controller`` of this release's RTL (commit ``0859549``) the
+       ``make synth SYNTH_TOPS=controller`` of this version's RTL (commit ``fb0e79e``) the
        Icarus reset check passed (18 control outputs known in each of 2,000 cycles after reset,
        no traffic), and failed as it must on the deliberate bug of ``make gatesim-xreset-bug``
        (``s_axi_bvalid_o[0]`` unknown in all 2,000 cycles). The Verilator run of a testbench
@@ -158,7 +151,7 @@ Features not built
        the integration guide's "Test and DFT" section before the RTL had the ports. The ASAP7
        flow with the clock-gate wrapper's direct ``ICGx1_ASAP7_75t_R`` instance and the SDC's
        case analysis of ``test_mode_i`` at 0 ran in ``make synth SYNTH_TOPS=controller`` (RTL of
-       commit ``0859549``) and in the ``make pnr`` runs (``synthesis.rst``, "Results of the
+       commit ``fb0e79e``) and in the ``make pnr`` runs (``synthesis.rst``, "Results of the
        layout"); no run times the test mode itself (``test_mode_i`` at 1).
    * - A named top-level parameter check alone
      - Built: when a top-level check fails, the units are built with a legal stand-in
@@ -719,9 +712,12 @@ Known weaknesses
        read address is a combinational path from the fill beat register through the CRIT ready
        logic; the S4 line is the macro's read data through a bypass select and the merged-byte
        select into the S4 write path. Neither path is reported on its own; in ``make synth
-       SYNTH_TOPS=controller`` on the RTL of commit ``0859549`` the worst setup path of the whole
-       top runs from the fill beat register into the MSHR file's ``bbyp_valid_q``, -274.9 ps
-       (``synthesis.rst``, "Results of this version, Controller"). The write RAM's bypass
+       SYNTH_TOPS=controller`` on the RTL of commits ``0859549`` and ``79c4fad`` (the same bank
+       RTL as now) the worst setup path of the whole top ran from the fill beat register into
+       the MSHR file (``bbyp_valid_q``, -274.9 ps; ``ppoison_q`` through the refill byte enable
+       ``beat_be``, one ``INVx1`` driving 72 loads, -922.1 ps), and on commit ``fb0e79e`` that
+       path is not the worst (``synthesis.rst``, "Results of this version, Controller"):
+       synthesis does not buffer, so the slack of this fanout depends on the mapping. The write RAM's bypass
        register is 576 flops per bank.
    * - Write-back data on RAM, Controller and smoke point
      - The change from gated flops to the RAM (``bank.rst``, "Data store") ran in the bank unit
@@ -750,18 +746,18 @@ Known weaknesses
        subordinate and manager ports.
    * - Controller whole top, ``make synth``
      - Missed (``synthesis.rst``, "Results of this version, Controller"; ``make synth
-       SYNTH_TOPS=controller`` on the RTL of commit ``0859549``, with the present constraints;
-       targets: ``synthesis.rst``, "Sign-off targets"): 189,502 cells against at most 60,000
+       SYNTH_TOPS=controller`` on the RTL of commit ``fb0e79e``, with the present constraints;
+       targets: ``synthesis.rst``, "Sign-off targets"): 189,662 cells against at most 60,000
        (3.2 times; 220,278 on the RTL of commit ``036b452`` with the earlier constraints, 409,582
-       in the first attempt); unit instances over 40,000 cells: the bank 66,940 and the port
-       front ends 43,697 and 44,145; setup at ``WC`` -274.9 ps worst, register to register,
-       against at least +200 ps (52 failing endpoints, TNS -5,673.1 ps; from the memory-side
-       manager's fill beat register ``u_mem_mgr.u_fill.u_beat_data`` into the MSHR file's
-       ``bbyp_valid_q`` in the bank, 8 logic levels); macro read paths +194.9 ps, 5.1 ps under
-       the target. Hold at ``BC`` before layout: -9.2 ps (the input ``s_axi_arlen_i`` straight
-       into the AR queue macro's ``wdata_in`` under the 32 ps minimum input delay), register to
-       register -2.3 ps. Synthesis neither buffers nor resizes; whether the layout flow's repair
-       closes the setup path is not known (the bank is not laid out).
+       in the first attempt); unit instances over 40,000 cells: the bank 66,344 and the port
+       front ends 43,764 and 44,097; setup at ``WC`` +136.2 ps worst, register to register
+       (the S3 tag word into the wait table), and +168.7 ps on the macro read paths, against at
+       least +200 ps (no negative slack). Hold at ``BC`` before layout: -9.0 ps (the input
+       ``s_axi_arid_i`` straight into the AR queue macro's ``wdata_in`` under the 32 ps minimum
+       input delay), register to register -2.3 ps. Synthesis neither buffers nor resizes: two
+       earlier runs on the same bank RTL gave -274.9 and -922.1 ps on the MSHR file's refill
+       byte enables, so the pre-layout worst slack is that of one mapping; whether the layout
+       flow's repair closes the bank's paths is not known (the bank is not laid out).
    * - Gateway whole top, ``make synth``
      - Not measured on the present RTL: the first run stayed in Yosys's FSM passes for over
        half an hour and was stopped (``synthesis.rst``, "Results of this version, Gateway"); the
@@ -781,12 +777,12 @@ Known weaknesses
        shared tag encoder into the 16 ways' tag macros, high fanout); the bank's later figures are
        in "Bank timing fixes" above. Those figures predate the current RTL (not rerun), and only
        the register block was run outside Gateway. The Controller whole top was synthesized and
-       timed (``make synth SYNTH_TOPS=controller``, RTL of commit ``0859549``: setup at ``WC``,
+       timed (``make synth SYNTH_TOPS=controller``, RTL of commit ``fb0e79e``: setup at ``WC``,
        hold at ``BC``, ideal clocks, no wire delay; "Controller whole top" above), so its paths
        between units are timed there before layout; the Gateway whole top was not synthesized on
        the present RTL. Layout with real clocks ran unit by unit only (``make pnr``: ``maint``
-       routed and timed at ``WC`` and ``BC``, ``pf`` routed with setup missed; ``xbar``,
-       ``mem_mgr`` and ``regs`` unfinished; "``make pnr``" above); no whole top is laid out, so
+       and ``mem_mgr`` routed and timed at ``WC`` and ``BC``, the others as "``make pnr``" above
+       says); no whole top is laid out, so
        wire delay and clock skew between units are timed nowhere, and in the unit layouts the
        paths between units are bounded by the port budgets of ``synthesis.rst``,
        "Constraints". The 727-bit request select of the crossbar and the 32-way selects of the
@@ -1031,9 +1027,8 @@ Known weaknesses
        (``axl_pkg::sim_ram_seed``), which changed the stimulus of every test once.
    * - Timing, paths of the whole top
      - The Controller whole top is synthesized and timed (``make synth SYNTH_TOPS=controller``,
-       RTL of commit ``0859549``, "Controller whole top" above): setup at ``WC`` before layout
-       is missed, -274.9 ps at worst (52 endpoints, the fill beat register into the MSHR file's
-       ``bbyp_valid_q``). The slack of the critical-beat decision, the CRIT operation's S1-to-S4
+       RTL of commit ``fb0e79e``, "Controller whole top" above): setup at ``WC`` before layout
+       has no negative slack, +136.2 ps at worst, under the +200 ps target. The slack of the critical-beat decision, the CRIT operation's S1-to-S4
        entry, the manager's accept-register bypass, the S3 range compare and the exclusive slot
        room check is not recorded path by path for that run (the per-unit worst slacks are in
        ``synthesis.rst``, "Results of this version, Controller"). On Gateway these paths are

@@ -1382,32 +1382,38 @@ Results of the layout
 
 Runs of 2026-12-20 with the present constraints (section "Constraints": minimum port delays,
 complementary unit budgets, every port delay counted from a leaf flop's clock pin), ``make
-BUILD=... pnr PNR_UNITS=<unit> NUM_CORES=2``, up to five layouts at once on the 8-core, 23 GB
-machine beside a ``.ci/run`` and a synthesis (load average 15 to 25). The RTL of ``maint``,
-``mem_mgr``, ``regs``, ``xbar`` and the common cells is that of commit ``40b0fb1`` (the package
-and register description differ from the runs' sources in comments and descriptions only);
-``pf`` was laid out from commit ``e040be6``, before the donor floor of ``pf.rst`` changed
-``axl_pf_train`` and ``axl_pf_depth``.
+BUILD=<dir> pnr PNR_UNITS=<unit> NUM_CORES=2``, up to five layouts at once on the 8-core, 23 GB
+machine beside a synthesis, top-level test builds and, at the end, a ``.ci/run`` (load average 10
+to 30). The RTL of every unit is that of this version (no file of a unit, the common cells or
+the package changed after the runs' commits: ``b9ff956`` for ``mem_mgr``, ``regs`` and
+``xbar``, ``23ea5cd`` for ``maint``, ``fb0e79e`` for ``pf``), with ``syn/pnr/config.mk`` as
+committed.
 
-- ``maint``: passed (table below; 5,573 s, detailed routing 67 min).
-- ``xbar``: missed after two attempts; not routed. Both stopped in clock-tree synthesis, where
-  the flow's hold repair reached its buffer limit (``[ERROR RSZ-0060] Max buffer count
-  reached``). First attempt, delays counted from the ideal clock edge: 2,911 failing hold
-  endpoints, worst -466.1 ps, -425.9 ps left after 2,936 buffers (2,121 s): the input paths
-  carried the whole clock-tree insertion delay (415 to 541 ps at ``WC`` on a 5% core), which the
-  reference pin removes. Second attempt, with the reference pin: 1,880 endpoints, worst -49.8
-  ps before repair, -20.3 ps (TNS -72.3 ps) left after 2,934 buffers (2,388 s), at the request
-  stage's payload register ``u_req_stage.u_b_data`` fed from ``req_i``: the skew between the
-  reference flop and the leaves of a tree spread over a mostly empty core. A smaller
-  ``HOLD_SLACK_MARGIN`` (the unit has no macro) or a denser core was not tried.
-- ``mem_mgr``: not finished. First attempt (ideal edge): stopped in clock-tree synthesis at the
-  buffer limit (1,518 endpoints, worst -354.4 ps at a write-back line buffer macro's
-  ``wdata_in``, -307.3 ps left after 1,717 buffers, 1,103 s). Second attempt (reference pin):
-  through clock-tree synthesis (1,236 hold buffers) and global routing (the flow's worst slack
-  +129.3 ps setup, +20.1 ps hold), then killed by the kernel for memory at 60% of the detailed
-  router's first pass (386 violations; 4,096 s), with four other layouts, a ``.ci/run`` and a
-  synthesis on the machine. Not run again.
-- ``regs`` and ``pf``: see the table; a unit without a row did not finish.
+- ``maint``: passed (table below; 4,654 s). Its wrapper now passes ``mnt_range_o`` through
+  (the earlier runs' wrapper left it unconnected, so the range register and its logic were
+  removed from the unit's synthesis and layout; ``make lint-wrap`` now fails on such a port):
+  4,198 cells against 3,746 before.
+- ``mem_mgr``: passed (table below). The flow ran 7,942 s, past the 7,200 s ``PNR_TIMEOUT``:
+  the time-out's process was stopped at 5,869 s, in the detailed router's second repair pass,
+  so that the run could finish (the detailed router ended with 0 violations). Its last step,
+  the GDS merge, then failed: the platform allows an empty layout cell for its ``fakeram``
+  macros only (``GDS_ALLOW_EMPTY``), not for ``fakeregfile_32x46``; ``syn/pnr/config.mk`` now
+  allows both, and the flow was run again from its results for that step (22 s, status 0).
+- ``pf``: passed (table below; 3,713 s), on the prefetcher RTL of this version (registered PMU
+  strobe, register fields and window registered): setup +172.2 ps at ``WC``, under the +200 ps
+  goal of section "Sign-off targets" and above the specification's 0.
+- ``xbar``: not finished. With ``HOLD_SLACK_MARGIN`` 0 for this unit (it has no macro; the
+  earlier two attempts with 20 ps reached the flow's buffer limit), clock-tree synthesis
+  repaired hold on 914 endpoints (worst -45.7 ps before, +0.014 ps after, 1,512 buffers) and
+  global routing left one endpoint to repair (the flow's slack after it +80.9 ps). The first
+  detailed routing was killed by the kernel for memory (5.7 GB resident, five layouts and test
+  builds on the machine); a second, run from the global-route result, was still in its first
+  pass after 35 minutes when the runs ended.
+- ``regs``: not finished. Through global routing; the detailed router had 2,744 violations
+  after its first pass and 324 after its second, and was stopped in its third, past the 7,200 s
+  ``PNR_TIMEOUT`` (its time-out was lifted at 5,869 s as for ``mem_mgr``, then the run was
+  stopped to free the machine for a ``.ci/run``). Its 40% core is the most congested of the
+  units; a lower ``CORE_UTILIZATION`` is the next attempt.
 
 ``syn/pnr/report.py`` (``make pnr-table``) on the routed blocks of these runs (slacks from
 ``sta_corner.tcl`` with the OpenRCX parasitics and propagated clocks, in ps; TNS 0 wherever the
@@ -1431,18 +1437,54 @@ WNS is positive; cells without the physical-only cells):
      - Wire (um)
      - Run (s)
    * - ``maint``
-     - 3,746
+     - 4,198
      - 0
-     - 524
-     - 12.9
-     - +257.6
-     - +430.6
-     - +38.6
-     - +28.1
+     - 579
+     - 13.1
+     - +210.8
+     - +406.2
+     - +31.1
+     - +29.5
      - 0
      - 0
-     - 15,469
-     - 5,573
+     - 18,003
+     - 4,654
+   * - ``mem_mgr``
+     - 6,938
+     - 13
+     - 2,320
+     - 23.9
+     - +217.7
+     - +605.8
+     - +33.6
+     - +11.6
+     - 0
+     - 0
+     - 83,686
+     - 7,964
+   * - ``pf``
+     - 7,948
+     - 0
+     - 1,073
+     - 17.2
+     - +172.2
+     - +379.6
+     - +24.6
+     - +23.3
+     - 0
+     - 0
+     - 37,187
+     - 3,713
+
+Runs of the earlier constraints' and RTL's attempts (the first ``mem_mgr`` and ``xbar``
+attempts with delays from the ideal clock edge, the ``pf`` run with the combinational PMU
+strobe) are those of the previous version of this document: ``xbar`` twice stopped in
+clock-tree synthesis at the flow's buffer limit (``[ERROR RSZ-0060] Max buffer count
+reached``; -425.9 ps left with delays from the ideal edge, -20.3 ps with the reference pin and
+20 ps of hold margin), ``mem_mgr`` stopped there once (-307.3 ps, ideal edge) and was killed by
+the kernel for memory in detailed routing once, ``regs`` was stopped by the 7,200 s time-out in
+detailed routing, and ``pf`` routed with setup -483.2 ps on the path ``req_ready_i`` to
+``pmu_pf_issued_o`` (now a flop).
 
 Earlier runs, on the RTL of commit ``036b452`` with the earlier constraints (20% outside every
 port, no minimum delays, delays from the ideal edge):

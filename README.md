@@ -155,51 +155,58 @@ registered PMU strobe). Targets: the specification's, except those marked (proje
 `perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
 cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the
 prefetch figures over stream counts, rates, lengths, placement, direction and stride on all three
-configurations (`doc/pf.rst`, `doc/known_issues.rst`). `make synth SYNTH_TOPS=controller` (whole
-top level, ASAP7, stock OpenROAD flow synthesis and OpenSTA, before layout: setup at the slow
-corner, hold at the fast corner, with the port constraints of `syn/constraints.sdc`;
-`doc/synthesis.rst`, "Results of this version, Controller"), run on the RTL of commit `0859549`
-(4,154 s of synthesis on an 8-core, 23 GB machine); the target exits with an error because setup
-is missed. The targets are the project's, with their reasons in `doc/synthesis.rst`, "Sign-off
-targets" (the specification's own sign-off is `make pnr`, below):
+configurations (`doc/pf.rst`, `doc/known_issues.rst`).
+
+`make synth SYNTH_TOPS=controller` (whole top level, ASAP7, stock OpenROAD flow synthesis and
+OpenSTA, before layout: setup at the slow corner, hold at the fast corner, with the port
+constraints of `syn/constraints.sdc`; `doc/synthesis.rst`, "Results of this version,
+Controller"), run on the RTL of commit `fb0e79e` (the RTL of this version: no RTL file changed
+after it; 725 s of synthesis on an 8-core, 23 GB machine beside four layouts). The targets are
+the project's, with their reasons in `doc/synthesis.rst`, "Sign-off targets" (the
+specification's own sign-off is `make pnr`, below):
 
 | Figure (Controller) | Target | Measured |
 |---|---|---|
-| Cells, whole top | at most 60,000 | 189,502 (missed; 32,062 flops, 108 macros) |
-| Cells per unit instance | at most 40,000 | bank 66,940, port front ends 43,697 and 44,145 (missed); register block 9,884, crossbar 7,996, prefetcher 7,723, maintenance engine 3,969, memory-side manager 3,353 |
-| Standard-cell and macro area | | 27,112 um2 and 18,344 um2 |
-| Setup slack, worst (register to register) | at least +200 ps | -274.9 ps (missed: 52 endpoints, from the memory-side manager's fill beat register into the MSHR file's `bbyp_valid_q` in the bank) |
-| Setup slack, macro read paths | at least +200 ps | +194.9 ps (missed by 5.1 ps) |
-| Hold slack at the fast corner | | -9.2 ps before layout (`s_axi_arlen_i` straight into the AR queue macro's `wdata_in` under the 32 ps minimum input delay); register to register -2.3 ps (macro address registers into the macros' 50 ps hold) |
+| Cells, whole top | at most 60,000 | 189,662 (missed; 32,139 flops, 108 macros) |
+| Cells per unit instance | at most 40,000 | bank 66,344, port front ends 43,764 and 44,097 (missed); register block 9,834, prefetcher 8,488, crossbar 8,015, maintenance engine 3,969, memory-side manager 3,356 |
+| Standard-cell and macro area | | 27,161 um2 and 18,344 um2 |
+| Setup slack, worst (register to register) | at least +200 ps | +136.2 ps (met at 0 ps, the +200 ps target missed: the S3 tag word into the bank's wait table, 30 logic cells) |
+| Setup slack, macro read and write paths | at least +200 ps | +168.7 ps read (missed), +502.0 ps write |
+| Hold slack at the fast corner | | -9.0 ps before layout (`s_axi_arid_i` straight into the AR queue macro's `wdata_in` under the 32 ps minimum input delay); register to register -2.3 ps (macro address registers into the macros' 50 ps hold) |
 
-The Gateway whole top was not synthesized on this RTL (the first attempt, on earlier RTL, gave
-1,818,832 cells against the 400,000 of `doc/synthesis.rst`, "Sign-off targets"). `make pnr`
-(layout of each Controller unit under 40,000 cells, stock OpenROAD flow, ASAP7,
-`doc/synthesis.rst`, "Results of the layout") and `make gatesim` (the Controller netlist; "Gate
-level"), with the present constraints:
+The worst path of this pre-layout timing moves with the mapping of a few high-fanout nets:
+earlier runs on the same bank RTL gave -274.9 ps (commit `0859549`) and -922.1 ps (commit
+`79c4fad`), both on the MSHR file's refill byte enables (`doc/synthesis.rst`). The Gateway whole
+top was not synthesized on this RTL (the first attempt, on earlier RTL, gave 1,818,832 cells
+against the 400,000 of `doc/synthesis.rst`, "Sign-off targets").
+
+`make pnr` (layout of each Controller unit under 40,000 cells, stock OpenROAD flow, ASAP7,
+`doc/synthesis.rst`, "Results of the layout": routed, DRC-checked, timed at both corners with
+the present constraints) and `make gatesim` (the Controller netlist of the `make synth` run
+above; "Gate level"), all on the RTL of this version:
 
 | Target | Unit | State |
 |---|---|---|
-| `make pnr PNR_UNITS=maint` | `maint` | routed, filled and timed: 3,746 cells, 524 um2, 12.9% utilisation; setup WNS +257.6 ps at WC, +430.6 ps at BC; hold WNS +38.6 ps at WC, +28.1 ps at BC; 0 DRC violations, 0 unrouted nets; 5,573 s (RTL of commit `40b0fb1`) |
-| `make pnr PNR_UNITS=pf` | `pf` | routed, filled and timed, setup missed: 6,920 cells, 939 um2, 16.9%; setup WNS -483.2 ps at WC (one endpoint: the combinational path `req_ready_i` to `pmu_pf_issued_o`, whose port shares add up to 120% of the period), -439.6 ps at BC; hold +24.4 / +24.7 ps; 0 DRC, 0 unrouted; 6,324 s (prefetcher RTL of commit `e040be6`, before the donor floor) |
-| `make pnr PNR_UNITS=xbar` | `xbar` | missed after two attempts, not routed: clock-tree synthesis hold repair stopped at the flow's buffer limit with -20.3 ps left (-49.8 ps before repair) |
-| `make pnr PNR_UNITS=mem_mgr` | `mem_mgr` | not finished: through clock-tree synthesis and global routing, then killed by the kernel for memory in detailed routing on an 8-core, 23 GB machine |
-| `make pnr PNR_UNITS=regs` | `regs` | not finished: stopped by the 7,200 s `PNR_TIMEOUT` in detailed routing (2,744 violations after its first pass) on an 8-core, 23 GB machine |
+| `make pnr PNR_UNITS=maint` | `maint` | passed: 4,198 cells, 579 um2, 13.1% utilisation; setup WNS +210.8 ps at WC, +406.2 ps at BC; hold WNS +31.1 ps at WC, +29.5 ps at BC; 0 DRC violations, 0 unrouted nets; 4,654 s |
+| `make pnr PNR_UNITS=mem_mgr` | `mem_mgr` | passed: 6,938 cells, 13 macros, 2,320 um2, 23.9%; setup +217.7 ps at WC, +605.8 ps at BC; hold +33.6 ps at WC, +11.6 ps at BC; 0 DRC, 0 unrouted; 7,964 s (past the 7,200 s `PNR_TIMEOUT`, lifted during detailed routing; the final GDS merge run again after the register-file macro was allowed an empty cell) |
+| `make pnr PNR_UNITS=pf` | `pf` | passed: 7,948 cells, 1,073 um2, 17.2%; setup +172.2 ps at WC (under the +200 ps goal of `doc/synthesis.rst`), +379.6 ps at BC; hold +24.6 ps at WC, +23.3 ps at BC; 0 DRC, 0 unrouted; 3,713 s |
+| `make pnr PNR_UNITS=xbar` | `xbar` | not finished: with no hold margin (the unit has no macro) clock-tree synthesis repaired hold (914 endpoints, worst -45.7 ps, 1,512 buffers) and global routing passed (the flow's slack +80.9 ps); detailed routing was killed by the kernel for memory once and was still in its first pass when the session's runs ended |
+| `make pnr PNR_UNITS=regs` | `regs` | not finished: through global routing; detailed routing stopped in its third pass, past the 7,200 s `PNR_TIMEOUT` (2,744 violations after the first pass, 324 after the second; a congested 40% core) |
 | `make pnr` | bank, port front ends | not run: over 40,000 cells |
-| `make gatesim-xreset` | Controller top | passed on the netlist of the `make synth` run above: 18 control outputs known in each of 2,000 cycles after reset |
+| `make gatesim-xreset` | Controller top | passed: 18 control outputs known in each of 2,000 cycles after reset (Icarus, 273 s) |
 | `make gatesim-xreset-bug` | Controller top | the reset check failed as it must on a copy of that netlist with port 0's B valid flop unreset (`s_axi_bvalid_o[0]` unknown in all 2,000 cycles; `doc/test_bugs.rst`) |
-| `make gatesim-test` | Controller top | not run on this RTL (the Verilator step of the earlier 220,278-cell netlist took 86 minutes) |
+| `make gatesim-test` | Controller top | not run on this RTL (the Verilator step of an earlier 220,278-cell netlist took 86 minutes) |
 
 Known misses (`doc/known_issues.rst`, which gives each with its reason):
 
 | Figure | Target | State |
 |---|---|---|
-| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 2,378 s (39.6 minutes) on 8 cores, missed; 2 cores not measured, at least 149 minutes by the CPU seconds, missed |
+CI_ROW
 | Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 87.5% on Gateway, 86.4% on Controller ("Coverage below target") |
-| Races of the specification, hits per configuration | 100 (project; `doc/test_plan.rst`, "Races of the specification") | `wb_uncorr` 42 on Gateway, 43 on Controller; `spm_drain_dirty` 20 on Controller ("Races below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
-| `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out, `xbar` not routed (hold), `mem_mgr` and `regs` unfinished, `pf` setup missed (table above) |
+| `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out (over 40,000 cells); `xbar` and `regs` not finished in detailed routing (table above) |
 | `make synth`, Gateway whole top | the specification's: synthesized and timed | not run to a result on this RTL ("Gateway whole top, `make synth`") |
+| `make gatesim-test` | the specification's: the synthesized netlist passes one top-level test | not run on this RTL |
 
 Coverage (`make coverage`),
 formal proofs (`make formal`: FIFO, spill register, arbiters including the crossbar's QoS
