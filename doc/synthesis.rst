@@ -1683,6 +1683,14 @@ netlist has none), nor any traffic, nor the data outputs.
 Results at gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
+This version (RTL of commit ``fb0e79e``), on the netlist of the ``make synth
+SYNTH_TOPS=controller`` run of section "Results of this version, Controller"
+(``GL_NETLIST=<dir>/synth/top/controller/work/results/asap7/axl_l2c_controller/base/1_2_yosys.v``):
+``make BUILD=<dir> gatesim-xreset GL_NETLIST=<that netlist>`` passed (``XRESET PASSED: 18
+control outputs known in each of 2000 cycles after reset``, Icarus run 273 s), and ``make
+gatesim-xreset-bug`` on it reported ``CAUGHT: s_axi_bvalid_o[0] unknown after reset``.
+``gatesim-test`` was not run on this netlist.
+
 Runs of 2026-12-20, on the RTL of commit ``036b452``, on the shared machine (load average about
 30), each on the netlist of ``make BUILD=build/pnr synth SYNTH_TOPS=controller`` (the same flow
 configuration as the make rule's own synthesis, ``syn/top/controller.mk``;
