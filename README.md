@@ -131,14 +131,10 @@ This is a pre-release version: a release also passes `make pnr` (the Controller 
 unit), which this version does not yet (below; `doc/known_issues.rst`).
 
 Gateway, seed 1, from the performance tests of `make test` (`dv/tests/axl_test_perf_*.svh`; each
-prints one `PERF` line in its log under `build/test/gateway/`) in the clean-clone `.ci/run` of
-`doc/test_plan.rst`, "CI time" (an 8-core, 23 GB machine; RTL of commit `682942b`), except the two
-prefetch rows, which are of the RTL of commit `0859549` (`make BUILD=<dir>
-<dir>/test/gateway/<test>.<seed>.res`; `doc/pf.rst`, "Measured results"). The other rows were not
-measured again on the RTL changes after `682942b` (the bank's full-line write and injection
-changes, the prefetcher's run-ahead into the next page, its donor floor and, after `0859549`, its
-registered PMU strobe). Targets: the specification's, except those marked (project), which
-`doc/test_plan.rst`, "Performance tests", gives with their reasons.
+prints one `PERF` line in its log under `build/test/gateway/`) in a clean-clone `.ci/run` of
+commit `8cf9351` (the RTL of this version; an 8-core, 23 GB machine running layouts beside it).
+Targets: the specification's, except those marked (project), which `doc/test_plan.rst`,
+"Performance tests", gives with their reasons.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -146,8 +142,8 @@ registered PMU strobe). Targets: the specification's, except those marked (proje
 | Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.995 | `perf_hit_bw` |
 | Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
-| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% (92.3% in the clean-clone run of `682942b`, whose test began every stream at its page's first line, before the run-ahead and the donor floor) | `perf_prefetch` |
-| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its first R beat comes within 12 cycles of its AR | at least 90% | seeds 1, 2, 3: 90.6%, 90.8%, **89.0% (missed at seed 3)**; seeds 4 to 8 (in no list; run with `dv/scripts/run_test.sh` on the built Gateway binary): 91.9% to 93.3% | `perf_prefetch_cross` |
+| Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
+| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its first R beat comes within 12 cycles of its AR | at least 90% | seeds 1, 2, 3: 90.6%, 90.8%, **89.0% (missed at seed 3)**; seeds 4 to 8 (in no list; run with `dv/scripts/run_test.sh` on the built Gateway binary of the RTL of commit `0859549`): 91.9% to 93.3% | `perf_prefetch_cross` |
 | Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% (project) | 99.2% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | at most memory latency + 16 = 116 cycles (project) | 115 cycles | `perf_miss_latency` |
 | Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle (project) | 0.958 | `perf_miss_bw_dirty` |
@@ -201,7 +197,8 @@ Known misses (`doc/known_issues.rst`, which gives each with its reason):
 
 | Figure | Target | State |
 |---|---|---|
-CI_ROW
+| Data integrity | the specification's: no known data corruption | **`controller/wr_park.1` fails**: an AtomicSwap and later reads of one byte return values no order of its writes allows (new on this RTL; listed in `dv/tests/known_failures.list`, "Failing tests") |
+| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 3,276 s (54.6 minutes) on 8 cores beside one to three layouts (commit `8cf9351`), missed; 2,514 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (20,752 s) |
 | Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 87.5% on Gateway, 86.4% on Controller ("Coverage below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
 | `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out (over 40,000 cells); `xbar` and `regs` not finished in detailed routing (table above) |
