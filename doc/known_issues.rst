@@ -320,10 +320,13 @@ run (``<cfg>/<name>.<seed>``).
   that was ordered after it, or the write was lost. Nine mismatches in all, on one line of one
   set in the test's storm of parked writes and atomics on Controller (one bank, four ways, four
   MSHRs). The RTL changed between the two runs in the prefetcher (the review mends of
-  ``pf.rst``) and in the port front end's ``PORT_USER`` default; the bank, the atomic unit and
-  the front end's write path did not, so the changed timing of prefetches most likely exposes an
-  existing fault of the bank's write and atomic ordering. Not analysed further; a release may
-  not ship with it.
+  ``pf.rst``) and in the port front end's ``PORT_USER`` default; the bank and the atomic unit did
+  not. The same run passes with the prefetcher's RTL of commit ``79c4fad`` and the rest as now,
+  and fails with the front end's change undone (both built from copies,
+  ``<dir>/test/controller/wr_park.1.res``): the prefetches of the mended prefetcher come at
+  other times, and a prefetch is legal at any time, so the fault most likely lies in the bank's
+  ordering of a prefetch's refill against the writes and atomics merged into or waiting on its
+  line. Not analysed further; a release may not ship with it.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.

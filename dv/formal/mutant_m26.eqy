@@ -12,8 +12,10 @@
 # mapped to single-bit cells, so that opt_clean removes every cell whose output reaches neither
 # an output port nor a black box, bit by bit (a word-wide queue or register would keep a field
 # that no logic reads). The gold script then asserts that neither an output port nor a black
-# box lies in the fan-out of ARCACHE. The wires that still carry the field after that (the
-# request structure on its way into the read split) hold ARCACHE in gold and zero in the
+# box lies in the fan-out of ARCACHE, on a copy whose wires are split into single bits (the
+# cone of a multi-bit wire takes every reader of any of its bits, such as the front end's
+# AxUSER default select). The wires that still carry the field after that (the request
+# structure on its way into the read split) hold ARCACHE in gold and zero in the
 # mutant and drive nothing; they are not matched. Every other net is matched, and every output
 # port and black-box input is proved equal, each by Yosys' SAT-based temporal induction. The
 # [collect] rule joins the bits of each matched net into one partition (394 partitions on
@@ -42,8 +44,11 @@ opt_clean
 techmap
 opt_clean
 delete t:$scopeinfo
+design -save prepared
+splitnets
 select -assert-none w:s_axi_arcache_i %co* o:* %i
 select -assert-none w:s_axi_arcache_i %co* t:axl_* %i
+design -load prepared
 
 [gate]
 read_slang --keep-hierarchy -D SYNTHESIS -f @GATE_F@ --top axl_l2c @PARAMS@
@@ -64,8 +69,8 @@ opt_clean
 delete t:$scopeinfo
 
 [match axl_l2c]
-gold-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
-gate-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
+gold-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.ar_in|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
+gate-nomatch /gen_port\[[0-9]+\]\.(ar|u_fe\.ar_i|u_fe\.ar_in|u_fe\.u_rd_split\.ar_i|u_fe\.u_rd_split\.u_ar_queue\.in_data_i)/
 
 [collect *]
 join *
