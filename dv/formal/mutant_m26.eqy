@@ -18,7 +18,7 @@
 # structure on its way into the read split) hold ARCACHE in gold and zero in the
 # mutant and drive nothing; they are not matched. Every other net is matched, and every output
 # port and black-box input is proved equal, each by Yosys' SAT-based temporal induction. The
-# [collect] rule joins the bits of each matched net into one partition (394 partitions on
+# [collect] rule joins the bits of each matched net into one partition (552 partitions on
 # Controller instead of 16,138 single-bit ones; a partition proves all its bits from the
 # matched nets that drive it, so the proof is the same, with fewer and larger problems). The
 # scope-information cells of the flattened modules are deleted (they hold no logic).
