@@ -33,7 +33,7 @@ package axl_pf_pkg;
   // A dropped line is issued again at most this often, then abandoned: the bank also drops for
   // good (no victim way, or the partition's ways all given to the scratchpad).
   localparam int unsigned MaxReissue = 3;
-  localparam int unsigned ReissueW = 2;  // re-issue count of a slot, 0 to MaxReissue
+  localparam int unsigned ReissueW = $clog2(MaxReissue + 1);  // re-issue count, 0 to MaxReissue
 
   // One entry of the stream table.
   typedef struct packed {

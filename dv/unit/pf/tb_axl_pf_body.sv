@@ -1228,6 +1228,31 @@ module tb_axl_pf_body #(
     end
   endtask
 
+  // Lines 11 of pages a and b (first misses at line 10, the second 16 cycles later), both
+  // answered with pf_drop while no bank has a credit: two slots wait to issue their line again.
+  // The caller holds the answers (hold = 1) and a budget of at least two slots.
+  task automatic two_lines_waiting(line_t a, logic [2:0] part_a, line_t b, logic [2:0] part_b);
+    mark();
+    event_of(a | 10, AXL_PFE_DEMAND_MISS, part_a);
+    wait_cycles(16);
+    event_of(b | 10, AXL_PFE_DEMAND_MISS, part_b);
+    wait_cycles(Settle);
+    if (count_of(a | 11) != 1 || count_of(b | 11) != 1 || issued.size() != 2) begin
+      fail($sformatf(
+           "two first misses: %0d lines issued, expected lines 11 of both pages", issued.size()));
+    end
+    no_credit();
+    drop_every = 1'b1;
+    hold = 1'b0;
+    wait_cycles(Settle);
+    drop_every = 1'b0;
+    if (drops_at(a | 11) != 1 || drops_at(b | 11) != 1) begin
+      fail("the two lines were not answered with pf_drop");
+    end
+    if (issued.size() != 2) fail("a dropped line was issued again without a credit");
+    if (wait_reissue.num() != 2) fail("model: the two dropped lines do not wait");
+  endtask
+
   // (b) A dropped line waiting for a credit while its partition's pf_part_enable bit is cleared:
   // never issued again (its slot is released), while the dropped line of an enabled partition
   // (the control) is issued again once the credits return. Then a line in flight when the bit is
@@ -1240,25 +1265,7 @@ module tb_axl_pf_body #(
     hold = 1'b1;
     p1   = new_page();
     p0   = new_page();
-    mark();
-    event_of(p1 | 10, AXL_PFE_DEMAND_MISS, 3'd1);
-    wait_cycles(16);
-    event_of(p0 | 10, AXL_PFE_DEMAND_MISS, 3'd0);
-    wait_cycles(Settle);
-    if (count_of(p1 | 11) != 1 || count_of(p0 | 11) != 1 || issued.size() != 2) begin
-      fail($sformatf(
-           "two first misses: %0d lines issued, expected lines 11 of both pages", issued.size()));
-    end
-    no_credit();
-    drop_every = 1'b1;
-    hold = 1'b0;
-    wait_cycles(Settle);
-    drop_every = 1'b0;
-    if (drops_at(p1 | 11) != 1 || drops_at(p0 | 11) != 1) begin
-      fail("the two lines were not answered with pf_drop");
-    end
-    if (issued.size() != 2) fail("a dropped line was issued again without a credit");
-    if (wait_reissue.num() != 2) fail("model: the two dropped lines do not wait");
+    two_lines_waiting(p1, 3'd1, p0, 3'd0);
     @(negedge clk);
     csr.pf_part_enable[1] = 1'b0;
     wait_cycles(8);
@@ -1318,25 +1325,7 @@ module tb_axl_pf_body #(
     pw = new_page();
     w = window_of(pw);
     pc = page_outside(w);
-    mark();
-    event_of(pw | 10, AXL_PFE_DEMAND_MISS);
-    wait_cycles(16);
-    event_of(pc | 10, AXL_PFE_DEMAND_MISS);
-    wait_cycles(Settle);
-    if (count_of(pw | 11) != 1 || count_of(pc | 11) != 1 || issued.size() != 2) begin
-      fail($sformatf(
-           "two first misses: %0d lines issued, expected lines 11 of both pages", issued.size()));
-    end
-    no_credit();
-    drop_every = 1'b1;
-    hold = 1'b0;
-    wait_cycles(Settle);
-    drop_every = 1'b0;
-    if (drops_at(pw | 11) != 1 || drops_at(pc | 11) != 1) begin
-      fail("the two lines were not answered with pf_drop");
-    end
-    if (issued.size() != 2) fail("a dropped line was issued again without a credit");
-    if (wait_reissue.num() != 2) fail("model: the two dropped lines do not wait");
+    two_lines_waiting(pw, 3'd0, pc, 3'd0);
     @(negedge clk);
     csr.spm_base = {w, 6'd0};
     csr.spm_ways = MaxWays'(1);
