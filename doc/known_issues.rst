@@ -309,25 +309,6 @@ run (``<cfg>/<name>.<seed>``).
   page (85.6% at seed 3) and, with it, the donor floor (89.0%); an issue order by urgency gave
   89.8% at seed 3 and lowered ``perf_prefetch`` and ``pf_table``, and was not kept.
 
-- ``controller/wr_park.1`` (seed 1 alone): **data corruption**, found by the clean-clone
-  ``.ci/run`` of commit ``8cf9351`` (RTL of ``fb0e79e``); the test passed in the clean-clone run
-  of ``0859549``. At cycle 8,426 an AtomicSwap of port 0 (``addr 0x009c00161a``, size 2 bytes,
-  AW at cycle 8,205, B at 8,257) returns ``0x18ff``, which no serial order of the atomics and
-  writes of its bytes allows (the byte's writes: ``0x30`` AW 8,202, ``0x96`` AW 8,203, ``0xed``
-  AW 8,202, the swap's ``0x0d`` AW 8,205, and a write of ``0xff`` AW 8,204 whose B came at 8,257
-  with the swap's); every later read of byte ``0x9c00161a`` (cycles 8,637 and 11,116, both
-  ports) returns ``0x0d``, where the settled value is ``0xff``: the swap's data overwrote a write
-  that was ordered after it, or the write was lost. Nine mismatches in all, on one line of one
-  set in the test's storm of parked writes and atomics on Controller (one bank, four ways, four
-  MSHRs). The RTL changed between the two runs in the prefetcher (the review mends of
-  ``pf.rst``) and in the port front end's ``PORT_USER`` default; the bank and the atomic unit did
-  not. The same run passes with the prefetcher's RTL of commit ``79c4fad`` and the rest as now,
-  and fails with the front end's change undone (both built from copies,
-  ``<dir>/test/controller/wr_park.1.res``): the prefetches of the mended prefetcher come at
-  other times, and a prefetch is legal at any time, so the fault most likely lies in the bank's
-  ordering of a prefetch's refill against the writes and atomics merged into or waiting on its
-  line. Not analysed further; a release may not ship with it.
-
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.
 

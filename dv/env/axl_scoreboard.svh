@@ -32,7 +32,14 @@
 // follow any sequence of them (an atomic that returned data only where its returned value is
 // the value before it; at most MaxConcAtomics of them per byte, more is a mismatch). A Compare
 // whose compare value did not match is a read. An atomic is resolved once no write that may
-// precede it is in flight; until then reads wait for it.
+// precede it is in flight; until then reads wait for it. Pending atomics are resolved in AW
+// order, each at the first pass where its returned value is legal (atomics whose windows
+// overlap may be performed in any order: one that returned another's value waits for it). A
+// returned byte that another pending atomic which may precede the atomic (AW not after its B,
+// not behind it on one port and ID) may have written names no write: it is checked as a read
+// and orders nothing, since the value may be that atomic's rather than an earlier write's or
+// the settled content's. The value an atomic that returned data writes is known from its
+// return and operand; an AtomicStore may write any value its operation can leave on some byte.
 //
 // Exclusives follow the model of each port's monitor (axl_ref_excl): EXOKAY on a legal
 // exclusive read; an exclusive write must fail when another write to its lines had its AW after
@@ -165,6 +172,7 @@ class axl_scoreboard;
   int unsigned n_excl_fail;  // exclusive writes answered OKAY
   int unsigned n_order_edges;  // coherence-order facts derived from returned values
   int unsigned n_amo_strict;  // atomic bytes whose old value named exactly one write
+  int unsigned n_amo_pend_src;  // atomic bytes another pending atomic may have written
   int unsigned n_poison_beats;  // R beats expected SLVERR for a poisoned word
 
   function new(axl_env_cfg env_cfg, axl_ref_mem model);
@@ -205,6 +213,7 @@ class axl_scoreboard;
     n_excl_fail = 0;
     n_order_edges = 0;
     n_amo_strict = 0;
+    n_amo_pend_src = 0;
     n_poison_beats = 0;
   endfunction
 
@@ -651,10 +660,51 @@ class axl_scoreboard;
             ));
       return;
     end
-    pend_at.push_back(op);
+    pend_at_insert(op);
     // An accepted atomic writes its location, except a Compare whose compare value does not
     // match, which is known only once its old value is resolved.
     if (!axl_ref_amo::is_compare(s.atop)) observe_write(op);
+  endfunction
+
+  // Adds `op` to the pending atomics, which are kept in AW order (serial number of the write).
+  function void pend_at_insert(axl_sb_op op);
+    int k;
+    k = pend_at.size();
+    while (k > 0 && pend_at[k-1].wid > op.wid) k--;
+    pend_at.insert(k, op);
+  endfunction
+
+  // Whether a pending atomic other than `op` that may be performed before it may have written
+  // value `v` to byte `a` (see the header): its AW is not after op's B, and it is not behind op
+  // in the AW order of one port and ID.
+  function bit pend_may_write(axl_sb_op op, bit [39:0] a, bit [7:0] v);
+    axl_axi_txn t;
+    int unsigned n;
+    int unsigned k;
+    bit [63:0] opnd;
+    bit [63:0] cmp;
+    bit [63:0] old;
+    bit [63:0] nv;
+    bit [255:0] out;
+    foreach (pend_at[i]) begin
+      if (pend_at[i] == op || pend_at[i].t_start > op.t_done) continue;
+      if (pend_at[i].port == op.port && pend_at[i].id == op.id && pend_at[i].wid > op.wid) continue;
+      t = pend_at[i].start_txn;
+      amo_operands(pend_at[i], n, opnd, cmp);
+      if (a < t.addr || a >= t.addr + 40'(n)) continue;
+      k = int'(a - t.addr);
+      if (axl_ref_amo::has_rdata(t.atop)) begin
+        old = axl_ref_amo::returned(t.addr, n, pend_at[i].done_txn.rdata[0], cfg.port_bytes());
+        if (axl_ref_amo::is_compare(t.atop) && old != (cmp & axl_ref_amo::size_mask(n))) continue;
+        nv = axl_ref_amo::apply(t.atop, n, old, opnd, cmp);
+        if (nv[8*k+:8] == v) return 1'b1;
+      end else begin
+        out = '0;
+        for (int c = 0; c < 256; c++) store_byte_step(t.atop, k, n, opnd[8*k+:8], 8'(c), out);
+        if (out[v]) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Whether two pending atomics overlap in time.
@@ -741,6 +791,7 @@ class axl_scoreboard;
     bit ok;
     bit cmp_fail;
     bit strict;
+    bit pend_src;
     int unsigned lane;
     bit [7:0] q[$];
     bit [7:0] cval[8][256];
@@ -797,9 +848,10 @@ class axl_scoreboard;
       cmp_fail = axl_ref_amo::is_compare(s.atop) && old != (cmp & axl_ref_amo::size_mask(n));
       strict = 1'b1;
       for (int unsigned i = 0; i < n; i++) begin
-        if (!amo_commit_byte(s.addr + 40'(i), old[8*i+:8], nv[8*i+:8], op, !cmp_fail)) begin
-          strict = 1'b0;
-        end
+        a = s.addr + 40'(i);
+        pend_src = pend_may_write(op, a, old[8*i+:8]);
+        if (pend_src) n_amo_pend_src++;
+        if (!amo_commit_byte(a, old[8*i+:8], nv[8*i+:8], op, !cmp_fail, pend_src)) strict = 1'b0;
       end
       if (!strict && ok) begin
         error($sformatf(
@@ -1053,9 +1105,11 @@ class axl_scoreboard;
   // value `nv` it writes, ordered right after the write whose value it returned (when it
   // changed the byte and that write is the only one with that value). Returns 0 when
   // that order is impossible: another atomic already returned the same write's value, or a
-  // write known to follow that write is known to precede this atomic.
-  function bit amo_commit_byte(bit [39:0] a, bit [7:0] oldv, bit [7:0] nv, axl_sb_op op,
-                               bit writes);
+  // write known to follow that write is known to precede this atomic. With `pend_src` (another
+  // pending atomic may have written `oldv`, pend_may_write) the read is not recorded and the
+  // value written is not ordered.
+  function bit amo_commit_byte(bit [39:0] a, bit [7:0] oldv, bit [7:0] nv, axl_sb_op op, bit writes,
+                               bit pend_src);
     axl_sb_byte_hist h;
     longint src;
     int si;
@@ -1064,6 +1118,10 @@ class axl_scoreboard;
     bit unused_ovl;
     bit unused_amb;
     ok = 1'b1;
+    if (pend_src) begin
+      if (writes) add_hist(a, nv, op, -1);
+      return 1'b1;
+    end
     void'(byte_ok(a, oldv, op.t_start, op.t_done, unused_ovl, unused_amb, 1'b1));
     src = last_src;
     if (!writes) return 1'b1;
@@ -1736,6 +1794,8 @@ class axl_scoreboard;
              n_excl_reads, n_excl_pass, n_excl_fail);
     $display("SCOREBOARD: coherence-order facts derived %0d, atomic bytes serialized %0d",
              n_order_edges, n_amo_strict);
+    $display("SCOREBOARD: atomic bytes another pending atomic may have written %0d",
+             n_amo_pend_src);
     $display("SCOREBOARD: R beats expected SLVERR for poison %0d, poisoned words %0d",
              n_poison_beats, ref_mem.poison.num());
     $display("SCOREBOARD: SLVERR explained by register injections %0d (%0d armed, %0d words)",

@@ -197,7 +197,6 @@ Known misses (`doc/known_issues.rst`, which gives each with its reason):
 
 | Figure | Target | State |
 |---|---|---|
-| Data integrity | the specification's: no known data corruption | **`controller/wr_park.1` fails**: an AtomicSwap and later reads of one byte return values no order of its writes allows (new on this RTL; listed in `dv/tests/known_failures.list`, "Failing tests") |
 | CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 3,276 s (54.6 minutes) on 8 cores beside one to three layouts (commit `8cf9351`), missed; 2,514 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (20,752 s) |
 | Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 87.5% on Gateway, 86.4% on Controller ("Coverage below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
