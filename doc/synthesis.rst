@@ -1384,10 +1384,12 @@ Runs of 2026-12-20 with the present constraints (section "Constraints": minimum 
 complementary unit budgets, every port delay counted from a leaf flop's clock pin), ``make
 BUILD=<dir> pnr PNR_UNITS=<unit> NUM_CORES=2``, up to five layouts at once on the 8-core, 23 GB
 machine beside a synthesis, top-level test builds and, at the end, a ``.ci/run`` (load average 10
-to 30). The RTL of every unit is that of this version (no file of a unit, the common cells or
-the package changed after the runs' commits: ``b9ff956`` for ``mem_mgr``, ``regs`` and
-``xbar``, ``23ea5cd`` for ``maint``, ``fb0e79e`` for ``pf``), with ``syn/pnr/config.mk`` as
-committed.
+to 30). The RTL of every unit is that of this version: no file of a unit, the common cells or
+the package changed after the runs' commits (``b9ff956`` for ``mem_mgr``, ``regs`` and
+``xbar``, ``23ea5cd`` for ``maint``, ``fb0e79e`` for ``pf``), except the prefetcher's package
+``rtl/pf/axl_pf_pkg.sv``, where the width ``ReissueW`` is now written as
+``$clog2(MaxReissue + 1)``, the same width 2, which changes no logic. ``syn/pnr/config.mk`` is
+as committed.
 
 - ``maint``: passed (table below; 4,654 s). Its wrapper now passes ``mnt_range_o`` through
   (the earlier runs' wrapper left it unconnected, so the range register and its logic were

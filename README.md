@@ -156,9 +156,10 @@ configurations (`doc/pf.rst`, `doc/known_issues.rst`).
 `make synth SYNTH_TOPS=controller` (whole top level, ASAP7, stock OpenROAD flow synthesis and
 OpenSTA, before layout: setup at the slow corner, hold at the fast corner, with the port
 constraints of `syn/constraints.sdc`; `doc/synthesis.rst`, "Results of this version,
-Controller"), run on the RTL of commit `fb0e79e` (the RTL of this version: no RTL file changed
-after it; 725 s of synthesis on an 8-core, 23 GB machine beside four layouts). The targets are
-the project's, with their reasons in `doc/synthesis.rst`, "Sign-off targets" (the
+Controller"), run on the RTL of commit `fb0e79e` (the RTL of this version differs from it only
+in `rtl/pf/axl_pf_pkg.sv`, where the width `ReissueW` is written as `$clog2(MaxReissue + 1)`,
+the same width 2, which changes no logic; 725 s of synthesis on an 8-core, 23 GB machine beside
+four layouts). The targets are the project's, with their reasons in `doc/synthesis.rst`, "Sign-off targets" (the
 specification's own sign-off is `make pnr`, below):
 
 | Figure (Controller) | Target | Measured |
