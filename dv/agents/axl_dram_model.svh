@@ -25,6 +25,13 @@
 // err_resp. An erroneous read returns random data; an erroneous write changes no memory. Each
 // injected error is recorded in err_log.
 //
+// Refill record. For every line (axl_pkg::LineBytes) that a read burst covers, rd_end keeps the
+// model's `cycle` of that burst's last R beat handshake, the latest such burst only, since
+// reset_stats(). A test that asks whether a line's refill had ended at a given time reads it in
+// every instance (the cache's hash may send a line to either manager port) and converts
+// `cycle` to its own time base (every instance counts the clocking events of sub_cb from the
+// start of run()).
+//
 // The model checks what it receives and reports violations with $error, independent of the
 // protocol checkers: attributes outside the AXI rules or outside what the cache uses as a
 // manager (FIXED, atomics, exclusives), unknown values, WLAST not on beat AWLEN+1, strobes
@@ -32,6 +39,8 @@
 class axl_dram_model;
 
   localparam int NumIds = 64;
+
+  typedef bit [39-axl_pkg::OffW:0] line_t;  // line address
 
   typedef struct {
     bit [39:0] lo;
@@ -83,6 +92,7 @@ class axl_dram_model;
   longint w_first_cycle;  // first and last W beat handshake
   longint w_last_cycle;
   int n_errors;  // violations found in the received traffic
+  longint rd_end[line_t];  // per line: last R beat of its latest read burst
 
   // Read side
   protected axl_axi_txn rd_list[$];  // accepted reads in AR order
@@ -176,6 +186,7 @@ class axl_dram_model;
     r_last_cycle = -1;
     w_first_cycle = -1;
     w_last_cycle = -1;
+    rd_end.delete();
   endfunction
 
   // R beats per cycle between the first and last R beat since reset_stats().
@@ -401,6 +412,7 @@ class axl_dram_model;
     t.r_count++;
     if (t.r_count == t.beats()) begin
       t.done = 1'b1;
+      note_rd_end(t);
       foreach (rd_list[i]) begin
         if (rd_list[i] == t) begin
           rd_list.delete(i);
@@ -411,6 +423,22 @@ class axl_dram_model;
       if (r_cur == t) r_cur = null;
     end else if (!interleave || !reorder) begin
       r_cur = t;
+    end
+  endfunction
+
+  // Records `cycle` as the refill end of every line that the read burst `t` covers.
+  protected function void note_rd_end(axl_axi_txn t);
+    bit [39:0] lo;
+    line_t l;
+    line_t l_hi;
+    if (t.burst == axl_pkg::AXL_BURST_WRAP) lo = t.wrap_boundary();
+    else lo = t.aligned_addr();
+    l = lo[39:axl_pkg::OffW];
+    l_hi = line_t'((lo + 40'(t.total_bytes()) - 40'd1) >> axl_pkg::OffW);
+    forever begin
+      rd_end[l] = cycle;
+      if (l == l_hi) break;
+      l++;
     end
   endfunction
 

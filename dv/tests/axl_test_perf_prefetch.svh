@@ -58,6 +58,7 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
   } res_t;
 
   axl_axi_txn reads[$];
+  axl_pf_class_log::class_e cls[$];  // S3 class of each of `reads`, filled by run_row
   bit [33:0] row_base;  // region of the current row; every row reads lines never read before
   int hit_cycles;  // bus-latency bound of the latency count (AR handshake to first R beat)
 
@@ -147,9 +148,11 @@ class axl_test_perf_prefetch extends axl_test_feat_base;
     env.wait_quiet();
     x = '{default: 0};
     x.cycles = ctrl.cycle - t0;
+    cls.delete();
     foreach (reads[i]) begin
       axl_pf_class_log::class_e c;
       c = axl_pf_class_log::take(reads[i].addr[39:6]);
+      cls.push_back(c);
       x.n++;
       case (c)
         axl_pf_class_log::ClassResident: x.resident++;
