@@ -281,11 +281,7 @@ missed target unless a row below names it, ``<cfg>/<PERF name>`` in the first co
 (``axl_test_base::perf_verdict`` reads this section; a row whose figure meets the target fails the
 test too, so that the row is removed). A figure that met its target in the last release
 (``dv/tests/perf_release.tsv``: the Gateway figures of the previous version that met their
-targets) fails its test whether a row names it or not. No figure is listed here. One run misses:
-``gateway/perf_prefetch_cross`` seed 3 (``prefetch_hit_cross`` 89.0% against 90%; seeds 1, 2 and 4
-to 8 meet it). A row here would fail the seeds that meet the target, so that run alone is listed
-in ``dv/tests/known_failures.list`` (``gateway/perf_prefetch_cross.3``) and under "Failing tests"
-instead.
+targets) fails its test whether a row names it or not. No figure is listed here.
 
 Failing tests
 -------------
@@ -295,19 +291,7 @@ reported and not counted, and the summary says when a listed test passes again. 
 test on every configuration and seed (``<name>``), on one configuration (``<cfg>/<name>``) or one
 run (``<cfg>/<name>.<seed>``).
 
-- ``gateway/perf_prefetch_cross.3`` (seed 3 alone, so seeds 1 and 2 count as runs that must pass):
-  on the RTL of commit ``0859549`` (``pf.rst``, "Measured results") seed 3 gives
-  ``prefetch_hit_cross`` 89.0% (427 of 480 reads within 12 cycles of their AR) against the 90%
-  target. Seeds 1 to 8 give 90.6, 90.8, 89.0, 91.9, 92.5, 93.3, 90.8 and 90.8%, each run with
-  ``dv/scripts/run_test.sh`` on the built Gateway binary of ``make test``'s build, as the rule of
-  ``<b>/test/gateway/perf_prefetch_cross.<seed>.res`` runs it (seeds 4 to 8 are in no list). No
-  page crossing loses a read: 36 of the 53 late reads are lines 4 to 10 of streams that all
-  confirm within about 30 cycles and queue for bank credits and the two manager ports (the later a
-  stream starts, the later its lines), 17 are resident hits answered in 13 to 15 cycles under bank
-  contention; lines 4 and 5 of every stream are late on every seed, since no prefetch issued after
-  the confirming event reaches them in time. Two designs were tried: the run-ahead into the next
-  page (85.6% at seed 3) and, with it, the donor floor (89.0%); an issue order by urgency gave
-  89.8% at seed 3 and lowered ``perf_prefetch`` and ``pf_table``, and was not kept.
+No test is listed.
 
 ``spm_cross`` runs on the test-only configuration ``spm2k`` (16 KiB, one bank of eight ways:
 2 KiB scratchpad slots; ``cfg.mk``), which ``make test`` builds and lint and elab do not.

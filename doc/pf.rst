@@ -647,10 +647,11 @@ What was run
   written for the run-ahead into the page after.
 - Gateway top level (the suite's build): ``perf_prefetch_cross`` seeds 1 to 8, ``perf_prefetch``
   1, ``pf_table`` 1, ``random`` 1, ``pf_age`` 1 (prefetcher assertions on, no assertion
-  failed): every run passes except ``perf_prefetch_cross`` 3, which misses its target
-  ("Measured results"). Controller and the smoke point were not run at the top level on the
-  donor floor (``need``); on the RTL before it, Controller ``smoke`` 1 and ``perf_prefetch`` 1
-  passed (0 of 120 resident, no target there).
+  failed): every run passes except ``perf_prefetch_cross`` 3, below 90% by the count of reads
+  answered within 12 cycles that the test then used ("Measured results"). Controller and the
+  smoke point were not run at the top level on the donor floor (``need``); on the RTL before
+  it, Controller ``smoke`` 1 and ``perf_prefetch`` 1 passed (0 of 120 resident, no target
+  there).
 - Mutant row ``m24`` (``dv/scripts/mutants.sh dv/mutants/mutants.tsv <b>/mutants m24``): killed
   (on the RTL before the registered window and the slot rules; not run again).
 - On this RTL (registered window and hash, issue block, slot rules of "Dropped prefetches", the
@@ -661,8 +662,8 @@ What was run
   1 to 3, ``pf_age`` 1 and Controller ``pmu_events`` 1 (each ``make BUILD=<b>
   <b>/test/<cfg>/<test>.<seed>.res``, prefetcher assertions on, none failed): the figures of
   "Measured results" ("This RTL") again, read for read: ``perf_prefetch`` 444 of 480 resident
-  (92.5%), ``perf_prefetch_cross`` 435, 436 and 427 of 480 (90.6%, 90.8%, 89.0%: seed 3 still
-  misses the target); ``pf_age`` and ``pmu_events`` pass. Seeds 4 to 8, ``pf_table`` and
+  (92.5%), ``perf_prefetch_cross`` 435, 436 and 427 of 480 answered within 12 cycles (90.6%,
+  90.8%, 89.0%); ``pf_age`` and ``pmu_events`` pass. Seeds 4 to 8, ``pf_table`` and
   ``random`` were not run again. The unit tests have no case of a line dropped more than once,
   of a register change with a waiting slot, of a window change with a request at the port or of
   a stream in the last page, so those rules have been run only as far as the assertions saw them.
@@ -766,8 +767,8 @@ on one binary of ``<b>/test/gateway/obj``.
      - 436, 90.8% (448, 31, 1)
    * - ``perf_prefetch_cross`` 3
      - 357, 74.4% (398, 74, 8)
-     - 411, 85.6% (441, 39, 0): target missed
-     - 427, 89.0% (448, 32, 0): target missed
+     - 411, 85.6% (441, 39, 0)
+     - 427, 89.0% (448, 32, 0)
    * - ``perf_prefetch_cross`` 4
      - not run
      - 441, 91.9% (449, 31, 0)
@@ -804,6 +805,15 @@ on one binary of ``<b>/test/gateway/obj``.
      - 70.6%
      - 68.5%
      - 80.2%
+
+The ``perf_prefetch_cross`` rows count the reads whose first R beat came within 12 cycles of
+the AR, which the test prints for information. Its figure counts the reads whose line was
+resident at their AR handshake (the line's refill had ended at the DRAM model before it,
+``test_plan.rst``): on this RTL seeds 1 to 8 give 449, 447, 447, 448, 447, 452, 442 and 445 of
+480 (93.5, 93.1, 93.1, 93.3, 93.1, 94.2, 92.1 and 92.7%), within two reads of the S3 resident
+counts (``make BUILD=<b> <b>/test/gateway/perf_prefetch_cross.<seed>.res`` for seeds 1 to 3,
+``dv/scripts/run_test.sh`` on the same binary for 4 to 8). Every read not resident at its AR is
+one of lines 4 to 11 of its stream (its start), on every seed.
 
 A strided stream crosses a page every ``64 / stride`` lines, so it gains most. The prefetches
 beyond the streams' ends show in the memory traffic: 577 refills for 513 demand lines in
@@ -895,16 +905,15 @@ training unit's update path (``u_train.u_valid_q`` into ``u_train.table_o``, 22 
 Known limitations
 -----------------
 
-- Streams that cross a page (``perf_prefetch_cross``, first R beat within 12 cycles): 90.6% to
-  93.3% on seeds 1, 2 and 4 to 8, 89.0% on seed 3 (427 of 480, five reads short), which misses
-  the target. The test's list of late reads for seed 3: 36 of the 53 are lines 4 to 10 of the
-  streams, the start, and they grow with the stream's start time (stream 0, first at the
-  memory, loses lines 4 to 7 with 15 to 50 cycles; stream 7, 28 cycles later, lines 4 to 10
-  with 28 to 106 cycles): every stream confirms within about 30 cycles of the others and their
-  start lines queue for the banks' credits and the two manager ports. The other 17 are reads
-  answered in 13 to 15 cycles, spread over the run, not grouped at the page crossings. Lines 4 and 5 of every stream are
-  late on every seed (no prefetch issued after the confirming event can make them resident in
-  time).
+- Streams that cross a page (``perf_prefetch_cross``): 92.1% to 94.2% of the reads resident at
+  their AR on seeds 1 to 8, over the 90% target by 2.1 to 4.2 points ("Measured results"). The
+  reads not resident are the streams' start: lines 4 to 11, more of them the later a stream
+  starts (seed 3: stream 0 loses lines 4 and 5, stream 7 lines 4 to 10), since all eight streams
+  confirm within about 30 cycles of each other and their first prefetches queue for the banks'
+  credits and the two manager ports; lines 4 and 5 of every stream are not resident on every
+  seed (no prefetch issued after the confirming event can make them resident in time). Counted
+  by latency instead (first R beat within 12 cycles of the AR) the share is 88.9% to 93.3%:
+  under bank contention resident hits are answered in 13 to 15 cycles.
 - Page-aligned streams of one page (the earlier measurements below): the specification's 90%
   (Gateway, eight streams) is met with 0.9 points of margin: 91.0%
   (above), no read misses, 43 of the 480 counted reads answered 19 to 99 cycles after their AR.

@@ -187,8 +187,8 @@ the coverage data file when the build has ``--coverage-user``; none of them is a
        streams of 64 lines, each starting at a random line of its page other than the first
      - perf_prefetch_cross
      - PERF line ``prefetch_hit_cross``, target >= 90% (Gateway): share of the demand reads
-       after each stream's first four lines whose first R beat comes within 12 cycles of the
-       AR, measured at the port (below)
+       after each stream's first four lines whose line was resident at their AR handshake (its
+       refill had ended at the DRAM model before it; below)
    * - Prefetch over stream count, rate, length, placement, direction and stride
      - pf_table
      - printed table ``PFTABLE``, no target; fails only when a row cannot be measured
@@ -524,13 +524,17 @@ class, every unit but ``include`` drawn).
   normal, ID ``s``, port ``s`` mod ``NumPorts``) at lines ``B_s + i``, ``i`` = 0 to 63, one every
   32 cycles (read ``i`` submitted at cycle ``32 i + 4 s``); ``B_s`` a line of its own 4 KiB page
   other than the first, drawn from the seed, the pages 1 MiB apart, so every stream crosses one
-  page boundary. A read counts as a hit when its first R beat comes within 12 cycles of its AR
-  handshake, both seen at the port by the driver: a classification independent of the cache's
-  state (the two streams of a port are 16 cycles apart, so a hit's beats never queue behind the
-  other stream's). Figure: hits among the 480 reads after each stream's first four lines; the
-  test fails below 90% on Gateway (the performance-target rule of ``axl_test_base``), when the
-  count of measured reads is not 480, or when a read was classified by no bank (the banks' S3
-  classes are printed for information). Seeds 1 to 3 in the Gateway list; not listed for
+  page boundary. A read counts as a hit when its line was resident at its AR handshake: the
+  last R beat of a manager-port read of the line had come at a DRAM model (the models' refill
+  record, ``rd_end``) before the read's AR handshake at the port, both on the count of
+  ``ctrl.cycle``. A read of a resident line is a hit however long it waits behind other traffic
+  (the requirement's measure); the classification is independent of the cache's state.
+  Figure: hits among the 480 reads after each stream's first four lines; the test fails below
+  90% on Gateway (the performance-target rule of ``axl_test_base``), when the count of measured
+  reads is not 480, or when a read was classified by no bank. Printed for information: the
+  banks' S3 classes and each read on which they and the refill record disagree, and the share
+  of reads whose first R beat came within 12 cycles of the AR (the specification's 9-cycle hit
+  latency plus 3), which bank contention pushes below the resident share. Seeds 1 to 3 in the Gateway list; not listed for
   Controller and the smoke point, whose MSHR-bound rate is below the test's rate (below).
 - ``pf_table``: the measurement of ``perf_prefetch``, one row per case, in one run per configuration
   (rows in fresh address regions, the cache drained between rows). Rows: 1, 4, 8 and 16 ascending

@@ -95,8 +95,8 @@ class axl_test_perf_prefetch_cross extends axl_test_perf_prefetch;
 
   // Classifies every counted read by the refill record of every DRAM model: a hit when the
   // latest refill end of its line before its AR handshake exists. Returns the hits, the reads
-  // whose S3 class says otherwise (resident and no hit, or a hit and not resident) and the
-  // least refill-end-to-AR distance of the hits.
+  // whose S3 class says otherwise (resident and no hit, or a hit and not resident; each is
+  // printed) and the least refill-end-to-AR distance of the hits.
   function void residency(output int n_hit, output int n_diff, output longint min_gap);
     bit [33:0] line;
     longint t_ar;
@@ -105,6 +105,7 @@ class axl_test_perf_prefetch_cross extends axl_test_perf_prefetch;
     longint last;
     bit got_prev;
     bit got;
+    string why;
     n_hit   = 0;
     n_diff  = 0;
     min_gap = -1;
@@ -135,7 +136,15 @@ class axl_test_perf_prefetch_cross extends axl_test_perf_prefetch;
         n_hit++;
         if (min_gap < 0 || t_ar - prev_end < min_gap) min_gap = t_ar - prev_end;
       end
-      if (got_prev != (cls[k] == axl_pf_class_log::ClassResident)) n_diff++;
+      if (got_prev != (cls[k] == axl_pf_class_log::ClassResident)) begin
+        n_diff++;
+        if (!got) why = "no refill";
+        else if (end_to_ar[k] >= 0)
+          why = $sformatf("refill end %0d cycles before the AR", end_to_ar[k]);
+        else why = $sformatf("refill end %0d cycles after the AR", -end_to_ar[k]);
+        $display("%s: read of line %h, stream %0d: S3 %s, refill record %s (%s)", name, line,
+                 reads[k].id, cls[k].name(), got_prev ? "resident" : "not resident", why);
+      end
     end
   endfunction
 

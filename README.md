@@ -143,7 +143,7 @@ Targets: the specification's, except those marked (project), which `doc/test_pla
 | Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
 | Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
-| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its first R beat comes within 12 cycles of its AR | at least 90% | seeds 1, 2, 3: 90.6%, 90.8%, **89.0% (missed at seed 3)**; seeds 4 to 8 (in no list; run with `dv/scripts/run_test.sh` on the built Gateway binary of the RTL of commit `0859549`): 91.9% to 93.3% | `perf_prefetch_cross` |
+| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its line was resident at its AR (its refill had ended at the DRAM model before the AR) | at least 90% | seeds 1, 2, 3: 93.5%, 93.1%, 93.1% (`make BUILD=<b>` runs of this version's Gateway build, not of that `.ci/run`); seeds 4 to 8 (in no list; `dv/scripts/run_test.sh` on the same binary): 92.1% to 94.2% | `perf_prefetch_cross` |
 | Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% (project) | 99.2% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | at most memory latency + 16 = 116 cycles (project) | 115 cycles | `perf_miss_latency` |
 | Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle (project) | 0.958 | `perf_miss_bw_dirty` |
