@@ -1,22 +1,25 @@
 // selftest: checks the checker. The reference model's burst arithmetic, address map and atomic
-// operations against values worked out by hand from the AMBA AXI rules and the specification,
-// and a second scoreboard fed with made-up monitor records, so that every rule of the
-// scoreboard is seen to accept what it must and to flag what it must: a stale value, a value no
-// order allows, an overlap (old and new accepted), a deferred check, a wrong response code, a
-// wrong beat count, two bursts of one ID in the wrong order, a response without a request, two
-// writes that overlapped each other; every byte lane of every beat of a line read corrupted in
-// turn, every wrong response code on every beat of a read expected OKAY, DECERR (outside the
-// scratchpad) and SLVERR (a poisoned word), a burst one beat short or long on the bus, every
-// wrong BRESP of a plain and of a DECERR write, every wrong response of an atomic; an atomic's
-// old value, its result seen by a later read,
-// a wrong old value, an AtomicStore (alone, and among overlapping writes, where its result is
-// bounded byte by byte), a refused atomic answered OKAY; an exclusive read and
-// write that must pass, a second exclusive write on a used reservation, an exclusive read
+// operations against values worked out by hand from the AMBA AXI rules and the specification, and a
+// second scoreboard fed with made-up monitor records, so that every rule of the scoreboard is seen
+// to accept what it must and to flag what it must: a stale value, a value no order allows, an
+// overlap (old and new accepted), a deferred check, a wrong response code, a wrong beat count, two
+// bursts of one ID in the wrong order, a response without a request, two writes that overlapped
+// each other; every byte lane of every beat of a line read corrupted in turn, every wrong response
+// code on every beat of a read expected OKAY, DECERR (outside the scratchpad) and SLVERR (a
+// poisoned word), a burst one beat short or long on the bus, every wrong BRESP of a plain and of a
+// DECERR write, every wrong response of an atomic; an atomic's old value, its result seen by a
+// later read, a wrong old value, an AtomicStore (alone, and among overlapping writes, where its
+// result is bounded byte by byte), a refused atomic answered OKAY; an AtomicLoad, two writes and
+// two AtomicSwaps of two bytes, all overlapping in time, whose returned values the order of their
+// AW handshakes gives and not that of their completions (accepted whichever swap's record is taken
+// first or completes first, with the bytes' earlier value held as a write or settled), and among
+// them a lost update, an old value never written and two stale reads after them; an exclusive read
+// and write that must pass, a second exclusive write on a used reservation, an exclusive read
 // answered OKAY. The design is idle for all of these. Last, the storage error injector of the
 // testbench: a double-bit error flipped into word 0 of a written line must make its read answer
 // SLVERR on the beat that overlaps word 0 and OKAY on the others. And the APB driver: an access
-// started in the cycle of init() keeps its
-// PSEL (the APB checker would flag it), reading the ID register's value of the specification.
+// started in the cycle of init() keeps its PSEL (the APB checker would flag it), reading the ID
+// register's value of the specification.
 class axl_test_selftest extends axl_test_base;
 
   axl_ref_mem m2;
@@ -42,6 +45,7 @@ class axl_test_selftest extends axl_test_base;
     model_checks();
     scoreboard_checks();
     atomic_excl_checks();
+    atomic_order_checks();
     injector_check();
     apb_check();
   endtask
@@ -141,12 +145,13 @@ class axl_test_selftest extends axl_test_base;
     if (use_v0) t.rdata[0][7:0] = v0;
   endfunction
 
-  task start_(axl_axi_txn t);
-    void'(st_mbx[0].try_put(t));
+  // Queues the record of an address handshake (start_) or of a completion (done_) of port `p`.
+  task start_(axl_axi_txn t, int p = 0);
+    void'(st_mbx[p].try_put(t));
   endtask
 
-  task done_(axl_axi_txn t);
-    void'(dn_mbx[0].try_put(t));
+  task done_(axl_axi_txn t, int p = 0);
+    void'(dn_mbx[p].try_put(t));
   endtask
 
   // Runs `n` cycles and checks whether the scoreboard flagged anything since `e0`.
@@ -312,23 +317,23 @@ class axl_test_selftest extends axl_test_base;
   // ------------------------------------------------------------------------------------------
   // Atomics and exclusives in the second scoreboard
   // ------------------------------------------------------------------------------------------
-  // An 8-byte atomic at `a` with operand `opnd` (and compare value `cmp`) whose R beat returns
-  // `old` and whose B is `bresp`.
-  function axl_axi_txn mk_amo(bit [5:0] id, bit [5:0] atop, bit [39:0] a, bit [63:0] opnd,
-                              bit [63:0] cmp, bit [63:0] old,
-                              axl_pkg::axl_resp_e bresp = axl_pkg::AXL_RESP_OKAY);
+  // An atomic of 2^size bytes (8 unless told) at `a` with operand `opnd` (and compare value
+  // `cmp`) whose R beat returns `old` and whose B is `bresp`.
+  function axl_axi_txn mk_amo(
+      bit [5:0] id, bit [5:0] atop, bit [39:0] a, bit [63:0] opnd, bit [63:0] cmp, bit [63:0] old,
+      axl_pkg::axl_resp_e bresp = axl_pkg::AXL_RESP_OKAY, bit [2:0] size = 3'd3);
     axl_axi_txn t;
     logic [127:0] wd;
     logic [15:0] ws;
     int unsigned n;
     int unsigned lane;
-    t = gen.make(AXL_TXN_ATOMIC, 0, a, 0, 3'd3, axl_pkg::AXL_BURST_INCR, id);
+    t = gen.make(AXL_TXN_ATOMIC, 0, a, 0, size, axl_pkg::AXL_BURST_INCR, id);
     t.atop = atop;
-    axl_ref_amo::place(atop, a, 3'd3, opnd, cmp, cfg.port_bytes(), wd, ws);
+    axl_ref_amo::place(atop, a, size, opnd, cmp, cfg.port_bytes(), wd, ws);
     t.wdata[0] = wd;
     t.wstrb[0] = ws;
     t.bresp = bresp;
-    n = axl_ref_amo::operand_bytes(atop, 3'd3);
+    n = axl_ref_amo::operand_bytes(atop, size);
     t.rdata = new[t.r_beats()];
     t.rresp = new[t.r_beats()];
     if (t.r_beats() > 0) begin
@@ -617,6 +622,212 @@ class axl_test_selftest extends axl_test_base;
       one_op($sformatf("atomic R beat answered %0d, B OKAY", codes[c]), r, 1'b1);
     end
     $display("%s: corruption checks: %0d cases failed", name, fail_msgs.size() - n0);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Overlapping atomics and writes of two bytes in the second scoreboard
+  // ------------------------------------------------------------------------------------------
+  // A write burst of `beats` beats of 2^size bytes from `a` that strobes byte `b0` with `v0`
+  // and, with `two`, byte `b1` with `v1`, and no other byte.
+  function axl_axi_txn mk_wr_bytes(bit [5:0] id, bit [39:0] a, int beats, bit [2:0] size,
+                                   axl_pkg::axl_burst_e burst, bit [39:0] b0, bit [7:0] v0, bit two,
+                                   bit [39:0] b1, bit [7:0] v1);
+    axl_axi_txn t;
+    bit [15:0] lanes;
+    bit [39:0] ba;
+    int unsigned placed;
+    t = gen.make(AXL_TXN_WRITE, 0, a, beats - 1, size, burst, id);
+    placed = 0;
+    for (int i = 0; i < beats; i++) begin
+      t.wstrb[i] = '0;
+      lanes = axl_ref_axi::beat_lanes(a, t.len, size, burst, i, cfg.port_bytes());
+      for (int unsigned l = 0; l < cfg.port_bytes(); l++) begin
+        if (!lanes[l]) continue;
+        ba = axl_ref_axi::lane_addr(a, t.len, size, burst, i, l, cfg.port_bytes());
+        if (ba == b0 || (two && ba == b1)) begin
+          t.wdata[i][8*l+:8] = (ba == b0) ? v0 : v1;
+          t.wstrb[i][l] = 1'b1;
+          placed++;
+        end
+      end
+    end
+    if (placed != (two ? 2 : 1)) fail($sformatf("write from %h: %0d bytes strobed", a, placed));
+    t.bresp = axl_pkg::AXL_RESP_OKAY;
+    return t;
+  endfunction
+
+  // Waits until the second scoreboard has just folded its history into its model (it does so
+  // every 64 cycles), so that a write completed a few cycles later stays in the history of
+  // open writes through a round of some 30 cycles.
+  task wait_fold();
+    for (int k = 0; k < 200; k++) begin
+      edge_();
+      if (sb2.last_fold == sb2.now) return;
+    end
+    fail("second scoreboard: no fold of its history in 200 cycles");
+  endtask
+
+  localparam int AccPerRound = 7;  // the five accesses and the two reads of a round
+
+  // One round of five accesses whose AW-to-B windows all overlap, at bytes x+0x1a and x+0x1b
+  // (ports and IDs of the accesses as shown; cycles from the round's start):
+  //   AtomicLoad ADD, 8 bytes at x+0x18   port 1, ID 48  AW 0  B 10  returns the bytes before
+  //   write INCR from x+0x0c              port 0, ID 20  AW 0  B 11  1a = 30, 1b = 18
+  //   write WRAP of 4-byte beats, x+0x1c  port 1, ID 21  AW 1  B 14  1a = 96 (1b not strobed)
+  //   AtomicSwap, 1 byte at x+0x1a        port 1, ID 49  AW 2  B 17  writes ff, returns `s1_old`
+  //   AtomicSwap, 2 bytes at x+0x1a       port 0, ID 49  AW 3  B 17  writes 0d 3e, returns `s2_old`
+  // then, with `reads`, a read of the 8 bytes at x+0x18 on each port (AR 19, last R 21), which
+  // returns 0d 3e at 1a, 1b on port 0 and `rd1` on port 1. Before the round x+0x18 holds 66 55 ff
+  // 2b 44 33 22 11: a write completed a few cycles before the round, still held as a write
+  // (`settled` 0) or, after 70 idle cycles, folded into the model's content (`settled` 1). The
+  // ADD's operand is 0x1020_0000 (20 at 1a, 10 at 1b). AXI orders none of the five against another
+  // (no B before another's AW, no two of one port and ID), so any serial order is legal; the legal
+  // values (s1_old 96, s2_old ff 18 and rd1 0d 3e at 1a, 1b) are those of the order ADD, ID 20, ID
+  // 21, 1-byte swap, 2-byte swap: at 1a ff, ADD 1f, 30, 96, swap ff (returns 96), swap 0d (returns
+  // ff); at 1b 2b, ADD 3c, 18, swap 3e (returns 18). In that order the 2-byte swap's ff at 1a is
+  // the 1-byte swap's data, not the byte before the round, which the ADD read. The scoreboard takes
+  // the records of one cycle port by port, from port 0: with `exchange` the two swaps swap ports
+  // (no ordering rule involves them), so that the 1-byte swap's record is taken first; with
+  // `s2_early` the 2-byte swap completes a cycle before the 1-byte swap. `s2_old` and `rd1` hold
+  // byte 1b above byte 1a.
+  task atomic_order_round(string what, bit [39:0] x, bit settled, bit exchange, bit s2_early,
+                          bit [7:0] s1_old, bit [15:0] s2_old, bit [15:0] rd1, bit reads,
+                          bit flagged);
+    axl_axi_txn acc[AccPerRound];
+    int port[AccPerRound];
+    int t_aw[AccPerRound];
+    int t_b[AccPerRound];
+    bit [5:0] load_add;
+    bit [5:0] swap;
+    bit [63:0] prior;
+    bit [63:0] addend;
+    bit [63:0] sum;
+    int incr_beats;
+    int bus;
+    int unsigned e0;
+    bus = int'(cfg.port_bytes());
+    load_add = {2'b10, 1'b0, 3'(axl_ref_amo::AMO_ADD)};
+    swap = 6'b11_0000;
+    prior = 64'h1122_3344_2bff_5566;
+    addend = 64'h0000_0000_1020_0000;
+    sum = prior + addend;
+    if (!settled) wait_fold();
+    one_op({what, ": bytes before the round"}, mk_wr8(
+           16, x + 40'h18, prior, 1'b0, axl_pkg::AXL_RESP_OKAY), 1'b0);
+    if (settled) repeat (70) edge_();
+    e0 = sb2.n_errors;
+    // Beats of the port's width from x+0x0c up to the one holding x+0x1b.
+    incr_beats = int'(((40'h1b & ~40'(bus - 1)) - (40'h0c & ~40'(bus - 1))) / 40'(bus)) + 1;
+    acc[0] = mk_amo(48, load_add, x + 40'h18, addend, 0, prior);
+    acc[1] = mk_wr_bytes(
+        20,
+        x + 40'h0c,
+        incr_beats,
+        cfg.port_size(),
+        axl_pkg::AXL_BURST_INCR,
+        x + 40'h1a,
+        8'h30,
+        1'b1,
+        x + 40'h1b,
+        8'h18
+    );
+    acc[2] = mk_wr_bytes(21, x + 40'h1c, 2, 3'd2, axl_pkg::AXL_BURST_WRAP, x + 40'h1a, 8'h96, 1'b0,
+                         x + 40'h1b, 8'h00);
+    // Listed port 0 first: the order in which the monitors' records are queued in one cycle.
+    acc[3] = mk_amo(49, swap, x + 40'h1a, 64'h3e0d, 0, 64'(s2_old), axl_pkg::AXL_RESP_OKAY, 3'd1);
+    acc[4] = mk_amo(49, swap, x + 40'h1a, 64'hff, 0, 64'(s1_old), axl_pkg::AXL_RESP_OKAY, 3'd0);
+    if (exchange) begin
+      axl_axi_txn t;
+      t = acc[3];
+      acc[3] = acc[4];
+      acc[4] = t;
+    end
+    acc[5] = mk_rd8(50, x + 40'h18, {sum[63:32], 16'h3e0d, sum[15:0]}, 1'b0);
+    acc[6] = mk_rd8(50, x + 40'h18, {sum[63:32], rd1, sum[15:0]}, 1'b0);
+    port = '{1, 0, 1, 0, 1, 0, 1};
+    t_aw = '{0, 0, 1, 3, 2, 19, 19};
+    t_b = '{10, 11, 14, 17, 17, 21, 21};
+    if (exchange) begin
+      t_aw[3] = 2;
+      t_aw[4] = 3;
+    end
+    // The 2-byte swap is acc[3], or acc[4] when exchanged.
+    if (s2_early && !exchange) t_b[3] = 16;
+    if (s2_early && exchange) t_b[4] = 16;
+    if (!reads) begin
+      t_aw[5] = -1;
+      t_aw[6] = -1;
+      t_b[5]  = -1;
+      t_b[6]  = -1;
+    end
+    for (int c = 0; c <= 21; c++) begin
+      edge_();
+      // Up to the first B of a write of the round the bytes before it are in the state that
+      // `settled` names (after that B no fold settles them before the round's checks).
+      if (c == t_b[1] && sb2.hist.exists(x + 40'h1a) == settled) begin
+        fail($sformatf(
+             "%s: byte %h %s held as a write before the round",
+             what,
+             x + 40'h1a,
+             settled ? "still" : "no longer"
+             ));
+      end
+      for (int i = 0; i < AccPerRound; i++) if (t_aw[i] == c) start_(acc[i], port[i]);
+      for (int i = 0; i < AccPerRound; i++) if (t_b[i] == c) done_(acc[i], port[i]);
+    end
+    expect_flag(what, e0, flagged);
+    $display("%s: atomic order: %s: %0d mismatches", name, what, sb2.n_errors - e0);
+    if (!sb2.idle()) fail($sformatf("%s: second scoreboard not idle after the round", what));
+  endtask
+
+  task atomic_order_checks();
+    bit [39:0] x;
+    string st;
+    string ord;
+    x = base + 40'h8000;
+    // Legal: the values of the serial order above, with the byte before the round held as a
+    // write or settled, and whichever swap's record the scoreboard takes first.
+    for (int s = 0; s < 2; s++) begin
+      st = (s == 0) ? "held" : "settled";
+      atomic_order_round({"overlapping atomics (", st, ")"}, x, 1'(s), 1'b0, 1'b0, 8'h96, 16'h18ff,
+                         16'h3e0d, 1'b1, 1'b0);
+      x += 40'h40;
+      atomic_order_round({"overlapping atomics, 1-byte swap taken first (", st, ")"}, x, 1'(s),
+                         1'b1, 1'b0, 8'h96, 16'h18ff, 16'h3e0d, 1'b1, 1'b0);
+      x += 40'h40;
+      atomic_order_round({"overlapping atomics, 2-byte swap completes first (", st, ")"}, x, 1'(s),
+                         1'b0, 1'b1, 8'h96, 16'h18ff, 16'h3e0d, 1'b1, 1'b0);
+      x += 40'h40;
+    end
+    // Illegal, in either order of the swaps' records; a wrong old value of an atomic without
+    // the reads after the round, so that the atomics' own check must flag it.
+    for (int e = 0; e < 2; e++) begin
+      ord = (e == 0) ? "" : ", 1-byte swap taken first";
+      // The 2-byte swap returns 2b at 1b, as the ADD did, and both changed it: only the write
+      // before the round wrote 2b there, and the two cannot both follow it directly (a lost
+      // update).
+      atomic_order_round({"lost update at 1b", ord}, x, 1'b0, 1'(e), 1'b0, 8'h96, 16'h2bff,
+                         16'h3e0d, 1'b0, 1'b1);
+      x += 40'h40;
+      // The 1-byte swap returns 5c at 1a, which no write or atomic of the round wrote and the
+      // byte did not hold before it (ff; ADD 1f, 30, 96, swap ff, swap 0d).
+      atomic_order_round({"swap returns a value never written", ord}, x, 1'b0, 1'(e), 1'b0, 8'h5c,
+                         16'h18ff, 16'h3e0d, 1'b0, 1'b1);
+      x += 40'h40;
+      // A read whose AR follows every B of the round returns 2b at 1b: the write before the
+      // round completed before every AW of the round, so the ADD's write of 1b, whose B came
+      // before the read's AR, follows it and hides 2b.
+      atomic_order_round({"stale value at 1b after the round", ord}, x, 1'b0, 1'(e), 1'b0, 8'h96,
+                         16'h18ff, 16'h2b0d, 1'b1, 1'b1);
+      x += 40'h40;
+      // A read after the round returns 96 at 1a: the 1-byte swap returned 96, which only the
+      // write of ID 21 wrote, and changed it; so that write precedes the swap, whose B came
+      // before the read's AR, and 96 is hidden.
+      atomic_order_round({"stale value at 1a that the 1-byte swap replaced", ord}, x, 1'b0, 1'(e),
+                         1'b0, 8'h96, 16'h18ff, 16'h3e96, 1'b1, 1'b1);
+      x += 40'h40;
+    end
+    sb2.report();
   endtask
 
   // ------------------------------------------------------------------------------------------
