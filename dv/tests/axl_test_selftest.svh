@@ -827,7 +827,62 @@ class axl_test_selftest extends axl_test_base;
                          1'b0, 8'h96, 16'h18ff, 16'h3e96, 1'b1, 1'b1);
       x += 40'h40;
     end
+    for (int h = 0; h < 2; h++) begin
+      pend_src_round("swap data taken for an earlier atomic's old value", x, 1'(h), 8'h40, 1'b0);
+      x += 40'h40;
+      pend_src_round("two atomics returning the value before them", x, 1'(h), 8'h55, 1'b1);
+      x += 40'h40;
+    end
     sb2.report();
+  endtask
+
+  // Three 1-byte atomics at x+0x10, which holds 40 before them (a write completed before the
+  // round, still held as a write or, with `settled`, folded into the model), all overlapping
+  // (cycles from the round's start):
+  //   AtomicLoad ADD 01  port 0, ID 48  AW 0  B 10  returns 40
+  //   AtomicLoad ADD 02  port 1, ID 48  AW 1  B 11  returns 40
+  //   AtomicSwap `sw`    port 0, ID 49  AW 2  B 12  returns 42
+  // then a read of the 8 bytes from x+0x10 on port 1 (AR 14, last R 16) returning 41 there.
+  // With `sw` = 40 the order second ADD (40 to 42), swap (reads 42, writes 40), first ADD (reads
+  // 40, writes 41) gives every value: the first ADD's 40 is the swap's data, not the byte before
+  // the round, so the two ADDs did not both follow that one write. With `sw` = 55 no atomic
+  // writes 40, both ADDs read the byte before them and both changed it: a lost update, which must
+  // be flagged.
+  task pend_src_round(string what, bit [39:0] x, bit settled, bit [7:0] sw, bit flagged);
+    axl_axi_txn acc[4];
+    int port[4];
+    int t_aw[4];
+    int t_b[4];
+    int unsigned e0;
+    bit [39:0] b;
+    bit [63:0] rv;
+    bit [5:0] load_add;
+    string tag;
+    tag = settled ? " (settled)" : " (held)";
+    b = x + 40'h10;
+    load_add = {2'b10, 1'b0, 3'(axl_ref_amo::AMO_ADD)};
+    if (!settled) wait_fold();
+    one_op({what, tag, ": byte before the round"}, mk_wr_bytes(
+           16, b, 1, 3'd0, axl_pkg::AXL_BURST_INCR, b, 8'h40, 1'b0, b, 8'h00), 1'b0);
+    if (settled) repeat (70) edge_();
+    e0 = sb2.n_errors;
+    acc[0] = mk_amo(48, load_add, b, 64'h01, 0, 64'h40, axl_pkg::AXL_RESP_OKAY, 3'd0);
+    acc[1] = mk_amo(48, load_add, b, 64'h02, 0, 64'h40, axl_pkg::AXL_RESP_OKAY, 3'd0);
+    acc[2] = mk_amo(49, 6'b11_0000, b, 64'(sw), 0, 64'h42, axl_pkg::AXL_RESP_OKAY, 3'd0);
+    rv = m2.get_value(b, 8);  // the bytes after b are never written
+    rv[7:0] = 8'h41;
+    acc[3] = mk_rd8(50, b, rv, 1'b0);
+    port = '{0, 1, 0, 1};
+    t_aw = '{0, 1, 2, 14};
+    t_b = '{10, 11, 12, 16};
+    for (int c = 0; c <= 16; c++) begin
+      edge_();
+      for (int i = 0; i < 4; i++) if (t_aw[i] == c) start_(acc[i], port[i]);
+      for (int i = 0; i < 4; i++) if (t_b[i] == c) done_(acc[i], port[i]);
+    end
+    expect_flag({what, tag}, e0, flagged);
+    $display("%s: atomic order: %s%s: %0d mismatches", name, what, tag, sb2.n_errors - e0);
+    if (!sb2.idle()) fail($sformatf("%s%s: second scoreboard not idle after the round", what, tag));
   endtask
 
   // ------------------------------------------------------------------------------------------
