@@ -13,8 +13,10 @@
 // two AtomicSwaps of two bytes, all overlapping in time, whose returned values the order of their
 // AW handshakes gives and not that of their completions (accepted whichever swap's record is taken
 // first or completes first, with the bytes' earlier value held as a write or settled), and among
-// them a lost update, an old value never written and two stale reads after them; an exclusive read
-// and write that must pass, a second exclusive write on a used reservation, an exclusive read
+// them a lost update, an old value never written and two stale reads after them; two overlapping
+// AtomicLoad ADDs that both return the value before them beside a swap whose data is that value
+// (legal: one ADD read the swap's data) or another value (a lost update); an exclusive read and
+// write that must pass, a second exclusive write on a used reservation, an exclusive read
 // answered OKAY. The design is idle for all of these. Last, the storage error injector of the
 // testbench: a double-bit error flipped into word 0 of a written line must make its read answer
 // SLVERR on the beat that overlaps word 0 and OKAY on the others. And the APB driver: an access
