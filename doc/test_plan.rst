@@ -187,8 +187,8 @@ the coverage data file when the build has ``--coverage-user``; none of them is a
        streams of 64 lines, each starting at a random line of its page other than the first
      - perf_prefetch_cross
      - PERF line ``prefetch_hit_cross``, target >= 90% (Gateway): share of the demand reads
-       after each stream's first four lines whose line was resident at their AR handshake (its
-       refill had ended at the DRAM model before it; below)
+       after each stream's first four lines whose line was resident at the read's AR handshake
+       (the line's refill had ended at the DRAM model before it; below)
    * - Prefetch over stream count, rate, length, placement, direction and stride
      - pf_table
      - printed table ``PFTABLE``, no target; fails only when a row cannot be measured
@@ -534,8 +534,9 @@ class, every unit but ``include`` drawn).
   reads is not 480, or when a read was classified by no bank. Printed for information: the
   banks' S3 classes and each read on which they and the refill record disagree, and the share
   of reads whose first R beat came within 12 cycles of the AR (the specification's 9-cycle hit
-  latency plus 3), which bank contention pushes below the resident share. Seeds 1 to 3 in the Gateway list; not listed for
-  Controller and the smoke point, whose MSHR-bound rate is below the test's rate (below).
+  latency plus 3), which bank contention pushes below the resident share. Seeds 1 to 3 in the
+  Gateway list; not listed for Controller and the smoke point, whose MSHR-bound rate is below
+  the test's rate (below).
 - ``pf_table``: the measurement of ``perf_prefetch``, one row per case, in one run per configuration
   (rows in fresh address regions, the cache drained between rows). Rows: 1, 4, 8 and 16 ascending
   streams at one line per 32 cycles; periods 16 and 64 with 8 and 16 streams; lengths 32 and 128

@@ -159,8 +159,8 @@ constraints of `syn/constraints.sdc`; `doc/synthesis.rst`, "Results of this vers
 Controller"), run on the RTL of commit `fb0e79e` (the RTL of this version differs from it only
 in `rtl/pf/axl_pf_pkg.sv`, where the width `ReissueW` is written as `$clog2(MaxReissue + 1)`,
 the same width 2, which changes no logic; 725 s of synthesis on an 8-core, 23 GB machine beside
-four layouts). The targets are the project's, with their reasons in `doc/synthesis.rst`, "Sign-off targets" (the
-specification's own sign-off is `make pnr`, below):
+four layouts). The targets are the project's, with their reasons in `doc/synthesis.rst`,
+"Sign-off targets" (the specification's own sign-off is `make pnr`, below):
 
 | Figure (Controller) | Target | Measured |
 |---|---|---|
