@@ -132,7 +132,8 @@ unit), which this version does not yet (below; `doc/known_issues.rst`).
 
 Gateway, seed 1, from the performance tests of `make test` (`dv/tests/axl_test_perf_*.svh`; each
 prints one `PERF` line in its log under `build/test/gateway/`) in a clean-clone `.ci/run` of
-commit `8cf9351` (the RTL of this version; an 8-core, 23 GB machine running layouts beside it).
+commit `ce29d01` (the RTL and tests of this version; an 8-core, 23 GB machine with nothing else
+running).
 Targets: the specification's, except those marked (project), which `doc/test_plan.rst`,
 "Performance tests", gives with their reasons.
 
@@ -143,7 +144,7 @@ Targets: the specification's, except those marked (project), which `doc/test_pla
 | Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
 | Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
-| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its line was resident at its AR (its refill had ended at the DRAM model before the AR) | at least 90% | seeds 1, 2, 3: 93.5%, 93.1%, 93.1% (`make BUILD=<b>` runs of this version's Gateway build, not of that `.ci/run`); seeds 4 to 8 (in no list; `dv/scripts/run_test.sh` on the same binary): 92.1% to 94.2% | `perf_prefetch_cross` |
+| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its line was resident at its AR (its refill had ended at the DRAM model before the AR) | at least 90% | seeds 1, 2, 3: 93.5%, 93.1%, 93.1%; seeds 4 to 8 (in no list; `dv/scripts/run_test.sh` on a Gateway build of this version made with `make BUILD=<b>`): 92.1% to 94.2% | `perf_prefetch_cross` |
 | Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% (project) | 99.2% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | at most memory latency + 16 = 116 cycles (project) | 115 cycles | `perf_miss_latency` |
 | Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle (project) | 0.958 | `perf_miss_bw_dirty` |
@@ -198,7 +199,7 @@ Known misses (`doc/known_issues.rst`, which gives each with its reason):
 
 | Figure | Target | State |
 |---|---|---|
-| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 3,276 s (54.6 minutes) on 8 cores beside one to three layouts (commit `8cf9351`), missed; 2,514 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (20,752 s) |
+| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 3,126 s (52.1 minutes) on 8 cores with nothing else running (commit `ce29d01`; `make test` 3,107 s, `make mutants` 2,825 s, `make test-bugs` 2,626 s, side by side), missed; 2,749 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (23,826 s) |
 | Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 87.5% on Gateway, 86.4% on Controller ("Coverage below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
 | `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out (over 40,000 cells); `xbar` and `regs` not finished in detailed routing (table above) |
