@@ -695,10 +695,10 @@ class axl_test_selftest extends axl_test_base;
   task atomic_order_round(string what, bit [39:0] x, bit settled, bit exchange, bit s2_early,
                           bit [7:0] s1_old, bit [15:0] s2_old, bit [15:0] rd1, bit reads,
                           bit flagged);
-    axl_axi_txn acc[AccPerRound];
-    int port[AccPerRound];
-    int t_aw[AccPerRound];
-    int t_b[AccPerRound];
+    axl_axi_txn acc[];
+    int port[];
+    int t_aw[];
+    int t_b[];
     bit [5:0] load_add;
     bit [5:0] swap;
     bit [63:0] prior;
@@ -713,11 +713,9 @@ class axl_test_selftest extends axl_test_base;
     prior = 64'h1122_3344_2bff_5566;
     addend = 64'h0000_0000_1020_0000;
     sum = prior + addend;
-    if (!settled) wait_fold();
-    one_op({what, ": bytes before the round"}, mk_wr8(
-           16, x + 40'h18, prior, 1'b0, axl_pkg::AXL_RESP_OKAY), 1'b0);
-    if (settled) repeat (70) edge_();
+    prior_write(what, mk_wr8(16, x + 40'h18, prior, 1'b0, axl_pkg::AXL_RESP_OKAY), settled);
     e0 = sb2.n_errors;
+    acc = new[AccPerRound];
     // Beats of the port's width from x+0x0c up to the one holding x+0x1b.
     incr_beats = int'(((40'h1b & ~40'(bus - 1)) - (40'h0c & ~40'(bus - 1))) / 40'(bus)) + 1;
     acc[0] = mk_amo(48, load_add, x + 40'h18, addend, 0, prior);
@@ -746,9 +744,9 @@ class axl_test_selftest extends axl_test_base;
     end
     acc[5] = mk_rd8(50, x + 40'h18, {sum[63:32], 16'h3e0d, sum[15:0]}, 1'b0);
     acc[6] = mk_rd8(50, x + 40'h18, {sum[63:32], rd1, sum[15:0]}, 1'b0);
-    port = '{1, 0, 1, 0, 1, 0, 1};
-    t_aw = '{0, 0, 1, 3, 2, 19, 19};
-    t_b = '{10, 11, 14, 17, 17, 21, 21};
+    port = {1, 0, 1, 0, 1, 0, 1};
+    t_aw = {0, 0, 1, 3, 2, 19, 19};
+    t_b = {10, 11, 14, 17, 17, 21, 21};
     if (exchange) begin
       t_aw[3] = 2;
       t_aw[4] = 3;
@@ -762,21 +760,42 @@ class axl_test_selftest extends axl_test_base;
       t_b[5]  = -1;
       t_b[6]  = -1;
     end
-    for (int c = 0; c <= 21; c++) begin
+    play_round(what, acc, port, t_aw, t_b, 21, x + 40'h1a, settled, t_b[1]);
+    round_verdict(what, e0, flagged);
+  endtask
+
+  // The write of the bytes before a round: completed a few cycles before it, so that it is still
+  // held as a write through the round or, with `settled`, after 70 idle cycles, folded into the
+  // model's content.
+  task prior_write(string what, axl_axi_txn w, bit settled);
+    if (!settled) wait_fold();
+    one_op({what, ": bytes before the round"}, w, 1'b0);
+    if (settled) repeat (70) edge_();
+  endtask
+
+  // Queues the records of a round, cycles 0 to `last_c`: access i's address handshake at cycle
+  // t_aw[i] and its completion at t_b[i] (-1: never), on port port[i]. Up to cycle `chk_c`, the
+  // first B of a write of the round, byte `chk_byte` before it must be in the state that
+  // `settled` names (after that B no fold settles it before the round's checks).
+  task play_round(string what, axl_axi_txn acc[], int port[], int t_aw[], int t_b[], int last_c,
+                  bit [39:0] chk_byte, bit settled, int chk_c);
+    for (int c = 0; c <= last_c; c++) begin
       edge_();
-      // Up to the first B of a write of the round the bytes before it are in the state that
-      // `settled` names (after that B no fold settles them before the round's checks).
-      if (c == t_b[1] && sb2.hist.exists(x + 40'h1a) == settled) begin
+      if (c == chk_c && sb2.hist.exists(chk_byte) == settled) begin
         fail($sformatf(
              "%s: byte %h %s held as a write before the round",
              what,
-             x + 40'h1a,
+             chk_byte,
              settled ? "still" : "no longer"
              ));
       end
-      for (int i = 0; i < AccPerRound; i++) if (t_aw[i] == c) start_(acc[i], port[i]);
-      for (int i = 0; i < AccPerRound; i++) if (t_b[i] == c) done_(acc[i], port[i]);
+      foreach (acc[i]) if (t_aw[i] == c) start_(acc[i], port[i]);
+      foreach (acc[i]) if (t_b[i] == c) done_(acc[i], port[i]);
     end
+  endtask
+
+  // The verdict of a round that started with `e0` mismatches, and the second scoreboard idle.
+  task round_verdict(string what, int unsigned e0, bit flagged);
     expect_flag(what, e0, flagged);
     $display("%s: atomic order: %s: %0d mismatches", name, what, sb2.n_errors - e0);
     if (!sb2.idle()) fail($sformatf("%s: second scoreboard not idle after the round", what));
@@ -851,40 +870,33 @@ class axl_test_selftest extends axl_test_base;
   // writes 40, both ADDs read the byte before them and both changed it: a lost update, which must
   // be flagged.
   task pend_src_round(string what, bit [39:0] x, bit settled, bit [7:0] sw, bit flagged);
-    axl_axi_txn acc[4];
-    int port[4];
-    int t_aw[4];
-    int t_b[4];
+    axl_axi_txn acc[];
+    int port[];
+    int t_aw[];
+    int t_b[];
     int unsigned e0;
     bit [39:0] b;
     bit [63:0] rv;
     bit [5:0] load_add;
     string tag;
-    tag = settled ? " (settled)" : " (held)";
+    tag = {what, settled ? " (settled)" : " (held)"};
     b = x + 40'h10;
     load_add = {2'b10, 1'b0, 3'(axl_ref_amo::AMO_ADD)};
-    if (!settled) wait_fold();
-    one_op({what, tag, ": byte before the round"}, mk_wr_bytes(
-           16, b, 1, 3'd0, axl_pkg::AXL_BURST_INCR, b, 8'h40, 1'b0, b, 8'h00), 1'b0);
-    if (settled) repeat (70) edge_();
+    prior_write(tag, mk_wr_bytes(16, b, 1, 3'd0, axl_pkg::AXL_BURST_INCR, b, 8'h40, 1'b0, b, 8'h00),
+                settled);
     e0 = sb2.n_errors;
+    acc = new[4];
     acc[0] = mk_amo(48, load_add, b, 64'h01, 0, 64'h40, axl_pkg::AXL_RESP_OKAY, 3'd0);
     acc[1] = mk_amo(48, load_add, b, 64'h02, 0, 64'h40, axl_pkg::AXL_RESP_OKAY, 3'd0);
     acc[2] = mk_amo(49, 6'b11_0000, b, 64'(sw), 0, 64'h42, axl_pkg::AXL_RESP_OKAY, 3'd0);
     rv = m2.get_value(b, 8);  // the bytes after b are never written
     rv[7:0] = 8'h41;
     acc[3] = mk_rd8(50, b, rv, 1'b0);
-    port = '{0, 1, 0, 1};
-    t_aw = '{0, 1, 2, 14};
-    t_b = '{10, 11, 12, 16};
-    for (int c = 0; c <= 16; c++) begin
-      edge_();
-      for (int i = 0; i < 4; i++) if (t_aw[i] == c) start_(acc[i], port[i]);
-      for (int i = 0; i < 4; i++) if (t_b[i] == c) done_(acc[i], port[i]);
-    end
-    expect_flag({what, tag}, e0, flagged);
-    $display("%s: atomic order: %s%s: %0d mismatches", name, what, tag, sb2.n_errors - e0);
-    if (!sb2.idle()) fail($sformatf("%s%s: second scoreboard not idle after the round", what, tag));
+    port = {0, 1, 0, 1};
+    t_aw = {0, 1, 2, 14};
+    t_b = {10, 11, 12, 16};
+    play_round(tag, acc, port, t_aw, t_b, 16, b, settled, t_b[0]);
+    round_verdict(tag, e0, flagged);
   endtask
 
   // ------------------------------------------------------------------------------------------
