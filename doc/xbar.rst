@@ -23,8 +23,8 @@ Files and parameters
        crossbar); the request's command and data part are ``axl_pkg::axl_req_cmd_t`` and
        ``axl_pkg::axl_req_data_t``
    * - ``rtl/xbar/axl_xbar_voq.sv``
-     - input side of one requester: a header queue and a data slot per bank (more than one
-       bank), or a pass-through (one bank)
+     - input side of one requester: a header buffer shared by its banks, an order queue and a
+       data slot per bank (more than one bank), or a pass-through (one bank)
    * - ``rtl/xbar/axl_xbar_stage.sv``
      - request register of one bank: a spill register of two entries, each a header register
        and a data register
@@ -38,10 +38,12 @@ Files and parameters
 
 Parameter ``Cfg`` (``axl_pkg::axl_cfg_t``, default ``axl_pkg::CfgGateway``). Derived, as local
 parameters of the port list: ``NumReq = Cfg.NumPorts + 2`` and ``NumBanks = Cfg.NumBanks``.
-Local parameters: ``QueueDepth = 2`` (header entries per requester and bank, built only with
-more than one bank), one data slot per port and bank (likewise), ``QosClassW = 2``
-(``AxQOS[3:2]`` is the QoS class). Common cells used: ``axl_qos_wrr_arb``, ``axl_rr_arb``,
-``axl_spill_reg``, ``axl_fifo``, ``axl_cg_reg``. The data slots and the request registers' header
+Local parameters: ``PortBufDepth = 4 x NumBanks`` and ``AuxBufDepth = 2 x NumBanks`` (header
+buffer entries of a port and of the prefetcher or the maintenance engine, shared by the
+requester's banks, built only with more than one bank), one data slot per port and bank
+(likewise), ``QosClassW = 2`` (``AxQOS[3:2]`` is the QoS class). Common cells used:
+``axl_qos_wrr_arb``, ``axl_rr_arb``, ``axl_spill_reg``, ``axl_fifo``, ``axl_cg_reg``,
+``axl_prio_enc``. The data slots and the request registers' header
 and data registers are ``axl_cg_reg`` groups: one clock gate per entry and no enable
 multiplexer per bit. The payload of the spill registers and queues is whatever ``axl_spill_reg``
 and ``axl_fifo`` build.
@@ -61,16 +63,21 @@ and ``axl_fifo`` build.
      - 4, 2
      - 1, 0
      - 2, 1
-   * - Header queues of the ports (``NumPorts x NumBanks``, two entries of 96 header bits
-       each; none with one bank)
+   * - Header buffer entries of each port (``PortBufDepth``, 96 header bits each; none with
+       one bank)
      - 16
      - 0
-     - 6
-   * - Header queues of the prefetcher and the maintenance engine (``2 x NumBanks``, two
-       entries of the 60 bits of ``xbar_aux_t`` each; none with one bank)
+     - 8
+   * - Header buffer entries of the prefetcher and of the maintenance engine
+       (``AuxBufDepth``, the 60 bits of ``xbar_aux_t`` each; none with one bank)
      - 8
      - 0
      - 4
+   * - Order queues (one per requester and bank, ``axl_fifo`` of as many buffer indices as
+       the requester's buffer has entries; none with one bank)
+     - 24
+     - 0
+     - 10
    * - Data slots per port, one per bank (640 bits: ``wdata``, ``wstrb``, ``amo_cmp``; none
        with one bank)
      - 4
@@ -104,11 +111,16 @@ Storage of the request path in bits (payload flops; pointers, counts and busy bi
      - Gateway
      - Controller
      - Smoke point
-   * - header queues: ``NumPorts x NumBanks x 2 x 96 + 2 x NumBanks x 2 x 60`` (more than
+   * - header buffers: ``NumPorts x PortBufDepth x 96 + 2 x AuxBufDepth x 60`` (more than
        one bank)
-     - 4,032
+     - 7,104
      - 0
-     - 1,632
+     - 2,784
+   * - order queues: ``NumPorts x NumBanks x PortBufDepth x log2(PortBufDepth) + 2 x
+       NumBanks x AuxBufDepth x log2(AuxBufDepth)`` (more than one bank)
+     - 1,216
+     - 0
+     - 176
    * - data slots: ``NumPorts x NumBanks x 640`` (more than one bank)
      - 10,240
      - 0
@@ -122,9 +134,9 @@ Storage of the request path in bits (payload flops; pointers, counts and busy bi
      - 1,472
      - 2,944
    * - total
-     - 20,408
+     - 24,696
      - 1,716
-     - 8,660
+     - 9,988
 
 Response registers: ``NumPorts x 537 + 2 x 17`` bits, 2,182 on Gateway, 1,108 on Controller,
 1,645 at the smoke point. (The header widths in these tables are those of the record before
@@ -140,8 +152,9 @@ whole requests per bank); a structure with one data register per bank, the data 
 in the skid entry left in its requester's slot, would save 640 bits per bank but lowers
 ``perf_hit_under_miss`` (see "Throughput of the request register"). Queues that carried the
 whole record would need ``NumReq x NumBanks x 2 x 736`` bits, 35,328 on Gateway for the queues
-alone, against 14,272 for the header queues and data slots. A crossbar without queues (one
-head register per requester) blocks a requester's requests to every bank behind one busy bank.
+alone, against 18,560 for the header buffers, order queues and data slots. A crossbar without
+queues (one head register per requester) blocks a requester's requests to every bank behind one
+busy bank.
 
 Ports for the integrator
 ------------------------
@@ -220,34 +233,61 @@ Input register of the auxiliary requesters
   ``req_ready_o`` of these two requesters comes from its flop; their requests reach the queues
   one cycle later than a port's. Neither is on the hit-latency path.
 
-Queues per requester and bank (``axl_xbar_voq``)
+Queues per requester (``axl_xbar_voq``)
   With one bank (Controller) no queue and no data slot is built: a request that waits for the
   bank has no other bank's requests behind it to let pass, and it waits in its requester's own
   request register (the front end's spill register, the auxiliary requesters' input register).
   ``axl_xbar_voq`` then passes the request to the bank's arbiter, and ``req_ready_o[r]`` is the
   arbiter's take: a path from the bank's request register state and the other requesters'
   request registers through the arbiter into the requester's register enables, all from flops.
-  With more than one bank each requester ``r`` has one header queue per bank (``axl_fifo``,
-  ``QueueDepth = 2``, fall-through) and, for a port, one data slot per bank. The queues of the prefetcher and the
-  maintenance engine hold the 60 bits of ``xbar_aux_t`` per entry and rebuild the header at
-  their output (``join_aux``, the requester's source as a parameter). A request is accepted
-  (``req_ready_o[r]``) when the queue of its bank is not full and, for an operation with data,
-  that bank's data slot is free; both are flops, selected by the request's bank and operation.
-  While the queue of its bank is empty the request is presented to that bank's arbiter in the
-  cycle it arrives; if it wins there and the request register has room it passes straight
-  through and is stored nowhere in the queue, else it is stored in the queue and its data
-  part, if any, in the bank's data slot. A queue therefore holds at most one operation with
-  data, and when that operation is the head its data is the slot's: no slot index and no slot
-  search. The head of queue ``(r, k)`` is a request of bank ``k``'s arbiter; a grant pops it
-  and frees the data slot in the same cycle (the request register captures the data at that
-  edge, into its output or its skid entry; the slot takes new data from the next cycle). The
-  queue outputs the slot's data while it is busy and the input's otherwise (a head with data
-  whose slot is free is the input passing through). The heads of
-  one requester's queues compete at their own banks independently, so a request waiting at a
-  busy bank does not block the requester's requests to other banks, and one requester may be
-  served by several banks in one cycle. A requester is held only when the queue of its next
-  request's bank is full (two requests already wait there) or, for an operation with data,
-  when an operation with data of the requester already waits in its queue for that bank.
+
+  With more than one bank each requester ``r`` has virtual output queues over a shared buffer:
+  a header buffer of ``BufDepth`` entries (``PortBufDepth`` for a port, ``AuxBufDepth`` for the
+  prefetcher and the maintenance engine), a free vector of one flop per entry, one order queue
+  per bank (``axl_fifo`` of ``BufDepth`` entry indices, no fall-through) and, for a port, one
+  data slot per bank. The order queue of bank ``k`` holds, in acceptance order, the indices of
+  the entries whose requests wait for ``k``; its head names the head request of ``(r, k)``.
+  The buffers of the prefetcher and the maintenance engine hold the 60 bits of ``xbar_aux_t``
+  per entry and rebuild the header at their output (``join_aux``, the requester's source as a
+  parameter).
+
+  - Acceptance. A request is accepted (``req_ready_o[r]``) when the buffer has a free entry
+    and, for an operation with data, its bank's data slot is free: the OR of the free vector
+    and the slot's busy flag selected by the request's bank and operation, all flops. No grant
+    reaches ``req_ready_o[r]``.
+  - Pass-through. While the order queue of its bank is empty the request is presented to that
+    bank's arbiter in the cycle it arrives; if it wins there (the request register has room)
+    it passes straight through and is stored nowhere.
+  - Store. Otherwise it is written into the lowest free entry (a priority encoder over the free
+    vector), whose index is pushed into the bank's order queue, and its data part, if any, goes
+    into the bank's data slot. A bank's requests therefore hold at most one operation with
+    data, and when that operation is the head its data is the slot's: no slot index and no
+    slot search.
+  - Head and release. The head of ``(r, k)`` is the entry named by the head of ``k``'s order
+    queue while that queue holds an index, else the input passing through. A grant pops the
+    order queue, sets the entry's free flop and frees the data slot of a head with data, all at
+    that edge (the request register captures the header and the data then). Up to
+    ``NumBanks`` entries are released in a cycle and one is allocated; an entry released in a
+    cycle is allocated from the next one, so allocation and release never meet on an entry.
+    The queue outputs the slot's data while the slot is busy and the input's otherwise (a head
+    with data whose slot is free is the input passing through).
+
+  The heads of one requester's banks compete at their own banks independently, so a request
+  waiting at a busy bank does not block the requester's requests to other banks, and one
+  requester may be served by several banks in one cycle. A requester is held only when every
+  entry of its buffer holds a waiting request (for any of its banks) or, for an operation with
+  data, when an operation with data of the requester already waits for that bank.
+
+  Depth. A port's buffer lets one bank that cannot take requests (its MSHRs, wait table and
+  request window full) hold up to ``PortBufDepth`` of the port's requests, half of its 32
+  reads on Gateway, before the port's requests to the other banks stop behind it; the miss
+  bandwidth argument of the architecture ("Throughput arguments", "Miss bandwidth") needs the
+  other banks' MSHRs to stay busy meanwhile. Queues of a fixed depth per bank would stop the
+  port after that many requests for one bank whatever the other queues hold: at two entries per
+  bank the requesters stopped behind one congested bank while the MSHRs of the other banks went
+  idle (the measurements are in the architecture). The shared buffer gives all its entries to
+  whichever bank needs them, for 16 entries per port on Gateway against 8 in queues of two.
+  The prefetcher and the maintenance engine keep the storage of two entries per bank.
 
 Write data only for writes
   The ``axl_req_t`` record is unchanged at both sides. Inside the crossbar it is split
@@ -346,9 +386,10 @@ No starvation
 
 Head-of-line blocking
   Removed across banks: a head that waits at a busy bank holds back only the requests behind it
-  to the same bank, whose order must be kept anyway. A requester still stops when the queue of
-  its next request's bank is full or, for a write, when a write of it already waits for that
-  bank (in its queue or in the bank's skid entry); the other requesters are not affected.
+  to the same bank, whose order must be kept anyway. A requester still stops when every entry
+  of its header buffer holds a waiting request or, for a write, when a write of it already
+  waits for that bank (in its buffer or in the bank's skid entry); the other requesters are
+  not affected.
 
 Response path
 -------------
@@ -377,8 +418,8 @@ Ordering
 --------
 
 - Requests of one requester to one bank: the requester issues them in order; each enters
-  the queue of that requester and bank (or passes it while it is empty), a FIFO, and then that
-  bank's request register, a FIFO of two entries. Order is kept; ``a_order`` in
+  the order queue of that requester and bank (or passes it while it is empty), a FIFO of
+  buffer indices, and then that bank's request register, a FIFO of two entries. Order is kept; ``a_order`` in
   ``axl_xbar_voq`` checks every transfer against a record of the accepted requests.
 - Requests of one requester to different banks may be transferred in any order. Nothing
   relies on that order: each bank orders its own lines, the front end's write response waits
@@ -402,9 +443,10 @@ Queues, backpressure, reset
    * - input register of the prefetcher and of the maintenance engine (``axl_spill_reg``)
      - 2
      - no ``req_ready_o`` for that requester
-   * - header queue per requester and bank (``axl_fifo``, fall-through)
-     - 2
-     - no ``req_ready_o`` for a request of that bank
+   * - header buffer per requester, shared by its banks (entries with a free vector; an
+       ``axl_fifo`` of entry indices per bank keeps each bank's order)
+     - ``PortBufDepth`` (port), ``AuxBufDepth`` (prefetcher, maintenance engine)
+     - no ``req_ready_o`` for any request of that requester
    * - data slot per port and bank
      - 1
      - no ``req_ready_o`` for an operation with data to that bank (the slot holds the data of
@@ -416,15 +458,15 @@ Queues, backpressure, reset
      - 2
      - no ``bank_rsp_ready_o`` for that requester; the banks hold their responses
 
-No queue depends on another: a header queue drains only into its bank's request register, a
+No queue depends on another: a buffer entry drains only into its bank's request register, a
 request register only into its bank and a response register only into its requester, so the crossbar
 adds no cycle in the dependency chain between requests and responses and cannot deadlock by itself.
 
-Reset: the spill registers' occupancy, the queues' pointers and counts, the data slots' busy
-flags, the arbiters' round-robin masks and the credits are reset (credits to zero: the first
-request reloads them). Payload registers are not reset. ``req_ready_o`` is the full flag of a
-queue and the busy flag of a data slot (flops), selected by the request's bank and
-operation; ``bank_rsp_ready_o`` is an arbiter grant ANDed with a flop; no valid depends on a
+Reset: the spill registers' occupancy, the order queues' pointers and counts, the buffers'
+free vectors (every entry free), the data slots' busy flags, the arbiters' round-robin masks
+and the credits are reset (credits to zero: the first request reloads them). Payload registers
+are not reset. ``req_ready_o`` is the OR of a buffer's free vector and the busy flag of a data
+slot (flops), selected by the request's bank and operation; ``bank_rsp_ready_o`` is an arbiter grant ANDed with a flop; no valid depends on a
 ready.
 
 Errors
@@ -438,15 +480,19 @@ Timing
 ------
 
 Cycle 2 from the front end's request register, whose bank index, operation, QoS and valid are
-flops: the full flag of the request's queue and its data slot's busy flag (a 4-to-1 select and
-an AND), the queue's pass-through when empty, then the arbiter (the reload test beside the credit
+flops: the OR of the buffer's free vector and the data slot's busy flag (a 4-to-1 select and
+an AND), the pass-through of an empty order queue, then the arbiter (the reload test beside the credit
 shift, the QoS compare matrix of 4-bit compares, the logarithmic round-robin search), the
 one-hot grant into the AND-OR selection of the 96-bit header over the ``NumReq`` heads and of
 the 640-bit data part over the ``NumPorts`` ports (each port's data a 2-to-1 select of its slot
 and its input, the "carries data" flag of each head decoded before the grant) and the header
 entries' input multiplexer (A: the granted request or B's, a 2-to-1 select; B: the granted
-request). In parallel the grant pops the queue and frees the data slot. ``req_ready_o`` depends
-on no grant.
+request). A stored head is the buffer entry named by the order queue's head: the queue's
+head index, a ``BufDepth``-to-1 select of flops, then a ``BufDepth``-to-1 select of the 96
+header bits, both from flops, beside the arbiter's valid inputs (the order queues' counts). In
+parallel the grant pops the order queue, releases the entry and frees the data slot. The store
+into the lowest free entry is a priority encoder over the free vector (flops) and the entry's
+clock-gate enable. ``req_ready_o`` depends on no grant.
 
 ``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step and OpenSTA at the slow
 corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
@@ -509,9 +555,10 @@ A's data input and the drive of the data selection into two registers. Wire dela
 Cycle 8: a 3-bit source decode, a round-robin arbiter over at most four banks and a 4-to-1
 multiplexer of 537 bits (17 bits for the prefetcher and the maintenance engine).
 
-Area: the storage tables above (20,408 payload bits on the Gateway request path, 4,364 in the
-response registers), plus about 340 control flops (queue pointers and counts, slot busy bits,
-7-bit credits, round-robin masks).
+Area: the storage tables above (24,696 payload bits on the Gateway request path, 4,364 in the
+response registers), plus about 620 control flops (order-queue pointers and counts, 288; free
+vectors, 80; slot busy bits, 16; 7-bit credits, 168; round-robin masks, 48; the spill
+registers' occupancy).
 
 Assertions
 ----------
@@ -523,17 +570,22 @@ address. Concurrent (Verilator with ``--assert``):
   ``a_req_gnt_no_req``, ``a_rsp_gnt_no_req``: only requesting inputs are granted;
   ``a_req_gnt_valid``: a bank arbiter grants whenever a head targets the bank;
 - ``a_req_take_no_head``: a queue is popped only with a head;
-- in ``axl_xbar_voq``: ``a_queue_bound`` (a queue holds at most ``QueueDepth``),
-  ``a_push_refused`` (an accepted request always enters its queue), ``a_order`` (the request
+- in ``axl_xbar_voq``: ``a_queue_bound`` (an order queue holds at most ``BufDepth``),
+  ``a_push_refused`` (an accepted request always enters its order queue), ``a_alloc_free``
+  (a stored request takes an entry that is free), ``a_release_busy`` (a released entry was
+  not free), ``a_entries_conserved`` (free entries plus the indices held by the order queues
+  equal ``BufDepth``), ``a_order`` (the request
   taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (a queue holds at most
   one operation with data), ``a_slot_owner`` (a slot is busy exactly while the queue holds an
   operation with data of this requester), ``a_slot_overwrite``, ``a_release_free``,
   ``a_release_write`` (a slot is written only when free and freed only when busy),
   ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
   data operation), ``a_aux_hdr`` (an auxiliary
-  header has only the fields its queue stores), ``a_out_stable`` (the header, and the data of a
+  header has only the fields its buffer stores), ``a_out_stable`` (the header, and the data of a
   head with data), ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while
-  another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``;
+  another bank's queue waits), ``c_two_banks``, ``c_data_stored``, ``c_refused``,
+  ``c_buf_full`` (every entry holds a request), ``c_bank_deep`` (one bank's requests hold more
+  than half of the entries);
 - in ``axl_xbar_stage``: ``a_b_without_a``, ``a_gnt_onehot``, ``a_gnt_valid``, ``a_aux_data``
   (no auxiliary request carries data), ``a_data_src_op`` (the per-port data decode selects a
   port only for a granted operation with data), ``a_b_no_data`` and ``a_out_no_data`` (an
