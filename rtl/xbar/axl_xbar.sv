@@ -3,11 +3,12 @@
 //
 // Request path: a port's request carries its bank (req.bank_valid, set by the front end); the
 // prefetcher and the maintenance engine pass an input spill register that stores the fields they
-// drive and the bank hash of the line. Each requester has a header queue and a write-data slot
-// per bank (axl_xbar_voq), so a request waiting for a busy bank does not block its requests to
-// other banks. Each bank has an axl_qos_wrr_arb over the queue heads (credits per round
-// port_weight << AxQOS[3:2], base weight 1 for the auxiliary requesters, order within a round by
-// AxQOS) and a request register of two requests, headers and data parts apart (axl_xbar_stage).
+// drive and the bank hash of the line. Each requester has a header buffer shared by its banks,
+// an order queue and a write-data slot per bank (axl_xbar_voq), so requests waiting for a busy
+// bank do not block its requests to other banks. Each bank has an axl_qos_wrr_arb over the
+// requesters' heads (credits per round port_weight << AxQOS[3:2], base weight 1 for the
+// auxiliary requesters, order within a round by AxQOS) and a request register of two requests,
+// headers and data parts apart (axl_xbar_stage).
 // Latency: one cycle from a port's request handshake to bank_req_valid_o (empty queues pass the
 // request through), two for the prefetcher and the maintenance engine; one request per bank per
 // cycle on every bank at once. Response path: per requester a round-robin arbiter over the banks
@@ -57,7 +58,12 @@ module axl_xbar #(
   localparam int unsigned RspMetaW = $bits(axl_xbar_pkg::xbar_rsp_meta_t);
   localparam logic [WeightW-1:0] AuxWeight = 1;  // prefetcher and maintenance base credits
   localparam int unsigned QosClassW = 2;  // AxQOS[3:2]: credits per round = weight << class
-  localparam int unsigned QueueDepth = 2;  // header entries per requester and bank
+  // Header buffer entries per requester, shared by its banks (built with more than one bank): a
+  // port's lets one bank that cannot take requests hold 4 per bank of its requests before its
+  // requests to the other banks stop (doc/xbar.rst, "Queues per requester"); the auxiliary
+  // requesters keep two per bank.
+  localparam int unsigned PortBufDepth = 4 * NumBanks;
+  localparam int unsigned AuxBufDepth = 2 * NumBanks;
   localparam logic [ReqIdxW-1:0] PfReqIdx = ReqIdxW'(Cfg.NumPorts);
   localparam logic [ReqIdxW-1:0] MaintReqIdx = ReqIdxW'(Cfg.NumPorts + 1);
 
@@ -137,9 +143,9 @@ module axl_xbar #(
       end
 
       axl_xbar_voq #(
-          .NumBanks  (NumBanks),
-          .QueueDepth(QueueDepth),
-          .HasData   (1'b1)
+          .NumBanks(NumBanks),
+          .BufDepth(PortBufDepth),
+          .HasData (1'b1)
       ) u_voq (
           .clk_i      (clk_i),
           .test_mode_i(test_mode_i),
@@ -183,10 +189,10 @@ module axl_xbar #(
       assign in_bank[r] = aux_out[AuxW-1-:BankIdxW];
 
       axl_xbar_voq #(
-          .NumBanks  (NumBanks),
-          .QueueDepth(QueueDepth),
-          .HasData   (1'b0),
-          .AuxSrc    (AuxSrc)
+          .NumBanks(NumBanks),
+          .BufDepth(AuxBufDepth),
+          .HasData (1'b0),
+          .AuxSrc  (AuxSrc)
       ) u_voq (
           .clk_i      (clk_i),
           .test_mode_i(test_mode_i),

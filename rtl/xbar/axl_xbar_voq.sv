@@ -1,26 +1,27 @@
-// Request crossbar, input side of one requester: a header queue and a write-data slot per bank,
-// so that a request waiting for a busy bank never blocks the requester's requests to other
-// banks.
+// Request crossbar, input side of one requester: virtual output queues over a header buffer
+// shared by the requester's banks, so that requests waiting for a busy bank never block the
+// requester's requests to other banks until every buffer entry holds a waiting request.
 //
-// A request is accepted when the header queue of its bank has room and, for an operation that
-// carries data (WRITE, ATOMIC, SPM_WRITE), that bank's data slot is free: in_ready_o depends on
-// flops and on the request's bank and operation only. Each header queue (axl_fifo, QueueDepth
-// entries, fall-through) passes a request to its bank's arbiter in the cycle it arrives when
-// the queue is empty; a request taken in that cycle is stored nowhere. A request that waits is
-// stored in its bank's queue and its data part, if any, in the bank's data slot, so a queue
-// holds at most one operation with data and its head's data is always that slot's.
-// out_hdr_o[k] is the head of queue k, out_data_o[k] the slot's data while it is busy and the
-// input's otherwise.
-// Latency: none from in_valid_i to out_valid_o[k] (combinational, empty queue). Throughput: one
-// request accepted per cycle; one request per bank taken per cycle, on all banks at once.
-// Order: requests to one bank leave in acceptance order (one FIFO per bank).
+// A request is accepted when the buffer has a free entry and, for an operation that carries
+// data (WRITE, ATOMIC, SPM_WRITE), its bank's data slot is free: in_ready_o depends on flops and
+// on the request's bank and operation only. While its bank's order queue is empty the request
+// is presented to that bank's arbiter in the cycle it arrives; one taken in that cycle is
+// stored nowhere. A request that waits is written into the lowest free buffer entry, the
+// entry's index into its bank's order queue (axl_fifo of BufDepth indices) and its data part,
+// if any, into the bank's data slot, so a bank's waiting requests hold at most one operation
+// with data and its head's data is always that slot's. out_hdr_o[k] is the entry named by the
+// head of order queue k (the input while that queue is empty); a take pops the index and frees
+// the entry and, for a head with data, the slot at that edge.
+// Latency: none from in_valid_i to out_valid_o[k] (empty order queue). Throughput: one request
+// accepted per cycle; one request per bank taken per cycle, on all banks at once.
+// Order: requests to one bank leave in acceptance order (one order queue per bank).
 // With one bank there is no other bank to block, so nothing is stored: the request passes
 // straight to the bank's arbiter and in_ready_o is that bank's take (out_ready_i[0]).
 `include "axl_assert.svh"
 
 module axl_xbar_voq #(
     parameter int unsigned NumBanks = 4,  // banks
-    parameter int unsigned QueueDepth = 2,  // header entries per bank
+    parameter int unsigned BufDepth = 8,  // header buffer entries, shared by the banks
     parameter bit HasData = 1'b1,  // 0: an auxiliary requester, no operation with data
     parameter axl_pkg::axl_src_e AuxSrc = axl_pkg::AXL_SRC_PF,  // its source, without HasData
     localparam int unsigned BankIdxW = axl_pkg::idx_w(NumBanks)  // bank index width
@@ -52,12 +53,13 @@ module axl_xbar_voq #(
   // An auxiliary requester's queues hold the fields of xbar_aux_t only; the header is rebuilt
   // with the constant fields at the queue output.
   localparam int unsigned HdrW = HasData ? $bits(axl_req_cmd_t) : $bits(xbar_aux_t);
-  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+  localparam int unsigned EntIdxW = idx_w(BufDepth);  // buffer entry index width
+  localparam int unsigned CountW = $clog2(BufDepth + 1);  // order queue count width
 
   logic                in_data_op;  // the input request carries data
-  logic [NumBanks-1:0] q_empty;
-  logic [NumBanks-1:0] q_push;  // request accepted into queue k (stored or passed through)
-  logic [NumBanks-1:0] q_store;  // request stored in queue k
+  logic [NumBanks-1:0] q_empty;  // order queue k holds no index
+  logic [NumBanks-1:0] q_push;  // request of bank k accepted (stored or passed through)
+  logic [NumBanks-1:0] q_store;  // request of bank k stored in the buffer
 
   assign in_data_op = HasData && op_has_data(in_hdr_i.op);
 
@@ -77,52 +79,124 @@ module axl_xbar_voq #(
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end else begin : gen_queued
-    logic [HdrW-1:0] in_bits;  // queue entry of the input request
-    logic [NumBanks-1:0] q_full;
+    logic [HdrW-1:0] in_bits;  // buffer entry of the input request
     logic [NumBanks-1:0] slot_busy_q;  // data slot k holds the data of a stored request
+
+    // Buffer entries and their free flops
+    logic [HdrW-1:0] buf_q[BufDepth];  // header of a waiting request
+    logic [BufDepth-1:0] free_q;  // entry holds no waiting request
+    logic [BufDepth-1:0] free_d;
+    logic any_free;  // some entry is free: the buffer takes a request
+    logic [EntIdxW-1:0] alloc_idx;  // lowest free entry, written by a store
+    logic store;  // the input request is stored in this cycle
+    logic [BufDepth-1:0] alloc;  // one-hot: the entry written by a store
+    logic [BufDepth-1:0] release_ent;  // entries whose request a bank takes in this cycle
+
+    // Order queues: entry indices per bank, oldest at the head
+    logic [NumBanks-1:0] ord_valid;  // order queue k holds an index
+    logic [NumBanks-1:0] ord_pop;  // the head of order queue k is taken
+    logic [EntIdxW-1:0] ord_head[NumBanks];  // entry of the head request of bank k
+    logic [CountW-1:0] ord_count[NumBanks];  // indices held by order queue k
+    logic [NumBanks-1:0] ord_ready;  // order queue k has room (always, by the free count)
 
     if (HasData) begin : gen_hdr_bits
       assign in_bits = in_hdr_i;
     end else begin : gen_aux_bits
       assign in_bits = hdr_to_aux(in_hdr_i);
     end
-    assign in_ready_o = !q_full[in_bank_i] && (!in_data_op || !slot_busy_q[in_bank_i]);
+    assign in_ready_o = any_free && (!in_data_op || !slot_busy_q[in_bank_i]);
+
+    // ---------------------------------------------------------------------------------------------
+    // Entry allocation and release
+    // ---------------------------------------------------------------------------------------------
+    axl_prio_enc #(
+        .N(BufDepth)
+    ) u_alloc (
+        .in_i   (free_q),
+        .idx_o  (alloc_idx),
+        .valid_o(any_free)
+    );
+
+    assign store = |q_store;
+
+    always_comb begin : p_alloc
+      for (int unsigned e = 0; e < BufDepth; e++) begin
+        alloc[e] = store && (alloc_idx == EntIdxW'(e));
+      end
+    end
+
+    // A bank takes at most one entry per cycle; different banks never name one entry.
+    always_comb begin : p_release
+      release_ent = '0;
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        for (int unsigned e = 0; e < BufDepth; e++) begin
+          if (ord_pop[k] && (ord_head[k] == EntIdxW'(e))) begin
+            release_ent[e] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // An entry released in this cycle is allocated from the next one (alloc reads free_q), so
+    // alloc and release_ent never share an entry.
+    assign free_d = (free_q & ~alloc) | release_ent;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_free
+      if (!rst_ni) begin
+        free_q <= '1;
+      end else begin
+        free_q <= free_d;
+      end
+    end
+
+    for (genvar e = 0; e < BufDepth; e++) begin : gen_entry
+      axl_cg_reg #(
+          .Width(HdrW)
+      ) u_entry (
+          .clk_i      (clk_i),
+          .test_mode_i(test_mode_i),
+          .en_i       (alloc[e]),
+          .d_i        (in_bits),
+          .q_o        (buf_q[e])
+      );
+    end
 
     for (genvar k = 0; k < NumBanks; k++) begin : gen_bank
-      logic         [  HdrW-1:0] head_bits;
-      axl_req_cmd_t              head;
-      logic         [CountW-1:0] count;
-      logic                      fifo_in_ready;
+      logic         [HdrW-1:0] head_bits;
+      axl_req_cmd_t            head;
 
-      assign q_push[k] = in_valid_i && in_ready_o && (in_bank_i == BankIdxW'(unsigned'(k)));
+      assign q_push[k]  = in_valid_i && in_ready_o && (in_bank_i == BankIdxW'(unsigned'(k)));
+      assign q_empty[k] = !ord_valid[k];
+      // Passed through when the bank's order queue is empty and the bank takes it in this cycle.
+      assign q_store[k] = q_push[k] && !(q_empty[k] && out_ready_i[k]);
+      assign ord_pop[k] = ord_valid[k] && out_ready_i[k];
 
       axl_fifo #(
-          .Width      (HdrW),
-          .Depth      (QueueDepth),
-          .FallThrough(1'b1)
-      ) u_queue (
+          .Width      (EntIdxW),
+          .Depth      (BufDepth),
+          .FallThrough(1'b0)
+      ) u_order (
           .clk_i      (clk_i),
           .test_mode_i(test_mode_i),
           .rst_ni     (rst_ni),
           .flush_i    (1'b0),
-          .in_valid_i (q_push[k]),
-          .in_ready_o (fifo_in_ready),
-          .in_data_i  (in_bits),
-          .out_valid_o(out_valid_o[k]),
-          .out_ready_i(out_ready_i[k]),
-          .out_data_o (head_bits),
-          .count_o    (count)
+          .in_valid_i (q_store[k]),
+          .in_ready_o (ord_ready[k]),
+          .in_data_i  (alloc_idx),
+          .out_valid_o(ord_valid[k]),
+          .out_ready_i(ord_pop[k]),
+          .out_data_o (ord_head[k]),
+          .count_o    (ord_count[k])
       );
+
+      assign out_valid_o[k] = ord_valid[k] || q_push[k];
+      assign head_bits = ord_valid[k] ? buf_q[ord_head[k]] : in_bits;
 
       if (HasData) begin : gen_head
         assign head = axl_req_cmd_t'(head_bits);
       end else begin : gen_aux_head
         assign head = join_aux(xbar_aux_t'(head_bits), AuxSrc);
       end
-      assign q_full[k]  = (count == CountW'(QueueDepth));
-      assign q_empty[k] = (count == '0);
-      // Passed through when the empty queue's request is taken in the same cycle.
-      assign q_store[k] = q_push[k] && !(q_empty[k] && out_ready_i[k]);
 
       // -------------------------------------------------------------------------------------------
       // Data slot of bank k
@@ -181,15 +255,15 @@ module axl_xbar_voq #(
 `ifndef AXL_ASSERT_OFF
       // The assertion macros sample the asynchronous reset synchronously in "disable iff".
       /* verilator lint_off SYNCASYNCNET */
-      `AXL_ASSERT_NEVER(a_push_refused, q_push[k] && !fifo_in_ready)
-      `AXL_ASSERT(a_queue_bound, 32'(count) <= QueueDepth)
+      `AXL_ASSERT_NEVER(a_push_refused, q_store[k] && !ord_ready[k])
+      `AXL_ASSERT(a_queue_bound, 32'(ord_count[k]) <= BufDepth)
       // The data of a head with data is stable too; a head without data has none.
       `AXL_ASSERT_HANDSHAKE(a_out_stable, out_valid_o[k], out_ready_i[k], {
                             out_hdr_o[k], op_has_data(out_hdr_o[k].op) ? out_data_o[k] : '0})
 
       // Order per bank: a record of the accepted requests' (op, address, tag); the request taken
       // by bank k is always the oldest accepted for it. The same record counts the operations with
-      // data held by queue k: at most one, and exactly one while the slot is busy.
+      // data waiting for bank k: at most one, and exactly one while the slot is busy.
       typedef struct packed {
         axl_op_e            op;
         logic [AddrW-1:0]   addr;
@@ -224,16 +298,58 @@ module axl_xbar_voq #(
           end
         end
       end
-      // Sampled before the clock edge: a queued operation with data always has its slot, and a
-      // busy slot always belongs to a queued operation with data.
+      // Sampled before the clock edge: a waiting operation with data always has its slot, and a
+      // busy slot always belongs to a waiting operation with data.
       `AXL_ASSERT(a_slot_held, !HasData || (data_held <= 1))
       `AXL_ASSERT(a_slot_owner, !HasData || (slot_busy_q[k] == (data_held == 1)))
       /* verilator lint_on SYNCASYNCNET */
 `else
       logic unused_ready;
-      assign unused_ready = fifo_in_ready;
+      assign unused_ready = ord_ready[k];
 `endif
     end
+
+`ifndef AXL_ASSERT_OFF
+    // The assertion macros sample the asynchronous reset synchronously in "disable iff".
+    /* verilator lint_off SYNCASYNCNET */
+    // Every entry is free or named by exactly one order queue: the free entries and the indices
+    // held by the order queues add up to BufDepth, a store takes a free entry, a take releases
+    // an entry that is not free, and no two banks release one entry in a cycle.
+    int unsigned held_total;
+    int unsigned release_count[BufDepth];
+    always_comb begin : p_chk_held
+      held_total = unsigned'($countones(free_q));
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        held_total += 32'(ord_count[k]);
+      end
+    end
+    always_comb begin : p_chk_release
+      for (int unsigned e = 0; e < BufDepth; e++) begin
+        release_count[e] = 0;
+        for (int unsigned k = 0; k < NumBanks; k++) begin
+          if (ord_pop[k] && (ord_head[k] == EntIdxW'(e))) begin
+            release_count[e]++;
+          end
+        end
+      end
+    end
+    `AXL_ASSERT(a_entries_conserved, held_total == BufDepth)
+    `AXL_ASSERT_NEVER(a_alloc_free, store && !any_free)
+    `AXL_ASSERT_NEVER(a_release_busy, |(release_ent & free_q))
+    for (genvar e = 0; e < BufDepth; e++) begin : gen_chk_entry
+      `AXL_ASSERT(a_release_one, release_count[e] <= 1)
+    end
+
+    // Cover points: every entry holds a waiting request; one bank's requests hold more than half
+    // of the entries (the sharing that fixed per-bank queues would not allow).
+    c_buf_full :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !any_free);
+    for (genvar k = 0; k < NumBanks; k++) begin : gen_cov_bank
+      c_bank_deep :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) 32'(ord_count[k]) > BufDepth / 2);
+    end
+    /* verilator lint_on SYNCASYNCNET */
+`endif
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -242,7 +358,7 @@ module axl_xbar_voq #(
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_banks, NumBanks >= 1, "NumBanks must be at least 1")
-  `AXL_ELAB_CHECK(gen_chk_depth, QueueDepth >= 1, "QueueDepth must be at least 1")
+  `AXL_ELAB_CHECK(gen_chk_depth, BufDepth >= 2, "BufDepth must be at least 2")
   `AXL_ELAB_CHECK(gen_chk_split, unsigned'($bits(axl_req_cmd_t)) - ReqCmdLocalW + unsigned'($bits
                   (axl_req_data_t)) == unsigned'($bits(axl_req_t)),
                   "the command and data parts must cover the request record")
@@ -258,9 +374,9 @@ module axl_xbar_voq #(
                         })
   `AXL_ASSERT_KNOWN(a_known_ctrl, {in_ready_o, out_valid_o})
 
-  // Cover points: a request is taken by one bank while another bank's queue holds a request
-  // (no head-of-line blocking); two banks take requests of this requester in one cycle; a data
-  // operation waits in a slot; a request is refused for a full queue or a busy slot.
+  // Cover points: a request is taken by one bank while another bank's requests wait (no
+  // head-of-line blocking); two banks take requests of this requester in one cycle; a data
+  // operation waits in a slot; a request is refused for a full buffer or a busy slot.
   c_pass_waiting :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       |(out_valid_o & out_ready_i & q_empty) && |(~q_empty & ~out_ready_i));
