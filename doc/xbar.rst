@@ -252,9 +252,9 @@ Queues per requester (``axl_xbar_voq``)
   parameter).
 
   - Acceptance. A request is accepted (``req_ready_o[r]``) when the buffer has a free entry
-    and, for an operation with data, its bank's data slot is free: the OR of the free vector
-    and the slot's busy flag selected by the request's bank and operation, all flops. No grant
-    reaches ``req_ready_o[r]``.
+    and, for an operation with data, its bank's data slot is free: the OR of the free vector,
+    and the inverse of the slot's busy flag selected by the request's bank and operation, all
+    flops. No grant reaches ``req_ready_o[r]``.
   - Pass-through. While the order queue of its bank is empty the request is presented to that
     bank's arbiter in the cycle it arrives; if it wins there (the request register has room)
     it passes straight through and is stored nowhere.
@@ -388,8 +388,8 @@ Head-of-line blocking
   Removed across banks: a head that waits at a busy bank holds back only the requests behind it
   to the same bank, whose order must be kept anyway. A requester still stops when every entry
   of its header buffer holds a waiting request or, for a write, when a write of it already
-  waits for that bank (in its buffer or in the bank's skid entry); the other requesters are
-  not affected.
+  waits for that bank in its buffer (a write in the bank's skid entry holds no storage of its
+  port: "Throughput of the request register"); the other requesters are not affected.
 
 Response path
 -------------
@@ -419,8 +419,9 @@ Ordering
 
 - Requests of one requester to one bank: the requester issues them in order; each enters
   the order queue of that requester and bank (or passes it while it is empty), a FIFO of
-  buffer indices, and then that bank's request register, a FIFO of two entries. Order is kept; ``a_order`` in
-  ``axl_xbar_voq`` checks every transfer against a record of the accepted requests.
+  buffer indices, and then that bank's request register, a FIFO of two entries. Order is
+  kept; ``a_order`` in ``axl_xbar_voq`` checks every transfer against a record of the
+  accepted requests.
 - Requests of one requester to different banks may be transferred in any order. Nothing
   relies on that order: each bank orders its own lines, the front end's write response waits
   for every line's acknowledgement and its reorder buffer orders read data, and the
@@ -465,9 +466,9 @@ adds no cycle in the dependency chain between requests and responses and cannot 
 Reset: the spill registers' occupancy, the order queues' pointers and counts, the buffers'
 free vectors (every entry free), the data slots' busy flags, the arbiters' round-robin masks
 and the credits are reset (credits to zero: the first request reloads them). Payload registers
-are not reset. ``req_ready_o`` is the OR of a buffer's free vector and the busy flag of a data
-slot (flops), selected by the request's bank and operation; ``bank_rsp_ready_o`` is an arbiter grant ANDed with a flop; no valid depends on a
-ready.
+are not reset. ``req_ready_o`` is the OR of a buffer's free vector and the inverse of a data
+slot's busy flag (flops), the slot selected by the request's bank and operation;
+``bank_rsp_ready_o`` is an arbiter grant ANDed with a flop; no valid depends on a ready.
 
 Errors
 ------
@@ -481,8 +482,8 @@ Timing
 
 Cycle 2 from the front end's request register, whose bank index, operation, QoS and valid are
 flops: the OR of the buffer's free vector and the data slot's busy flag (a 4-to-1 select and
-an AND), the pass-through of an empty order queue, then the arbiter (the reload test beside the credit
-shift, the QoS compare matrix of 4-bit compares, the logarithmic round-robin search), the
+an AND), the pass-through of an empty order queue, then the arbiter (the reload test beside the
+credit shift, the QoS compare matrix of 4-bit compares, the logarithmic round-robin search), the
 one-hot grant into the AND-OR selection of the 96-bit header over the ``NumReq`` heads and of
 the 640-bit data part over the ``NumPorts`` ports (each port's data a 2-to-1 select of its slot
 and its input, the "carries data" flag of each head decoded before the grant) and the header
