@@ -467,12 +467,13 @@ Request crossbar ``axl_xbar``
   set, else the hash of ``req.addr``. A port front end sets ``bank_valid`` on every request, with
   the bank hash computed before its request register; the prefetcher's and the maintenance
   engine's requests pass an input register of the crossbar that stores their bank, one cycle more
-  for them. Each requester has a header queue per bank (two entries) and, for a
-  port, a data slot per bank: a request waiting for a busy bank does not block
-  the requester's requests to other banks. Write data, strobes and the atomic compare value are
-  stored only for WRITE, ATOMIC and SPM_WRITE; an empty queue passes its request to the arbiter
-  in the cycle it arrives, so the queues add no latency. Per bank an ``axl_qos_wrr_arb``
-  chooses among the queue heads: credits per round ``max(1, weight) << qos[3:2]`` (prefetcher
+  for them. Each requester has a header buffer shared by its banks (16 entries for a Gateway
+  port, ``4 x NumBanks``), an order queue of entry indices per bank and, for a port, a data
+  slot per bank: requests waiting for a busy bank do not block the requester's requests to
+  other banks until every entry of its buffer holds one. Write data, strobes and the atomic
+  compare value are stored only for WRITE, ATOMIC and SPM_WRITE; a request whose bank has
+  nothing waiting passes to the arbiter in the cycle it arrives, so the buffer adds no
+  latency. Per bank an ``axl_qos_wrr_arb`` chooses among the requesters' heads: credits per round ``max(1, weight) << qos[3:2]`` (prefetcher
   and maintenance weight 1), highest ``qos`` first within a round, and a starvation bound of
   ``2 (NumReq - 1) x 120 + NumReq`` transfers of the bank. Responses are routed by ``rsp.src``
   through a round-robin arbiter per requester, registered (one cycle). The winner of a bank is

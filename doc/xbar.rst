@@ -490,10 +490,14 @@ and its input, the "carries data" flag of each head decoded before the grant) an
 entries' input multiplexer (A: the granted request or B's, a 2-to-1 select; B: the granted
 request). A stored head is the buffer entry named by the order queue's head: the queue's
 head index, a ``BufDepth``-to-1 select of flops, then a ``BufDepth``-to-1 select of the 96
-header bits, both from flops, beside the arbiter's valid inputs (the order queues' counts). In
-parallel the grant pops the order queue, releases the entry and frees the data slot. The store
-into the lowest free entry is a priority encoder over the free vector (flops) and the entry's
-clock-gate enable. ``req_ready_o`` depends on no grant.
+header bits. The two selects are in series with the arbiter: the head's ``qos`` enters the
+arbiter's QoS compare, and its ``op`` the per-port "carries data" decode of the data
+selection (the arbiter's valid inputs are the order queues' counts and the input's valid). In
+parallel the grant pops the order queue, releases the entry and frees the data slot. Every
+accepted request is written into the lowest free entry (a priority encoder over the free
+vector) and every accepted operation with data into its bank's data slot; only a stored one
+takes the entry or holds the slot, so the clock-gate enables of the entries and slots depend
+on flops and the input's valid, not on a grant. ``req_ready_o`` depends on no grant.
 
 ``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step and OpenSTA at the slow
 corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
@@ -573,14 +577,15 @@ address. Concurrent (Verilator with ``--assert``):
 - ``a_req_take_no_head``: a queue is popped only with a head;
 - in ``axl_xbar_voq``: ``a_queue_bound`` (an order queue holds at most ``BufDepth``),
   ``a_push_refused`` (an accepted request always enters its order queue), ``a_alloc_free``
-  (a stored request takes an entry that is free), ``a_release_busy`` (a released entry was
-  not free), ``a_entries_conserved`` (free entries plus the indices held by the order queues
-  equal ``BufDepth``), ``a_order`` (the request
-  taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (a queue holds at most
-  one operation with data), ``a_slot_owner`` (a slot is busy exactly while the queue holds an
-  operation with data of this requester), ``a_slot_overwrite``, ``a_release_free``,
-  ``a_release_write`` (a slot is written only when free and freed only when busy),
-  ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
+  (a stored request takes an entry that is free), ``a_alloc_onehot`` (one entry written per
+  cycle at most), ``a_release_one`` (no two banks release one entry in a cycle),
+  ``a_release_busy`` (a released entry was not free), ``a_entries_conserved`` (free entries
+  plus the indices held by the order queues equal ``BufDepth``), ``a_order`` (the request
+  taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (the requests waiting
+  for a bank hold at most one operation with data), ``a_slot_owner`` (a slot is busy exactly
+  while an operation with data of this requester waits for its bank), ``a_slot_overwrite``,
+  ``a_release_free``, ``a_release_write`` (a slot is held only when free and freed only when
+  busy), ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
   data operation), ``a_aux_hdr`` (an auxiliary
   header has only the fields its buffer stores), ``a_out_stable`` (the header, and the data of a
   head with data), ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while

@@ -59,9 +59,9 @@ module axl_xbar #(
   localparam logic [WeightW-1:0] AuxWeight = 1;  // prefetcher and maintenance base credits
   localparam int unsigned QosClassW = 2;  // AxQOS[3:2]: credits per round = weight << class
   // Header buffer entries per requester, shared by its banks (built with more than one bank): a
-  // port's lets one bank that cannot take requests hold 4 per bank of its requests before its
-  // requests to the other banks stop (doc/xbar.rst, "Queues per requester"); the auxiliary
-  // requesters keep two per bank.
+  // port's lets one bank that cannot take requests hold up to PortBufDepth of its requests
+  // before its requests to the other banks stop (doc/xbar.rst, "Queues per requester"); the
+  // auxiliary requesters keep two entries per bank.
   localparam int unsigned PortBufDepth = 4 * NumBanks;
   localparam int unsigned AuxBufDepth = 2 * NumBanks;
   localparam logic [ReqIdxW-1:0] PfReqIdx = ReqIdxW'(Cfg.NumPorts);
@@ -109,7 +109,7 @@ module axl_xbar #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
-  // Input side of each requester: bank queues and data slots (axl_xbar_voq)
+  // Input side of each requester: header buffer, order queues, data slots (axl_xbar_voq)
   // ---------------------------------------------------------------------------------------------
   // A port's request register already holds its bank (req.bank_valid is set by the front end).
   // The prefetcher and the maintenance engine are not on the hit-latency path: their requests

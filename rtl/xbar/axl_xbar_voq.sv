@@ -50,8 +50,8 @@ module axl_xbar_voq #(
   import axl_pkg::*;
   import axl_xbar_pkg::*;
 
-  // An auxiliary requester's queues hold the fields of xbar_aux_t only; the header is rebuilt
-  // with the constant fields at the queue output.
+  // An auxiliary requester's buffer entries hold the fields of xbar_aux_t only; the header is
+  // rebuilt with the constant fields at the head.
   localparam int unsigned HdrW = HasData ? $bits(axl_req_cmd_t) : $bits(xbar_aux_t);
   localparam int unsigned EntIdxW = idx_w(BufDepth);  // buffer entry index width
   localparam int unsigned CountW = $clog2(BufDepth + 1);  // order queue count width
@@ -87,9 +87,11 @@ module axl_xbar_voq #(
     logic [BufDepth-1:0] free_q;  // entry holds no waiting request
     logic [BufDepth-1:0] free_d;
     logic any_free;  // some entry is free: the buffer takes a request
-    logic [EntIdxW-1:0] alloc_idx;  // lowest free entry, written by a store
+    logic [EntIdxW-1:0] alloc_idx;  // lowest free entry, written by every accepted request
+    logic accept;  // the input request is accepted (stored or passed through)
     logic store;  // the input request is stored in this cycle
-    logic [BufDepth-1:0] alloc;  // one-hot: the entry written by a store
+    logic [BufDepth-1:0] alloc_write;  // one-hot: the entry written in this cycle
+    logic [BufDepth-1:0] alloc;  // one-hot: the entry taken by a store
     logic [BufDepth-1:0] release_ent;  // entries whose request a bank takes in this cycle
 
     // Order queues: entry indices per bank, oldest at the head
@@ -117,10 +119,16 @@ module axl_xbar_voq #(
         .valid_o(any_free)
     );
 
-    assign store = |q_store;
+    assign accept = in_valid_i && in_ready_o;
+    assign store  = |q_store;
 
+    // Every accepted request is written into the lowest free entry, and only a stored one takes
+    // it (clears its free flop): a request that passes through leaves a copy in an entry that
+    // stays free and that no order queue names. The entries' clock-gate enables so depend on
+    // flops and in_valid_i only, not on the bank's grant.
     always_comb begin : p_alloc
       for (int unsigned e = 0; e < BufDepth; e++) begin
+        alloc_write[e] = accept && (alloc_idx == EntIdxW'(e));
         alloc[e] = store && (alloc_idx == EntIdxW'(e));
       end
     end
@@ -155,7 +163,7 @@ module axl_xbar_voq #(
       ) u_entry (
           .clk_i      (clk_i),
           .test_mode_i(test_mode_i),
-          .en_i       (alloc[e]),
+          .en_i       (alloc_write[e]),
           .d_i        (in_bits),
           .q_o        (buf_q[e])
       );
@@ -202,11 +210,16 @@ module axl_xbar_voq #(
       // Data slot of bank k
       // -------------------------------------------------------------------------------------------
       if (HasData) begin : gen_slot
-        logic          slot_write;
+        logic          slot_load;  // an operation with data of bank k is accepted
+        logic          slot_write;  // an operation with data of bank k is stored: the slot holds
         logic          slot_release;  // stored head with data taken: the slot frees
         logic          head_data_op;  // the stored head carries data: its data is the slot's
         axl_req_data_t slot_data_q;
 
+        // The slot loads the data of every accepted operation with data of bank k (it is free
+        // then, by in_ready_o) and is held only by a stored one: its clock-gate enable does not
+        // wait for the bank's grant.
+        assign slot_load    = q_push[k] && in_data_op;
         assign slot_write   = q_store[k] && in_data_op;
         assign head_data_op = !q_empty[k] && op_has_data(head.op);
         assign slot_release = out_valid_o[k] && out_ready_i[k] && head_data_op;
@@ -228,7 +241,7 @@ module axl_xbar_voq #(
         ) u_slot_data (
             .clk_i(clk_i),
             .test_mode_i(test_mode_i),
-            .en_i(slot_write),
+            .en_i(slot_load),
             .d_i(in_data_i),
             .q_o(slot_data_q)
         );
@@ -334,7 +347,8 @@ module axl_xbar_voq #(
       end
     end
     `AXL_ASSERT(a_entries_conserved, held_total == BufDepth)
-    `AXL_ASSERT_NEVER(a_alloc_free, store && !any_free)
+    `AXL_ASSERT_NEVER(a_alloc_free, store && !free_q[alloc_idx])
+    `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_write)
     `AXL_ASSERT_NEVER(a_release_busy, |(release_ent & free_q))
     for (genvar e = 0; e < BufDepth; e++) begin : gen_chk_entry
       `AXL_ASSERT(a_release_one, release_count[e] <= 1)
@@ -358,7 +372,7 @@ module axl_xbar_voq #(
   // The assertion macros sample the asynchronous reset synchronously in "disable iff".
   /* verilator lint_off SYNCASYNCNET */
   `AXL_ELAB_CHECK(gen_chk_banks, NumBanks >= 1, "NumBanks must be at least 1")
-  `AXL_ELAB_CHECK(gen_chk_depth, BufDepth >= 2, "BufDepth must be at least 2")
+  `AXL_ELAB_CHECK(gen_chk_depth, BufDepth >= 1, "BufDepth must be at least 1")
   `AXL_ELAB_CHECK(gen_chk_split, unsigned'($bits(axl_req_cmd_t)) - ReqCmdLocalW + unsigned'($bits
                   (axl_req_data_t)) == unsigned'($bits(axl_req_t)),
                   "the command and data parts must cover the request record")
