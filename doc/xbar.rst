@@ -494,10 +494,16 @@ parallel the grant pops the order queue, releases the entry and frees the data s
 into the lowest free entry is a priority encoder over the free vector (flops) and the entry's
 clock-gate enable. ``req_ready_o`` depends on no grant.
 
-``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step and OpenSTA at the slow
-corner, 2 ns clock, 400 ps input and output delays, no wire delay; settings in
-``synthesis.rst``; clock gates mapped onto the platform's ICG), before the narrowing of this
-section's structure, after it with one data register per bank, and as this document describes:
+``make synth-units SYNTH_UNITS=xbar`` (Gateway; stock synthesis step, then OpenSTA for setup at
+the slow corner and hold at the fast corner, 2 ns clock, no wire delay; flow settings in
+"Synthesis and static timing"; clock gates mapped onto the platform's ICG). The first three
+rows were timed with 400 ps input and output delays on every port: before the narrowing of this
+section's structure, after it with one data register per bank, and with a data register for
+each entry of the request register. The last two were timed with the port constraints of
+"Synthesis and static timing", section "Constraints" (600 ps outside the ports of the
+crossbar's combinational paths, 1,000 ps outside every other port, minimum delays of 32 ps at
+the inputs and -35 ps at the outputs for hold): header queues of two entries per bank, and the
+structure this document describes:
 
 .. list-table::
    :header-rows: 1
@@ -525,32 +531,81 @@ section's structure, after it with one data register per bank, and as this docum
      - +734.4 ps
      - +1,086.4 ps
      - +35.3 ps
-   * - this document (as the row above, with a data register for each of the two entries)
+   * - header queues of two entries per requester and bank (as the row above, with a data
+       register for each of the two entries)
      - 111,892
      - 25,114
      - 17,194
      - +684.8 ps
      - +997.6 ps
      - +35.3 ps
+   * - the same header queues, with the request command record shared with the front end and
+       the bank, response registers of one entry and the scan test-mode input; the present
+       port constraints
+     - 91,844
+     - 22,926
+     - 14,867
+     - +301.9 ps
+     - +1,095.6 ps
+     - +11.9 ps
+   * - this document: a header buffer per requester shared by its banks (16 entries per port,
+       8 for the prefetcher and the maintenance engine) and an order queue of entry indices per
+       bank; the present port constraints
+     - 141,293
+     - 27,486
+     - 20,795
+     - +232.4 ps
+     - +688.9 ps
+     - +11.9 ps
 
-Worst setup paths: first row, port 1's ``req_i.op`` through its pass-through request and bank
-0's arbiter into bank 0's request register (14 logic levels), register to register the
-maintenance engine's input register into the same request register; second row,
-``bank_rsp_i`` of bank 1 into ``bank_rsp_ready_o[3]`` (the response path, input to output, 10
-logic levels), register to register the maintenance engine's input register into bank 1's data
-register (12 logic levels); this document, port 2's ``req_i`` into an entry of its header queue
-for bank 1 (13 logic levels), register to register the maintenance engine's input register
-into the same queue entry (13 logic levels). No failing endpoint in any run. From the first row
-to the second the flops removed are the request registers' second data entry (2,560), the data
-part of the auxiliary response registers (2,080) and the header bits the auxiliary input
-registers and queues do not need (720); the cells removed are mostly their enable multiplexers
-and the selection logic of those bits, and the enable multiplexers of the data slots and
-request registers, now clock-gated (28 ICG cells). From the second row to this document the
-skid entries' data registers add 2,560 flops and the skid entries' source records, removed,
-take 16 away (2,544 more in all); the cells grow by 12,626, 4 of them ICG cells (32 in all).
-That difference was not broken down further; it contains the new flops, the 2-to-1 select of
-A's data input and the drive of the data selection into two registers. Wire delay of the
-640-bit selection across four banks remains the open risk (no placement run).
+Worst setup paths: first row, port 1's ``req_i.op`` through its pass-through request and bank 0's
+arbiter into bank 0's request register (14 logic levels), register to register the maintenance
+engine's input register into the same request register; second row, ``bank_rsp_i`` of bank 1 into
+``bank_rsp_ready_o[3]`` (the response path, input to output, 10 logic levels), register to register
+the maintenance engine's input register into bank 1's data register (12 logic levels); third row,
+port 2's ``req_i`` into an entry of its header queue for bank 1 (13 logic levels), register to
+register the maintenance engine's input register into the same queue entry (13 logic levels); fourth
+row, ``bank_rsp_valid_i`` of bank 2 into ``bank_rsp_ready_o[3]`` (the response path, 9 logic
+levels), the worst endpoint fed from a port's request +585.3 ps (port 1's ``req_i`` into the
+clock-gate enable of a header queue entry, 11 logic levels), register to register the maintenance
+engine's input register (its bank index) into bank 1's arbiter credits (13 logic levels); this
+document, port 2's ``req_i.op`` into the clock-gate enable of entry 4 of the maintenance engine's
+header buffer (17 logic levels: the operation decides the port's acceptance and its valid at a
+bank's arbiter, whose grant decides whether the maintenance engine's request for that bank passes
+through or is stored into its lowest free entry), register to register the read pointer of port 2's
+order queue for bank 3 into a free flop of the maintenance engine's buffer (18 logic levels: the
+head's entry index, a 16-to-1 select of the order queue; the head's QoS, a 16-to-1 select of the
+buffer; bank 3's arbiter; its grant to the maintenance engine, which releases the entry that its own
+head names). The stored head's selection is thus in series with the arbiter's QoS compare, not only
+beside its valid inputs. No failing endpoint in any run. Hold in the last two rows: the request
+register's header flop straight into ``bank_req_o`` against the -35 ps minimum output delay
+(register to register +35.3 and +34.9 ps).
+
+From the first row to the second the flops removed are the request registers' second data entry
+(2,560), the data part of the auxiliary response registers (2,080) and the header bits the auxiliary
+input registers and queues do not need (720); the cells removed are mostly their enable multiplexers
+and the selection logic of those bits, and the enable multiplexers of the data slots and request
+registers, now clock-gated (28 ICG cells). From the second row to the third the skid entries' data
+registers add 2,560 flops and the skid entries' source records, removed, take 16 away (2,544 more in
+all); the cells grow by 12,626, 4 of them ICG cells (32 in all). That difference was not broken down
+further; it contains the new flops, the 2-to-1 select of A's data input and the drive of the data
+selection into two registers. From the third row to the fourth the flops removed are mostly the
+response registers' second entries (2,182); the cells were not broken down further. From the fourth
+row to this document the flops added are the eight more header entries per port (3,072), the order
+queues' entry indices (1,216), their wider pointers and counts (192) and the free vectors (80),
+4,560 in all; the cells grow by 49,449, 288 of them ICG cells (378 in all: 256 gate the ports' 4-bit
+order-queue entries, one each, and 32 the added header entries). The rest was not broken down
+further; it contains the head selection of every requester and bank (the entry index and the 96-bit
+header, each a 16-to-1 select for a port and an 8-to-1 select for the auxiliary requesters), the
+allocation and release decode and the order queues' entry enables. Against the fourth row the
+register-to-register slack is 406.7 ps lower, and every request-path endpoint group fed from the
+ports' inputs lost 159 to 380 ps (into the request registers' headers +589.5 to +311.5 ps, into the
+ports' own entries +585.3 to +267.1 ps, into the auxiliary requesters' entries +612.4 to +232.4 ps,
+into the data slots' clock-gate enables +591.5 to +432.0 ps), with five to six more logic levels
+between the port's acceptance and the grant; the cause of that input-path loss was not isolated
+further. The response path is about the same (+301.9 and +315.5 ps). Wire delay of the 640-bit
+selection across four banks and of the header buffers' selects remains the open risk (no placement
+run).
 
 Cycle 8: a 3-bit source decode, a round-robin arbiter over at most four banks and a 4-to-1
 multiplexer of 537 bits (17 bits for the prefetcher and the maintenance engine).
