@@ -455,8 +455,9 @@ Queues, backpressure, reset
    * - request register per bank (``axl_xbar_stage``)
      - 2
      - the bank's arbiter transfers nothing; the queue heads wait
-   * - response register per requester (``axl_spill_reg``)
-     - 2
+   * - response register per requester (a valid flop and an ``axl_cg_reg``, loaded when empty
+       or taken)
+     - 1
      - no ``bank_rsp_ready_o`` for that requester; the banks hold their responses
 
 No queue depends on another: a buffer entry drains only into its bank's request register, a
@@ -553,14 +554,23 @@ structure this document describes:
      - +301.9 ps
      - +1,095.6 ps
      - +11.9 ps
-   * - this document: a header buffer per requester shared by its banks (16 entries per port,
-       8 for the prefetcher and the maintenance engine) and an order queue of entry indices per
-       bank; the present port constraints
+   * - a header buffer per requester shared by its banks (16 entries per port, 8 for the
+       prefetcher and the maintenance engine) and an order queue of entry indices per bank,
+       the entries' clock-gate enables decided by the bank's grant; the present port
+       constraints
      - 141,293
      - 27,486
      - 20,795
      - +232.4 ps
      - +688.9 ps
+     - +11.9 ps
+   * - this document: as the row above, every accepted request written into the lowest free
+       entry and every accepted operation with data into its slot (enables without the grant)
+     - 139,826
+     - 27,486
+     - 20,786
+     - +201.9 ps
+     - +763.7 ps
      - +11.9 ps
 
 Worst setup paths: first row, port 1's ``req_i.op`` through its pass-through request and bank 0's
@@ -582,9 +592,17 @@ order queue for bank 3 into a free flop of the maintenance engine's buffer (18 l
 head's entry index, a 16-to-1 select of the order queue; the head's QoS, a 16-to-1 select of the
 buffer; bank 3's arbiter; its grant to the maintenance engine, which releases the entry that its own
 head names). The stored head's selection is thus in series with the arbiter's QoS compare, not only
-beside its valid inputs. No failing endpoint in any run. Hold in the last two rows: the request
-register's header flop straight into ``bank_req_o`` against the -35 ps minimum output delay
-(register to register +35.3 and +34.9 ps).
+beside its valid inputs. This document (the last row): port 0's ``req_i`` (its operation) through
+bank 0's arbiter, whose grant decides whether port 1's request for bank 0 passes through or is
+stored, into the clock-gate enable of an entry of port 1's order queue for bank 0 (17 logic
+levels; the order queue's push is the store decision, which needs the grant); register to register
+the read pointer of port 2's order queue for bank 2 through the head's selection and bank 2's
+arbiter into bank 2's request register data (17 logic levels). The grant no longer reaches the
+buffer entries' and data slots' clock-gate enables (the fifth row's worst path), which raised the
+register-to-register slack by 74.8 ps; the worst setup slack moved to the order queues' entry
+enables, 30.5 ps below the fifth row's worst. No failing endpoint in any run. Hold in the last
+three rows: the request register's header flop straight into ``bank_req_o`` against the -35 ps
+minimum output delay (register to register +35.3, +34.9 and +35.3 ps).
 
 From the first row to the second the flops removed are the request registers' second data entry
 (2,560), the data part of the auxiliary response registers (2,080) and the header bits the auxiliary
@@ -596,7 +614,7 @@ all); the cells grow by 12,626, 4 of them ICG cells (32 in all). That difference
 further; it contains the new flops, the 2-to-1 select of A's data input and the drive of the data
 selection into two registers. From the third row to the fourth the flops removed are mostly the
 response registers' second entries (2,182); the cells were not broken down further. From the fourth
-row to this document the flops added are the eight more header entries per port (3,072), the order
+row to the fifth the flops added are the eight more header entries per port (3,072), the order
 queues' entry indices (1,216), their wider pointers and counts (192) and the free vectors (80),
 4,560 in all; the cells grow by 49,449, 288 of them ICG cells (378 in all: 256 gate the ports' 4-bit
 order-queue entries, one each, and 32 the added header entries). The rest was not broken down
@@ -615,10 +633,12 @@ run).
 Cycle 8: a 3-bit source decode, a round-robin arbiter over at most four banks and a 4-to-1
 multiplexer of 537 bits (17 bits for the prefetcher and the maintenance engine).
 
-Area: the storage tables above (24,696 payload bits on the Gateway request path, 4,364 in the
+Area: the storage tables above (24,696 payload bits on the Gateway request path, 2,182 in the
 response registers), plus about 620 control flops (order-queue pointers and counts, 288; free
 vectors, 80; slot busy bits, 16; 7-bit credits, 168; round-robin masks, 48; the spill
-registers' occupancy).
+registers' occupancy). Against the header queues of two entries per bank (the fourth row of the
+table) the shared header buffers cost 47,982 cells and 5,919 um2 of Gateway's crossbar (the last
+row), most of it the head selection of each requester and bank; Controller builds neither.
 
 Assertions
 ----------
