@@ -505,11 +505,12 @@ the slow corner and hold at the fast corner, 2 ns clock, no wire delay; flow set
 "Synthesis and static timing"; clock gates mapped onto the platform's ICG). The first three
 rows were timed with 400 ps input and output delays on every port: before the narrowing of this
 section's structure, after it with one data register per bank, and with a data register for
-each entry of the request register. The last two were timed with the port constraints of
+each entry of the request register. The last three were timed with the port constraints of
 "Synthesis and static timing", section "Constraints" (600 ps outside the ports of the
 crossbar's combinational paths, 1,000 ps outside every other port, minimum delays of 32 ps at
-the inputs and -35 ps at the outputs for hold): header queues of two entries per bank, and the
-structure this document describes:
+the inputs and -35 ps at the outputs for hold): header queues of two entries per bank (RTL of
+commit ``148cdd4``), the shared header buffer with the entries' enables decided by the grant
+(``8d3667d``), and the structure this document describes (``843c07c``):
 
 .. list-table::
    :header-rows: 1
@@ -620,8 +621,8 @@ queues' entry indices (1,216), their wider pointers and counts (192) and the fre
 order-queue entries, one each, and 32 the added header entries). The rest was not broken down
 further; it contains the head selection of every requester and bank (the entry index and the 96-bit
 header, each a 16-to-1 select for a port and an 8-to-1 select for the auxiliary requesters), the
-allocation and release decode and the order queues' entry enables. Against the fourth row the
-register-to-register slack is 406.7 ps lower, and every request-path endpoint group fed from the
+allocation and release decode and the order queues' entry enables. In the fifth row against the
+fourth the register-to-register slack is 406.7 ps lower, and every request-path endpoint group fed from the
 ports' inputs lost 159 to 380 ps (into the request registers' headers +589.5 to +311.5 ps, into the
 ports' own entries +585.3 to +267.1 ps, into the auxiliary requesters' entries +612.4 to +232.4 ps,
 into the data slots' clock-gate enables +591.5 to +432.0 ps), with five to six more logic levels
