@@ -145,6 +145,16 @@ the coverage data file when the build has ``--coverage-user``; none of them is a
    * - Miss bandwidth with a 100-cycle memory (Throughput arguments)
      - perf_miss_bw
      - PERF line ``miss_bw``, target >= 0.9 beats per cycle per manager port (the smallest port)
+   * - Steady-state miss bandwidth with a 100-cycle memory (Throughput arguments): ``CTRL`` = 0
+       and one read of each bank (the reset sweep over); then every port offers a whole-line
+       read (hint "none") of a line never read before, uniform over 4 GiB, in every cycle while
+       it has fewer than 32 reads in flight, IDs 0 to 63 in turn; DRAM models at a fixed 100
+       cycles, in order, no backpressure; RREADY and BREADY high
+     - perf_miss_bw_steady
+     - PERF line ``miss_bw_steady``, target >= 0.9 beats per cycle per manager port (the smallest
+       port) over the 2,500 cycles from 400 cycles after the stream's first AR handshake; the
+       test checks a mean of at least 30 of 32 reads in flight per port over the window,
+       distinct lines and ``CTRL`` read back as 0
    * - Atomics: AtomicStore and AtomicLoad with the eight operations at 1, 2, 4 and 8 bytes,
        big-endian CLR, EOR and SET, AtomicSwap, AtomicCompare (equal and unequal, start and
        midpoint of the outbound window), concurrent atomics from every port to one location,

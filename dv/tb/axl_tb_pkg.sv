@@ -38,6 +38,7 @@ package axl_tb_pkg;
   `include "axl_test_perf_hit_bw.svh"
   `include "axl_test_perf_miss_bw.svh"
   `include "axl_test_perf_miss_bw_dirty.svh"
+  `include "axl_test_perf_miss_bw_steady.svh"
   `include "axl_test_perf_miss_latency.svh"
   `include "axl_test_selftest.svh"
   // Feature tests and their name lookup

@@ -15,6 +15,7 @@ function automatic axl_test_base axl_test_create(string name, axl_env_cfg cfg);
   axl_test_random_cfg random_cfg;
   axl_test_wlast_chk wlast_chk;
   axl_test_perf_miss_bw_dirty perf_miss_bw_dirty;
+  axl_test_perf_miss_bw_steady perf_miss_bw_steady;
   axl_test_perf_miss_latency perf_miss_latency;
   axl_test_race_spm race_spm;
   axl_test_race_uncorr race_uncorr;
@@ -77,6 +78,10 @@ function automatic axl_test_base axl_test_create(string name, axl_env_cfg cfg);
     "perf_miss_bw_dirty": begin
       perf_miss_bw_dirty = new(cfg);
       return perf_miss_bw_dirty;
+    end
+    "perf_miss_bw_steady": begin
+      perf_miss_bw_steady = new(cfg);
+      return perf_miss_bw_steady;
     end
     "perf_miss_latency": begin
       perf_miss_latency = new(cfg);
