@@ -675,7 +675,24 @@ Miss bandwidth (0.9 beats per cycle per manager port, 100-cycle memory)
   port. By Little's law that needs 0.225 x (100 + about 20 cycles of cache and manager latency) =
   27 refills in flight per manager port. Each manager port serves two banks of 16 MSHRs, 32 in
   all, with unique downstream IDs, so 32 refills can be outstanding; the front ends allow 32 reads
-  per port, 128 in all. Write-backs of dirty victims use the write channel and do not consume
+  per port, 128 in all. Under random lines the banks' shares of those reads differ from moment
+  to moment: a bank often has more reads than its 16 MSHRs, eight wait-table entries, four
+  request-window entries and its crossbar request register hold, while another has fewer than
+  the 13 or 14 refills its manager port needs from it. The excess waits in the crossbar, in the
+  header buffer of its requester (``xbar.rst``, "Queues per requester"), which the requester's
+  banks share: up to 16 of a port's requests for a bank that takes nothing more wait there while
+  the port's requests to the other banks pass them, so those banks keep their MSHRs busy and
+  the refills of both banks of a manager port stay outstanding. A port stops only when all 16
+  entries hold waiting requests. With queues of a fixed two entries per requester and bank, a
+  port stopped as soon as two of its requests waited for one full bank, and the other banks'
+  MSHRs went idle behind it. Measured by ``perf_miss_bw_steady`` (every port offers a read of a
+  new random line in every cycle while it has fewer than 32 outstanding; R beats per cycle of
+  each manager port over 2,500 cycles of steady state; ``dv/scripts/run_test.sh`` on a Gateway
+  build of ``make BUILD=<b> COVERAGE=0``, seeds 1 to 120): with the shared buffers the lower
+  manager port gave 0.918 at worst (seed 118) and 0.937 at worst over seeds 1 to 48, and every
+  seed met 0.9; with the two-entry queues (RTL of commit ``148cdd4``) seeds 35, 87, 90, 111 and
+  118 missed it (0.849, 0.892, 0.896, 0.877 and 0.840), which ``tests_gateway.list`` runs.
+  Write-backs of dirty victims use the write channel and do not consume
   read bandwidth. With every victim dirty each refill brings one write-back, and a write-back
   takes about as long as a refill (100 cycles to B, plus the cache's and the manager's cycles),
   so about as many write-backs must be outstanding: a bank's write-back buffer holds a line's

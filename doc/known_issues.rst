@@ -233,7 +233,18 @@ there).
    * - Miss bandwidth
      - at least 0.9 beats per cycle
      - 0.980
-     - ``gateway/perf_miss_bw``. Met.
+     - ``gateway/perf_miss_bw``. Met. Its figure runs from a manager port's first to its last R
+       beat over a fixed 1,200 lines, so it is bounded by how those lines split between the two
+       manager ports (at seed 112, 540 and 660: no design could give the lighter port more than
+       about 0.82); the steady-state figure is the next row's.
+   * - Miss bandwidth, steady state
+     - at least 0.9 beats per cycle
+     - 0.918 to 0.963 on the five seeds run
+     - ``gateway/perf_miss_bw_steady`` seeds 35, 87, 90, 111 and 118: 0.937, 0.963, 0.948,
+       0.958, 0.918 (``dv/scripts/run_test.sh`` on a Gateway build of ``make BUILD=<b>
+       COVERAGE=0`` of the RTL of commit ``843c07c``; seeds 1 to 120 all met, 0.918 at worst).
+       The seeds are those on which the crossbar's earlier queues of two entries per requester and
+       bank missed the target (``architecture.rst``, "Miss bandwidth"). Met.
    * - Atomics
      - at most 4 cycles per atomic
      - 2.000
@@ -1005,7 +1016,10 @@ Known weaknesses
    * - Performance figures and stimulus
      - The figures of the performance tests move by a few hundredths with small timing
        changes of the design (``gateway/perf_hit_under_miss`` seeds 1 to 5 spread over 0.96 to
-       0.999, ``perf_miss_bw`` over 0.90 to 0.97 on one RTL). Until this release the RAM models'
+       0.999 on one RTL). ``perf_miss_bw`` and ``perf_miss_bw_dirty`` measure a fixed number of
+       lines from the first to the last R beat, so the split of those lines between the manager
+       ports bounds their figure on some seeds; ``perf_miss_bw_steady`` measures a window of
+       steady state instead, over the seeds of ``tests_gateway.list``. Until this release the RAM models'
        initial fill drew from the simulator's random stream, so any added RAM changed every
        test's stimulus; the models now fill from a generator of their own
        (``axl_pkg::sim_ram_seed``), which changed the stimulus of every test once.

@@ -158,7 +158,8 @@ Results of this version, Controller
 
 ``make BUILD=<dir> synth SYNTH_TOPS=controller NUM_CORES=2`` (``syn/synth_unit.sh -d syn/top``)
 on the RTL of commit ``fb0e79e`` with the present constraints (section "Constraints"), on an
-8-core, 23 GB machine beside four layouts (725 s of synthesis): 189,662 cells (32,139 flops, 108
+8-core, 23 GB machine beside four layouts (725 s of synthesis; the RTL of this version differs
+from it only as "Results of the layout" below says, in no logic that Controller builds): 189,662 cells (32,139 flops, 108
 macros), 27,161 um2 of standard cells and 18,344 um2 of macros. Setup at ``WC``: met, worst
 +136.2 ps, no failing endpoint, register to register, from the S3 tag word
 ``gen_bank[0].u_bank/u_tag/s3_word_q[109]`` into the wait table's ``u_wait/ready_q[2]`` (30
@@ -1388,8 +1389,14 @@ to 30). The RTL of every unit is that of this version: no file of a unit, the co
 the package changed after the runs' commits (``b9ff956`` for ``mem_mgr``, ``regs`` and
 ``xbar``, ``23ea5cd`` for ``maint``, ``fb0e79e`` for ``pf``), except the prefetcher's package
 ``rtl/pf/axl_pf_pkg.sv``, where the width ``ReissueW`` is now written as
-``$clog2(MaxReissue + 1)``, the same width 2, which changes no logic. ``syn/pnr/config.mk`` is
-as committed.
+``$clog2(MaxReissue + 1)``, the same width 2, which changes no logic, and the crossbar's
+``rtl/xbar/axl_xbar.sv`` and ``rtl/xbar/axl_xbar_voq.sv``, whose shared header buffers are built
+only with more than one bank: eqy proved the crossbar of the Controller configuration at the
+RTL of commit ``843c07c`` equivalent to that of commit ``148cdd4`` (the files as laid out), all
+359 partitions, with only the clock-gate cell ``axl_clk_gate`` kept as a black box (its source
+is the same on both sides); a one-off proof on a wrapper of ``axl_xbar`` with
+``axl_pkg::CfgController``, not part of ``make formal``. The same set-up on the smoke point's
+configuration (two banks) fails, as it must. ``syn/pnr/config.mk`` is as committed.
 
 - ``maint``: passed (table below; 4,654 s). Its wrapper now passes ``mnt_range_o`` through
   (the earlier runs' wrapper left it unconnected, so the range register and its logic were

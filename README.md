@@ -16,8 +16,8 @@ elaborated and tested beside them.
    +----+   +----+   +----+   +----+   exclusive slots | CDC, error   |-- irq_maint_o
      |   line requests / responses   |                 | records, PMU,|
    +----------------------------------+  +--------+    | injection    |
-   | axl_xbar: XOR bank hash, a queue |--| axl_pf |    +--------------+
-   | per requester and bank, QoS WRR  |  +--------+          |
+   | axl_xbar: XOR bank hash, header  |--| axl_pf |    +--------------+
+   | buffer per requester, QoS WRR    |  +--------+          |
    |                                  |----------------| axl_maint |
    +----------------------------------+                +-----------+
      |        |        |        |
@@ -46,8 +46,10 @@ elaborated and tested beside them.
   outbound data on 64-bit and 128-bit ports.
 - AxUSER carries a 3-bit partition ID and a prefetch hint; the scratchpad window is decoded per
   line.
-- Request crossbar with a programmable XOR bank hash, a queue per requester and bank with more
-  than one bank (no head-of-line blocking across banks), write data carried only for
+- Request crossbar with a programmable XOR bank hash, virtual output queues over a header
+  buffer per requester shared by its banks (16 entries per Gateway port; built with more than
+  one bank), so that requests waiting for a busy bank let the requester's requests to other
+  banks pass until every entry holds one, write data carried only for
   operations with data, and a credit-based weighted round-robin per bank whose credits are
   `max(1, weight) << AxQOS[3:2]`, with a starvation bound.
 - Banks with a five-stage pipeline (arbitrate, tag read, ECC check and compare, data access,
@@ -157,10 +159,16 @@ configurations (`doc/pf.rst`, `doc/known_issues.rst`).
 `make synth SYNTH_TOPS=controller` (whole top level, ASAP7, stock OpenROAD flow synthesis and
 OpenSTA, before layout: setup at the slow corner, hold at the fast corner, with the port
 constraints of `syn/constraints.sdc`; `doc/synthesis.rst`, "Results of this version,
-Controller"), run on the RTL of commit `fb0e79e` (the RTL of this version differs from it only
-in `rtl/pf/axl_pf_pkg.sv`, where the width `ReissueW` is written as `$clog2(MaxReissue + 1)`,
-the same width 2, which changes no logic; 725 s of synthesis on an 8-core, 23 GB machine beside
-four layouts). The targets are the project's, with their reasons in `doc/synthesis.rst`,
+Controller"), run on the RTL of commit `fb0e79e` (725 s of synthesis on an 8-core, 23 GB
+machine beside four layouts). The RTL of this version differs from it in
+`rtl/pf/axl_pf_pkg.sv`, where the width `ReissueW` is written as `$clog2(MaxReissue + 1)`, the
+same width 2, which changes no logic, and in the crossbar's `rtl/xbar/axl_xbar.sv` and
+`rtl/xbar/axl_xbar_voq.sv` (the shared header buffers), which Controller, with one bank, does
+not build: eqy proved the crossbar of Controller at this version's RTL equivalent to that of
+commit `148cdd4`, the crossbar as synthesized and laid out, in all 359 partitions (a one-off
+proof, not part of `make formal`). The targets are the project's, with their reasons in
+`doc/synthesis.rst`, "Sign-off targets" (the specification's own sign-off is `make pnr`,
+below): The targets are the project's, with their reasons in `doc/synthesis.rst`,
 "Sign-off targets" (the specification's own sign-off is `make pnr`, below):
 
 | Figure (Controller) | Target | Measured |
