@@ -1081,6 +1081,31 @@ RAM-backed FIFO (``tb_axl_fifo_ram``, ``dv/unit/common/``)
   ``Depth - 1``, pushed into an empty and popped a full FIFO, and flushed with a push and with
   a pop. 80,000 cycles.
 
+Crossbar input side (``tb_axl_xbar_voq``, ``dv/unit/xbar/``)
+  Three instances of ``axl_xbar_voq`` (``xbar.rst``, "Queues per requester"): 4 banks with a
+  16-entry buffer and data (a Gateway port), 2 banks with 8 entries and data (a smoke-point
+  port), 4 banks with 8 entries without data (the Gateway prefetcher). A model of one queue per
+  bank in acceptance order checks, every cycle: every accepted request reaches its bank once,
+  unchanged (the header, and the data of an operation with data), in acceptance order, and none
+  is left after a final drain; ``in_ready_o`` against the rule both ways (fewer than
+  ``BufDepth`` requests stored at the start of the cycle and, for an operation with data, none
+  of the requester's waiting for that bank); a request whose bank has nothing waiting is
+  presented in the cycle it is offered; a presented head stays until it is taken; ``in_ready_o``
+  and ``out_valid_o`` do not change when ``out_ready_i`` changes within the cycle. Stimulus in
+  phases: random bank readiness, one or two banks nearly stalled for 200 to 800 cycles, every
+  bank stalled, every bank ready, a nearly idle input; three resets under traffic, each with
+  requests stored. The run fails unless each instance counted at least 200 requests accepted
+  for and delivered at other banks while a stalled bank held requests and the buffer had room,
+  and reached a full buffer, one bank holding more than half of the entries, several takes in
+  one cycle, an operation with data refused for its slot while the buffer had room, and
+  operations with data passed through and stored. 20,000 cycles. Ten faults planted one at a
+  time in copies of the RTL, built with ``AXL_ASSERT_OFF`` (the RTL's own assertions left
+  out), each failed seeds 1 and 2: an order queue that pushes to another bank, entries not
+  released when two banks take in one cycle, a released entry kept busy, acceptance by a
+  per-bank full flag, an input that passes its bank's waiting requests, a data slot never
+  freed, the slot's data on every head, an entry written by a refused request, acceptance that
+  waits for the bank's take, and acceptance only while no other bank has requests waiting.
+
 Bank (``tb_axl_bank_*``, ``dv/unit/bank/tb_axl_bank_body.sv``)
   Both bank benches share the instance (``tb_axl_bank_dut.svh``) and the memory side
   (``tb_axl_bank_mem.svh``): a DRAM model on the fill beat interface (``mem_mgr.rst``, "Fill
