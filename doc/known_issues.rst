@@ -671,15 +671,20 @@ Known weaknesses
        second burst of its own ID holds up the ARs of other IDs behind them until the long burst
        is split (``fe.rst``, "Split contexts and the slot allocation rule").
    * - Crossbar
-     - A requester stops when the queue of its next request's bank holds two requests or, for
-       a write, when a write already waits for that bank (bounded head-of-line blocking). The QoS
+     - A requester stops when every entry of its header buffer (16 for a Gateway port, 8 for
+       the prefetcher and the maintenance engine) holds a waiting request or, for a write, when
+       a write of it already waits for that bank (bounded head-of-line blocking). The QoS
        class that sets a requester's credits is that of its head at the start of a round; a
        request that arrives later with a higher class waits for the next round to get more
        credits. The starvation bound (1,206 transfers of a bank on Gateway) is loose. The
        prefetcher's and the maintenance engine's requests take one cycle more than a port's
-       (input register that stores their bank). The queues and data slots take 22,506 um2 of
-       standard cells on Gateway (``make synth-units``, ``xbar.rst``, "Timing"; 12,657 um2
-       for a crossbar without them); no placement run.
+       (input register that stores their bank). The crossbar takes 20,786 um2 of standard
+       cells on Gateway (``make synth-units``, ``xbar.rst``, "Timing"), 5,919 um2 and 47,982
+       cells more than with the earlier queues of two entries per requester and bank, most of
+       it the selection of each requester's head for each bank from its 16 entries; that
+       selection is in series with the bank arbiter's QoS compare (register-to-register slack
+       +763.7 ps before placement). No placement run of the Gateway crossbar: wire delay of the
+       head selection and of the 640-bit data selection across four banks is not known.
    * - Memory-side manager
      - The wait table has four entries (two on Controller): a fifth refill that waits for an
        earlier write-back of its line stays in the accept register and holds the refills behind
@@ -1033,7 +1038,7 @@ Known weaknesses
        timed only in the per-unit runs of the units' documents, not on the whole top of the
        present RTL.
    * - Crossbar with one bank, request ready
-     - With one bank no queue is built (``xbar.rst``, "Queues per requester and bank"), so a
+     - With one bank no queue is built (``xbar.rst``, "Queues per requester"), so a
        requester's ``req_ready_o`` is the bank arbiter's take: a path from the bank's request
        register state and the requesters' request registers through ``axl_qos_wrr_arb`` into
        the front end's request register enables and payload-store pop. It starts and ends at
