@@ -283,6 +283,10 @@ there).
        with the refills). A write-back's data entry frees at the
        hand-over to the manager and a record of 16 per bank follows it to its acknowledgement
        (``mem_mgr.rst``, "Throughput"). Smoke point 0.530, Controller 0.272 (no target there).
+       With the crossbar's shared header buffers (clean-clone ``.ci/run`` of commit ``817d8dd``)
+       seed 1 gives 0.915: met, lower than before; seeds 2 and 3 (``dv/scripts/run_test.sh``)
+       give 0.940 and 0.976 against 0.930 and 0.968 with the two-entry queues, so the figure
+       moved with the stimulus's timing rather than falling (not analysed further).
 
 Performance targets missed
 --------------------------

@@ -134,7 +134,7 @@ unit), which this version does not yet (below; `doc/known_issues.rst`).
 
 Gateway, seed 1, from the performance tests of `make test` (`dv/tests/axl_test_perf_*.svh`; each
 prints one `PERF` line in its log under `build/test/gateway/`) in a clean-clone `.ci/run` of
-commit `ce29d01` (the RTL and tests of this version; an 8-core, 23 GB machine with nothing else
+commit `817d8dd` (the RTL and tests of this version; an 8-core, 23 GB machine with nothing else
 running).
 Targets: the specification's, except those marked (project), which `doc/test_plan.rst`,
 "Performance tests", gives with their reasons.
@@ -143,13 +143,14 @@ Targets: the specification's, except those marked (project), which `doc/test_pla
 |---|---|---|---|
 | Read-hit latency, unloaded, AR handshake to first R beat | at most 9 cycles | 7 cycles (8 to the first R handshake) | `perf_hit_latency` |
 | Hit bandwidth, random line reads from four ports to resident data | at least 3.4 of 4 beats per cycle | 3.995 | `perf_hit_bw` |
-| Miss bandwidth, random read misses, 100-cycle memory, per manager port | at least 0.9 beats per cycle | 0.980 | `perf_miss_bw` |
+| Miss bandwidth, random read misses, 100-cycle memory, per manager port (1,200 lines, first to last R beat) | at least 0.9 beats per cycle | 0.981 | `perf_miss_bw` |
+| Miss bandwidth in steady state: every port offers a read of a new random line in every cycle while it has fewer than 32 outstanding, R beats per cycle of each manager port over 2,500 cycles | at least 0.9 beats per cycle | seeds 35, 87, 90, 111, 118: 0.937, 0.963, 0.948, 0.958, 0.918; seeds 1 to 120 (`dv/scripts/run_test.sh` on a Gateway build of this version made with `make BUILD=<b> COVERAGE=0`): 0.918 at worst | `perf_miss_bw_steady` |
 | 64 AtomicLoad-adds to one address, after the first | one per 4 cycles | one per 2.000 cycles | `perf_atomic` |
 | Prefetch: demand reads resident after each stream's first four lines, eight streams of 64 lines at one line per 32 cycles, each from a random line of its 4 KiB page (so most cross a page), classified by the banks' own state | at least 90% | 92.5% | `perf_prefetch` |
-| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its line was resident at its AR (its refill had ended at the DRAM model before the AR) | at least 90% | seeds 1, 2, 3: 93.5%, 93.1%, 93.1%; seeds 4 to 8 (in no list; `dv/scripts/run_test.sh` on a Gateway build of this version made with `make BUILD=<b>`): 92.1% to 94.2% | `perf_prefetch_cross` |
-| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% (project) | 99.2% | `perf_hit_under_miss` |
+| Prefetch across a page: the same eight streams, each from a random line other than its page's first, a read a hit when its line was resident at its AR (its refill had ended at the DRAM model before the AR) | at least 90% | seeds 1, 2, 3: 93.5%, 93.1%, 93.1%; seeds 4 to 8 (in no list; `dv/scripts/run_test.sh` on a Gateway build of commit `ce29d01`, before the crossbar's shared header buffers, made with `make BUILD=<b>`): 92.1% to 94.2% | `perf_prefetch_cross` |
+| Hits of ports 1-3 while port 0 issues atomic misses, stores behind misses and more misses than MSHRs, relative to port 0 idle | at least 95% (project) | 100.1% | `perf_hit_under_miss` |
 | Unloaded read miss, AR handshake to first R handshake | at most memory latency + 16 = 116 cycles (project) | 115 cycles | `perf_miss_latency` |
-| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle (project) | 0.958 | `perf_miss_bw_dirty` |
+| Miss bandwidth with every victim dirty, per manager port | at least 0.9 beats per cycle (project) | 0.915 (0.958 with the crossbar's earlier two-entry queues; seeds 2 and 3 give 0.940 and 0.976 against 0.930 and 0.968 before) | `perf_miss_bw_dirty` |
 
 `perf_maint` prints maintenance walk times (a whole-cache clean with every line dirty: 32,898
 cycles on Gateway, the manager ports' write-back rate being 32,768). `pf_table` prints the
@@ -207,8 +208,8 @@ Known misses (`doc/known_issues.rst`, which gives each with its reason):
 
 | Figure | Target | State |
 |---|---|---|
-| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 3,126 s (52.1 minutes) on 8 cores with nothing else running (commit `ce29d01`; `make test` 3,107 s, `make mutants` 2,825 s, `make test-bugs` 2,626 s, side by side), missed; 2,749 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (23,826 s) |
-| Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 87.5% on Gateway, 86.4% on Controller ("Coverage below target") |
+| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 2,963 s (49.4 minutes) on 8 cores with nothing else running (commit `817d8dd`; `make test` 2,939 s, `make mutants` 2,586 s, `make test-bugs` 2,411 s, side by side; its `make coverage` failed on a known-miss row that the shared header buffers had made stale, since removed, and passed when run again on that run's data), missed; 2,959 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (22,371 s) |
+| Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 86.4% on Controller ("Coverage below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
 | `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out (over 40,000 cells); `xbar` and `regs` not finished in detailed routing (table above) |
 | `make synth`, Gateway whole top | the specification's: synthesized and timed | not run to a result on this RTL ("Gateway whole top, `make synth`") |
