@@ -92,6 +92,7 @@ module axl_xbar_voq #(
     logic store;  // the input request is stored in this cycle
     logic [BufDepth-1:0] alloc_write;  // one-hot: the entry written in this cycle
     logic [BufDepth-1:0] alloc;  // one-hot: the entry taken by a store
+    logic [BufDepth-1:0] take_ent[NumBanks];  // one-hot: the entry whose request bank k takes
     logic [BufDepth-1:0] release_ent;  // entries whose request a bank takes in this cycle
 
     // Order queues: entry indices per bank, oldest at the head
@@ -129,19 +130,19 @@ module axl_xbar_voq #(
     always_comb begin : p_alloc
       for (int unsigned e = 0; e < BufDepth; e++) begin
         alloc_write[e] = accept && (alloc_idx == EntIdxW'(e));
-        alloc[e] = store && (alloc_idx == EntIdxW'(e));
       end
     end
+    // A stored request is always accepted, so it takes the entry written in this cycle.
+    assign alloc = store ? alloc_write : '0;
 
     // A bank takes at most one entry per cycle; different banks never name one entry.
     always_comb begin : p_release
       release_ent = '0;
       for (int unsigned k = 0; k < NumBanks; k++) begin
         for (int unsigned e = 0; e < BufDepth; e++) begin
-          if (ord_pop[k] && (ord_head[k] == EntIdxW'(e))) begin
-            release_ent[e] = 1'b1;
-          end
+          take_ent[k][e] = ord_pop[k] && (ord_head[k] == EntIdxW'(e));
         end
+        release_ent = release_ent | take_ent[k];
       end
     end
 
@@ -173,7 +174,7 @@ module axl_xbar_voq #(
       logic         [HdrW-1:0] head_bits;
       axl_req_cmd_t            head;
 
-      assign q_push[k]  = in_valid_i && in_ready_o && (in_bank_i == BankIdxW'(unsigned'(k)));
+      assign q_push[k]  = accept && (in_bank_i == BankIdxW'(unsigned'(k)));
       assign q_empty[k] = !ord_valid[k];
       // Passed through when the bank's order queue is empty and the bank takes it in this cycle.
       assign q_store[k] = q_push[k] && !(q_empty[k] && out_ready_i[k]);
@@ -329,30 +330,21 @@ module axl_xbar_voq #(
     // held by the order queues add up to BufDepth, a store takes a free entry, a take releases
     // an entry that is not free, and no two banks release one entry in a cycle.
     int unsigned held_total;
-    int unsigned release_count[BufDepth];
+    // Entries taken, summed over the banks: more than release_ent holds if two banks name one.
+    int unsigned take_total;
     always_comb begin : p_chk_held
       held_total = unsigned'($countones(free_q));
+      take_total = 0;
       for (int unsigned k = 0; k < NumBanks; k++) begin
         held_total += 32'(ord_count[k]);
-      end
-    end
-    always_comb begin : p_chk_release
-      for (int unsigned e = 0; e < BufDepth; e++) begin
-        release_count[e] = 0;
-        for (int unsigned k = 0; k < NumBanks; k++) begin
-          if (ord_pop[k] && (ord_head[k] == EntIdxW'(e))) begin
-            release_count[e]++;
-          end
-        end
+        take_total += unsigned'($countones(take_ent[k]));
       end
     end
     `AXL_ASSERT(a_entries_conserved, held_total == BufDepth)
     `AXL_ASSERT_NEVER(a_alloc_free, store && !free_q[alloc_idx])
     `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_write)
     `AXL_ASSERT_NEVER(a_release_busy, |(release_ent & free_q))
-    for (genvar e = 0; e < BufDepth; e++) begin : gen_chk_entry
-      `AXL_ASSERT(a_release_one, release_count[e] <= 1)
-    end
+    `AXL_ASSERT(a_release_one, take_total == unsigned'($countones(release_ent)))
 
     // Cover points: every entry holds a waiting request; one bank's requests hold more than half
     // of the entries (the sharing that fixed per-bank queues would not allow).
