@@ -1192,18 +1192,21 @@ figure below the target, and on a row that is no longer a miss.
        RAM models' initial fill) always finds ``+seed``, which every run passes.
    * - ``branch pkg controller``
      - 50.0% (3 of 6), as ``branch pkg gateway``.
+   * - ``branch xbar gateway``
+     - 89.5% (34 of 38; ``.ci/run`` on this release): branches whose condition is constant in a
+       configuration or an instance. The response register of each requester (``axl_xbar.sv``,
+       ``gen_requester``) loads when it is empty or its requester takes the response, and every
+       requester holds its response ready high, so the arms for a held response
+       (``rsp_stage_ready`` low: the ``else`` of the load and of ``rsp_take``) are never taken;
+       ``req_bank_of`` tests ``NumBanks == 1``, constant per configuration; and one point is in
+       the simulation-only order check of ``axl_xbar_voq`` (the ``foreach`` that counts the
+       waiting operations with data), not in the design. The fix is in the RTL (the response
+       register loaded every cycle with an assertion on the requester's ready, and the constant
+       conditions as generate blocks or masks), not done in this release.
    * - ``branch xbar controller``
-     - 86.4% (19 of 22; ``.ci/run`` on this release): branches whose condition is constant in
-       a configuration or an instance. The response register of each requester
-       (``axl_xbar.sv``, ``gen_requester``) loads when it is empty or its requester takes the
-       response, and every requester holds its response ready high, so the arms for a held
-       response (``rsp_stage_ready`` low: the ``else`` of the load and of ``rsp_take``) are never
-       taken; ``req_bank_of`` tests ``NumBanks == 1``, constant per configuration; and with one
-       bank the pass-through data arm ``HasData ? in_data_i : '0`` of ``axl_xbar_voq`` is
-       constant per instance. The fix is in the RTL (the response register loaded every cycle
-       with an assertion on the requester's ready, and the constant conditions as generate
-       blocks or masks), not done in this release. Gateway's crossbar branches are at 90.0% (36
-       of 40): the shared header buffers added branches that the runs take.
+     - 86.4% (19 of 22; ``.ci/run`` on this release), as ``branch xbar gateway``, without the
+       order check (one bank builds no order queue); and with one bank the pass-through data arm
+       ``HasData ? in_data_i : '0`` of ``axl_xbar_voq`` is constant per instance.
 
 Cover points not hit
 --------------------

@@ -209,7 +209,7 @@ Known misses (`doc/known_issues.rst`, which gives each with its reason):
 | Figure | Target | State |
 |---|---|---|
 | CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 2,963 s (49.4 minutes) on 8 cores with nothing else running (commit `817d8dd`; `make test` 2,939 s, `make mutants` 2,586 s, `make test-bugs` 2,411 s, side by side; its `make coverage` failed on a known-miss row that the shared header buffers had made stale, since removed, and passed when run again on that run's data), missed; 2,959 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (22,371 s) |
-| Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 86.4% on Controller ("Coverage below target") |
+| Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 89.5% on Gateway and 86.4% on Controller ("Coverage below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
 | `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out (over 40,000 cells); `xbar` and `regs` not finished in detailed routing (table above) |
 | `make synth`, Gateway whole top | the specification's: synthesized and timed | not run to a result on this RTL ("Gateway whole top, `make synth`") |
