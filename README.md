@@ -134,8 +134,8 @@ unit), which this version does not yet (below; `doc/known_issues.rst`).
 
 Gateway, seed 1, from the performance tests of `make test` (`dv/tests/axl_test_perf_*.svh`; each
 prints one `PERF` line in its log under `build/test/gateway/`) in a clean-clone `.ci/run` of
-commit `817d8dd` (the RTL and tests of this version; an 8-core, 23 GB machine with nothing else
-running).
+commit `5180854` (the RTL and tests of this version; an 8-core, 23 GB machine with nothing else
+running but a low-priority unit-bench build in its first 4 minutes; the figures equal those of commit `817d8dd`).
 Targets: the specification's, except those marked (project), which `doc/test_plan.rst`,
 "Performance tests", gives with their reasons.
 
@@ -208,7 +208,7 @@ Known misses (`doc/known_issues.rst`, which gives each with its reason):
 
 | Figure | Target | State |
 |---|---|---|
-| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 2,963 s (49.4 minutes) on 8 cores with nothing else running (commit `817d8dd`; `make test` 2,939 s, `make mutants` 2,586 s, `make test-bugs` 2,411 s, side by side; its `make coverage` failed on a known-miss row that the shared header buffers had made stale, since removed, and passed when run again on that run's data), missed; 2,959 s for the landing run of the previous version; 2 cores not measured, missed by the CPU seconds (22,371 s) |
+| CI time, `.ci/run` from a clean clone | 30 minutes on 8 cores, 100 minutes on 2 cores (`doc/test_plan.rst`, "CI time") | 2,810 s (46.8 minutes) on 8 cores, all seven steps passed (commit `5180854`; `make test` 2,792 s, `make mutants` 2,451 s, `make test-bugs` 2,341 s, side by side; a unit-bench build ran beside it at low priority for its first 4 minutes), missed; 2,839 s for the run of commit `e405f74`, whose `make coverage` failed on Gateway's crossbar branches (89.5%, listed since); 2 cores not measured, missed by the CPU seconds (21,223 s) |
 | Coverage (`make coverage`), Gateway and Controller | the specification's 90% of lines and of branches, per unit | `repl` lines 85.7% on both; `pkg` branches 50.0% on both; `xbar` branches 89.5% on Gateway and 86.4% on Controller ("Coverage below target") |
 | Cover points of the test plan | the specification's: every cover point hit | the bins of FIXED burst lengths and sizes and of WRAP lengths above 16 (three patterns) not hit ("Cover points not hit") |
 | `make pnr` | the specification's: the Controller layout, unit by unit, routed, DRC-clean, no negative setup or hold slack at either corner | not passed: bank and port front ends not laid out (over 40,000 cells); `xbar` and `regs` not finished in detailed routing (table above) |
