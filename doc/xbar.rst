@@ -653,15 +653,15 @@ address. Concurrent (Verilator with ``--assert``):
 - ``a_req_take_no_head``: a queue is popped only with a head;
 - in ``axl_xbar_voq``: ``a_queue_bound`` (an order queue holds at most ``BufDepth``),
   ``a_push_refused`` (an accepted request always enters its order queue), ``a_alloc_free``
-  (a stored request takes an entry that is free), ``a_alloc_onehot`` (one entry written per
+  (every accepted request, a passing one too, is written into an entry that is free), ``a_alloc_onehot`` (one entry written per
   cycle at most), ``a_release_one`` (no two banks release one entry in a cycle),
   ``a_release_busy`` (a released entry was not free), ``a_entries_conserved`` (free entries
   plus the indices held by the order queues equal ``BufDepth``), ``a_order`` (the request
   taken by bank ``k`` is the oldest accepted for ``k``), ``a_slot_held`` (the requests waiting
   for a bank hold at most one operation with data), ``a_slot_owner`` (a slot is busy exactly
-  while an operation with data of this requester waits for its bank), ``a_slot_overwrite``,
-  ``a_release_free``, ``a_release_write`` (a slot is held only when free and freed only when
-  busy), ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
+  while an operation with data of this requester waits for its bank), ``a_slot_overwrite``
+  (a slot is loaded, by a passing operation with data too, only when free), ``a_release_free``,
+  ``a_release_write`` (a slot is freed only when busy, and not in the cycle it is held), ``a_one_push``, ``a_data_op_no_slot`` (the prefetcher and the maintenance engine issue no
   data operation), ``a_aux_hdr`` (an auxiliary
   header has only the fields its buffer stores), ``a_out_stable`` (the header, and the data of a
   head with data), ``a_in_stable``; cover points ``c_pass_waiting`` (a request passes while

@@ -254,7 +254,7 @@ module axl_xbar_voq #(
 `ifndef AXL_ASSERT_OFF
         // The assertion macros sample the asynchronous reset synchronously in "disable iff".
         /* verilator lint_off SYNCASYNCNET */
-        `AXL_ASSERT_NEVER(a_slot_overwrite, slot_write && slot_busy_q[k])
+        `AXL_ASSERT_NEVER(a_slot_overwrite, slot_load && slot_busy_q[k])
         `AXL_ASSERT_NEVER(a_release_free, slot_release && !slot_busy_q[k])
         `AXL_ASSERT_NEVER(a_release_write, slot_release && slot_write)
         /* verilator lint_on SYNCASYNCNET */
@@ -327,8 +327,9 @@ module axl_xbar_voq #(
     // The assertion macros sample the asynchronous reset synchronously in "disable iff".
     /* verilator lint_off SYNCASYNCNET */
     // Every entry is free or named by exactly one order queue: the free entries and the indices
-    // held by the order queues add up to BufDepth, a store takes a free entry, a take releases
-    // an entry that is not free, and no two banks release one entry in a cycle.
+    // held by the order queues add up to BufDepth, every accepted request (a passing one too) is
+    // written into a free entry, a take releases an entry that is not free, and no two banks
+    // release one entry in a cycle.
     int unsigned held_total;
     // Entries taken, summed over the banks: more than release_ent holds if two banks name one.
     int unsigned take_total;
@@ -341,7 +342,7 @@ module axl_xbar_voq #(
       end
     end
     `AXL_ASSERT(a_entries_conserved, held_total == BufDepth)
-    `AXL_ASSERT_NEVER(a_alloc_free, store && !free_q[alloc_idx])
+    `AXL_ASSERT_NEVER(a_alloc_free, accept && !free_q[alloc_idx])
     `AXL_ASSERT_ONEHOT0(a_alloc_onehot, alloc_write)
     `AXL_ASSERT_NEVER(a_release_busy, |(release_ent & free_q))
     `AXL_ASSERT(a_release_one, take_total == unsigned'($countones(release_ent)))
